@@ -1,0 +1,67 @@
+"""Builds a Verilator model of one RTL top and runs cocotb tests against it."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+REPO = Path(__file__).resolve().parents[1]
+BUILD_ROOT = Path(os.environ.get("MXU_BUILD_DIR", REPO / "build"))
+
+
+def read_filelist(name):
+    """Returns the source paths of rtl/<name>, expanding nested -f lines."""
+    sources = []
+    for line in (REPO / "rtl" / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+incdir"):
+            continue
+        if line.startswith("-f "):
+            sources += read_filelist(line[3:].strip().removeprefix("rtl/"))
+        else:
+            sources.append(REPO / line)
+    return sources
+
+
+def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=None,
+        defines=None, testcase=None, seed=12345, timeout_s=None, extra_args=()):
+    """Builds (once per build_name) and runs test_module; raises when a test fails."""
+    build_dir = BUILD_ROOT / (build_name or toplevel)
+    runner = get_runner("verilator")
+    build_args = [
+        "-Wno-fatal",
+        "--assert",
+        "-Wno-WIDTHTRUNC",
+        "-Wno-WIDTHEXPAND",
+        "-Wno-UNUSEDSIGNAL",
+        "-Wno-UNUSEDPARAM",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "-O2",
+        "--threads", "1",
+        *extra_args,
+    ]
+    runner.build(
+        sources=[str(s) for s in sources],
+        includes=[str(REPO / "rtl" / "common")],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_args=build_args,
+        build_dir=str(build_dir),
+        always=False,
+    )
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        test_dir=str(test_dir),
+        build_dir=str(build_dir),
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"],
+        extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])},
+    )
+    from cocotb_tools.runner import get_results
+    total, failed = get_results(results)
+    assert failed == 0, f"{failed} of {total} cocotb tests failed in {test_module}"
+    assert total > 0, f"no cocotb test ran in {test_module}"

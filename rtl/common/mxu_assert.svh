@@ -1,0 +1,22 @@
+`ifndef MXU_ASSERT_SVH
+`define MXU_ASSERT_SVH
+
+// concurrent checks on clk_i, off while rst_ni is low; none of them reach synthesis
+`ifndef SYNTHESIS
+`define MXU_ASSERT(name, prop) \
+  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    else $error("%m: %s failed", `"name`");
+`define MXU_ASSUME(name, prop) \
+  name: assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`define MXU_COVER(name, prop) \
+  name: cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`define MXU_ASSERT_KNOWN(name, sig) \
+  `MXU_ASSERT(name, !$isunknown(sig))
+`else
+`define MXU_ASSERT(name, prop)
+`define MXU_ASSUME(name, prop)
+`define MXU_COVER(name, prop)
+`define MXU_ASSERT_KNOWN(name, sig)
+`endif
+
+`endif
