@@ -165,8 +165,9 @@ module mxu_top
   math_perf_t                             math_perf;
 
   mxu_csr #(
-    .ROWS    (ROWS),
-    .AXI_ID_W(AXI_ID_W)
+    .ROWS     (ROWS),
+    .SPAD_ROWS(SPAD_ROWS),
+    .AXI_ID_W (AXI_ID_W)
   ) u_csr (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),

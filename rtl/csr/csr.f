@@ -1,0 +1,3 @@
+rtl/csr/mxu_dma_err_log.sv
+rtl/csr/mxu_csr_perf.sv
+rtl/csr/mxu_csr.sv

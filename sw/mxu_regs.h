@@ -1,0 +1,204 @@
+#ifndef MXU_REGS_H
+#define MXU_REGS_H
+
+/* Byte offsets from the block's APB base. Field masks are in place: (reg & MASK) >> SHIFT. */
+
+#define MXU_ID_OFFSET              0x000u
+#define MXU_CONFIG_OFFSET          0x004u
+#define MXU_CTRL_OFFSET            0x008u
+#define MXU_STATUS_OFFSET          0x00Cu
+#define MXU_POOL_OFFSET            0x010u
+#define MXU_QUEUE_OFFSET(list)     (0x020u + 4u * (unsigned)(list))
+#define MXU_CMD_OFFSET(word)       (0x040u + 4u * (unsigned)(word))
+#define MXU_DOORBELL_OFFSET        0x060u
+#define MXU_PUSH_STATUS_OFFSET     0x064u
+#define MXU_ILLEGAL_OFFSET         0x068u
+#define MXU_SEM_OFFSET(sem)        (0x080u + 4u * (unsigned)(sem))
+#define MXU_SEM_POST_OFFSET        0x0A0u
+#define MXU_STICKY_OFFSET          0x100u
+#define MXU_OVF_COUNT_OFFSET       0x104u
+#define MXU_FLUSH_COUNT_OFFSET     0x108u
+#define MXU_LAST_TAG_OFFSET(list)  (0x120u + 4u * (unsigned)(list))
+#define MXU_IRQ_ENABLE_OFFSET      0x140u
+#define MXU_IRQ_STATUS_OFFSET      0x144u
+#define MXU_DMA_ERR_STATUS_OFFSET  0x180u
+#define MXU_DMA_ERR_INFO_OFFSET    0x184u
+#define MXU_DMA_ERR_ADDR_LO_OFFSET 0x188u
+#define MXU_DMA_ERR_ADDR_HI_OFFSET 0x18Cu
+#define MXU_DMA_ERR_POP_OFFSET     0x190u
+#define MXU_PERF_CLEAR_OFFSET      0x1FCu
+#define MXU_PERF_OFFSET(counter)   (0x200u + 4u * (unsigned)(counter))
+
+/* sizes */
+#define MXU_LISTS         5u
+#define MXU_CMD_WORDS     8u
+#define MXU_SEMAPHORES    8u
+#define MXU_POOL_ENTRIES  64u
+#define MXU_DMA_ERR_DEPTH 8u
+#define MXU_PERF_COUNTERS 13u
+
+/* lists, also the engines */
+#define MXU_LIST_DMA      0u
+#define MXU_LIST_UNPACK_A 1u
+#define MXU_LIST_UNPACK_B 2u
+#define MXU_LIST_MATH     3u
+#define MXU_LIST_PACK     4u
+
+/* ID */
+#define MXU_ID_VALUE 0x4D585530u
+
+/* CONFIG */
+#define MXU_CONFIG_ROWS_SHIFT           0u
+#define MXU_CONFIG_ROWS_MASK            0x000000FFu
+#define MXU_CONFIG_SPAD_ROWS_LOG2_SHIFT 8u
+#define MXU_CONFIG_SPAD_ROWS_LOG2_MASK  0x0000FF00u
+#define MXU_CONFIG_AXI_ID_W_SHIFT       16u
+#define MXU_CONFIG_AXI_ID_W_MASK        0x00FF0000u
+
+/* CTRL */
+#define MXU_CTRL_RUN_SHIFT           0u
+#define MXU_CTRL_RUN_MASK            0x00000001u
+#define MXU_CTRL_HALT_ON_ERROR_SHIFT 1u
+#define MXU_CTRL_HALT_ON_ERROR_MASK  0x00000002u
+
+/* STATUS */
+#define MXU_STATUS_IDLE_SHIFT   0u
+#define MXU_STATUS_IDLE_MASK    0x00000001u
+#define MXU_STATUS_QUIET_SHIFT  1u
+#define MXU_STATUS_QUIET_MASK   0x00000002u
+#define MXU_STATUS_RUN_SHIFT    2u
+#define MXU_STATUS_RUN_MASK     0x00000004u
+#define MXU_STATUS_HALTED_SHIFT 3u
+#define MXU_STATUS_HALTED_MASK  0x00000008u
+
+/* POOL */
+#define MXU_POOL_FREE_SHIFT 0u
+#define MXU_POOL_FREE_MASK  0x0000007Fu
+
+/* QUEUE */
+#define MXU_QUEUE_COUNT_SHIFT 0u
+#define MXU_QUEUE_COUNT_MASK  0x0000007Fu
+#define MXU_QUEUE_ROOM_SHIFT  16u
+#define MXU_QUEUE_ROOM_MASK   0x007F0000u
+
+/* PUSH_STATUS and ILLEGAL reasons */
+#define MXU_PUSH_STATUS_REASON_SHIFT 0u
+#define MXU_PUSH_STATUS_REASON_MASK  0x0000000Fu
+#define MXU_ILLEGAL_REASON_SHIFT     0u
+#define MXU_ILLEGAL_REASON_MASK      0x0000000Fu
+#define MXU_ILLEGAL_OPCODE_SHIFT     8u
+#define MXU_ILLEGAL_OPCODE_MASK      0x00000F00u
+#define MXU_ILLEGAL_TAG_SHIFT        16u
+#define MXU_ILLEGAL_TAG_MASK         0x00FF0000u
+
+#define MXU_REFUSE_NONE      0u
+#define MXU_REFUSE_FULL      1u
+#define MXU_REFUSE_OPCODE    2u
+#define MXU_REFUSE_FORMAT    3u
+#define MXU_REFUSE_COUNT     4u
+#define MXU_REFUSE_ALIGN     5u
+#define MXU_REFUSE_LIST_FULL 6u
+
+/* SEM and SEM_POST */
+#define MXU_SEM_VALUE_SHIFT    0u
+#define MXU_SEM_VALUE_MASK     0x0000000Fu
+#define MXU_SEM_MAX_SHIFT      8u
+#define MXU_SEM_MAX_MASK       0x00000F00u
+#define MXU_SEM_POST_SEM_SHIFT 0u
+#define MXU_SEM_POST_SEM_MASK  0x00000007u
+
+/* STICKY */
+#define MXU_STICKY_NAN_INF_SHIFT   0u
+#define MXU_STICKY_NAN_INF_MASK    0x00000001u
+#define MXU_STICKY_SCALE_SAT_SHIFT 1u
+#define MXU_STICKY_SCALE_SAT_MASK  0x00000002u
+#define MXU_STICKY_FP8_FLUSH_SHIFT 2u
+#define MXU_STICKY_FP8_FLUSH_MASK  0x00000004u
+#define MXU_STICKY_REFUSED_SHIFT   3u
+#define MXU_STICKY_REFUSED_MASK    0x00000008u
+#define MXU_STICKY_ILLEGAL_SHIFT   4u
+#define MXU_STICKY_ILLEGAL_MASK    0x00000010u
+#define MXU_STICKY_DMA_ERR_SHIFT   5u
+#define MXU_STICKY_DMA_ERR_MASK    0x00000020u
+#define MXU_STICKY_OVERFLOW_SHIFT  6u
+#define MXU_STICKY_OVERFLOW_MASK   0x00000040u
+#define MXU_STICKY_FLUSH_SHIFT     7u
+#define MXU_STICKY_FLUSH_MASK      0x00000080u
+#define MXU_STICKY_PACK_SAT_SHIFT  8u
+#define MXU_STICKY_PACK_SAT_MASK   0x00000100u
+
+/* LAST_TAG */
+#define MXU_LAST_TAG_TAG_SHIFT   0u
+#define MXU_LAST_TAG_TAG_MASK    0x000000FFu
+#define MXU_LAST_TAG_VALID_SHIFT 31u
+#define MXU_LAST_TAG_VALID_MASK  0x80000000u
+
+/* IRQ_ENABLE and IRQ_STATUS */
+#define MXU_IRQ_DONE_SHIFT         0u
+#define MXU_IRQ_DONE_MASK          0x0000001Fu
+#define MXU_IRQ_DMA_ERR_SHIFT      5u
+#define MXU_IRQ_DMA_ERR_MASK       0x00000020u
+#define MXU_IRQ_ILLEGAL_SHIFT      6u
+#define MXU_IRQ_ILLEGAL_MASK       0x00000040u
+#define MXU_IRQ_NUMERIC_SHIFT      7u
+#define MXU_IRQ_NUMERIC_MASK       0x00000080u
+#define MXU_IRQ_LOG_OVERFLOW_SHIFT 8u
+#define MXU_IRQ_LOG_OVERFLOW_MASK  0x00000100u
+
+/* DMA error log */
+#define MXU_DMA_ERR_STATUS_HELD_SHIFT     0u
+#define MXU_DMA_ERR_STATUS_HELD_MASK      0x0000000Fu
+#define MXU_DMA_ERR_STATUS_OVERFLOW_SHIFT 8u
+#define MXU_DMA_ERR_STATUS_OVERFLOW_MASK  0x00000100u
+#define MXU_DMA_ERR_STATUS_DROPPED_SHIFT  16u
+#define MXU_DMA_ERR_STATUS_DROPPED_MASK   0xFFFF0000u
+#define MXU_DMA_ERR_INFO_TAG_SHIFT        0u
+#define MXU_DMA_ERR_INFO_TAG_MASK         0x000000FFu
+#define MXU_DMA_ERR_INFO_RESP_SHIFT       8u
+#define MXU_DMA_ERR_INFO_RESP_MASK        0x00000300u
+#define MXU_DMA_ERR_ADDR_HI_ADDR_SHIFT    0u
+#define MXU_DMA_ERR_ADDR_HI_ADDR_MASK     0x0000FFFFu
+#define MXU_DMA_ERR_POP_POP_SHIFT         0u
+#define MXU_DMA_ERR_POP_POP_MASK          0x00000001u
+#define MXU_DMA_ERR_POP_CLEAR_SHIFT       1u
+#define MXU_DMA_ERR_POP_CLEAR_MASK        0x00000002u
+
+/* PERF counters */
+#define MXU_PERF_CYCLES        0u
+#define MXU_PERF_MATH_ACTIVE   1u
+#define MXU_PERF_ISSUE         2u
+#define MXU_PERF_STALL_BANK    3u
+#define MXU_PERF_STALL_SEM     4u
+#define MXU_PERF_STALL_HAZARD  5u
+#define MXU_PERF_BUSY_DMA      6u
+#define MXU_PERF_BUSY_UNPACK_A 7u
+#define MXU_PERF_BUSY_UNPACK_B 8u
+#define MXU_PERF_BUSY_MATH     9u
+#define MXU_PERF_BUSY_PACK     10u
+#define MXU_PERF_DMA_BYTES     11u
+#define MXU_PERF_SPAD_CONFLICT 12u
+
+/* command word 0 */
+#define MXU_CMD_OPCODE_SHIFT   0u
+#define MXU_CMD_OPCODE_MASK    0x0000000Fu
+#define MXU_CMD_WAIT_EN_SHIFT  4u
+#define MXU_CMD_WAIT_EN_MASK   0x00000010u
+#define MXU_CMD_WAIT_SEM_SHIFT 5u
+#define MXU_CMD_WAIT_SEM_MASK  0x000000E0u
+#define MXU_CMD_POST_EN_SHIFT  8u
+#define MXU_CMD_POST_EN_MASK   0x00000100u
+#define MXU_CMD_POST_SEM_SHIFT 9u
+#define MXU_CMD_POST_SEM_MASK  0x00000E00u
+#define MXU_CMD_IRQ_SHIFT      12u
+#define MXU_CMD_IRQ_MASK       0x00001000u
+#define MXU_CMD_TAG_SHIFT      16u
+#define MXU_CMD_TAG_MASK       0x00FF0000u
+#define MXU_CMD_SPEC_SHIFT     24u
+#define MXU_CMD_SPEC_MASK      0xFF000000u
+
+#define MXU_OPCODE_DMA    1u
+#define MXU_OPCODE_UNPACK 2u
+#define MXU_OPCODE_MATH   3u
+#define MXU_OPCODE_PACK   4u
+
+#endif
