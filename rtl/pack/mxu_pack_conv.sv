@@ -1,0 +1,371 @@
+`include "mxu_assert.svh"
+
+module mxu_pack_conv
+  import mxu_pkg::*;
+(
+  input  logic            clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // the reset also disables the concurrent assertions, which counts as a synchronous use
+  input  logic            rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  logic            en_i,
+  input  logic            valid_i,
+  input  slot_t           slot_i,
+  input  acc_fmt_e        slot_fmt_i,
+  input  out_fmt_e        out_fmt_i,
+  input  logic            relu_i,
+  input  logic     [15:0] multiplier_i,
+  input  logic     [ 5:0] shift_i,
+  output logic     [31:0] result_o,
+  output logic            sat_o
+);
+
+  localparam int unsigned SIG_W = 24;
+  localparam int unsigned KEPT_W = 11;
+  localparam int unsigned PRODUCT_W = 48;
+  localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned SHIFT_LIMIT = 25;
+  localparam logic [30:0] E4M3_MAX = 31'h43e0_0000;
+  localparam logic [30:0] E5M2_MAX = 31'h4760_0000;
+
+  typedef enum logic [1:0] {
+    KIND_COPY,
+    KIND_NARROW,
+    KIND_ITOF,
+    KIND_INT8
+  } kind_e;
+
+  typedef struct packed {
+    logic [15:0] unused;
+    logic [31:0] bits;
+  } copy_t;
+
+  typedef struct packed {
+    logic [16:0]       unused;
+    logic [9:0]        payload;
+    logic [7:0]        base;
+    logic              sticky;
+    logic              guard;
+    logic [KEPT_W-1:0] kept;
+  } narrow_t;
+
+  typedef struct packed {
+    logic [9:0]  unused;
+    logic [5:0]  zeros;
+    logic [31:0] magnitude;
+  } itof_t;
+
+  typedef union packed {
+    copy_t                copy;
+    narrow_t              narrow;
+    itof_t                itof;
+    logic [PRODUCT_W-1:0] int8_product;
+  } work_t;
+
+  typedef struct packed {
+    kind_e          kind;
+    out_fmt_e       out_fmt;
+    logic           sign;
+    logic           nan;
+    logic infinite;
+    logic           sat;
+    logic [5:0]     shift;
+    work_t          data;
+  } stage1_t;
+
+  typedef struct packed {
+    logic             int8;
+    logic             zero;
+    logic             sat;
+    logic [5:0]       shift;
+    logic [SUM_W-1:0] value;
+  } stage2_t;
+
+  function automatic logic [3:0] man_bits(out_fmt_e fmt);
+    case (fmt)
+      OUT_BF16:                                    return 4'd7;
+      OUT_FP16:                                    return 4'd10;
+      OUT_FP8_E4M3:                                return 4'd3;
+      OUT_FP8_E5M2, OUT_FP32, OUT_INT8, OUT_INT32: return 4'd2;
+      default:                                     return 4'd2;
+    endcase
+  endfunction
+
+  // smallest fp32 exponent field that is normal in the output format
+  function automatic logic [7:0] min_normal(out_fmt_e fmt);
+    case (fmt)
+      OUT_BF16:                                              return 8'd1;
+      OUT_FP8_E4M3:                                          return 8'd121;
+      OUT_FP16, OUT_FP8_E5M2, OUT_FP32, OUT_INT8, OUT_INT32: return 8'd113;
+      default:                                               return 8'd113;
+    endcase
+  endfunction
+
+  function automatic logic [5:0] leading_zeros(logic [31:0] value);
+    logic [5:0] count;
+    count = 6'd32;
+    for (int unsigned i = 0; i < 32; i++) begin
+      if (value[i]) begin
+        count = 6'(31 - i);
+      end
+    end
+    return count;
+  endfunction
+
+  // stage 1: relu, slot reading, alignment, integer magnitude and the int8 product
+  slot_t x;
+  logic [31:0] widened;
+  logic [31:0] f;
+  kind_e kind;
+  stage1_t s1_d;
+  stage1_t s1_q;
+  logic s1_valid_q;
+
+  always_comb begin
+    logic [7:0] exp_eff;
+    logic [7:0] under;
+    logic [7:0] shift;
+    logic [SIG_W-1:0] sig;
+    logic [31:0] magnitude;
+
+    exp_eff   = '0;
+    under     = '0;
+    shift     = '0;
+    sig       = '0;
+    magnitude = '0;
+    x         = (relu_i && slot_i[31]) ? '0 : slot_i;
+    widened   = (x[30:26] == '0) ? '0 : {x[31], 8'(x[30:26]) + 8'd112, x[25:16], 13'd0};
+    f         = (slot_fmt_i == ACC_FP16) ? widened : x;
+
+    case (out_fmt_i)
+      OUT_FP32:                   kind = (slot_fmt_i == ACC_INT32) ? KIND_ITOF : KIND_COPY;
+      OUT_BF16:                   kind = (slot_fmt_i == ACC_BF16) ? KIND_COPY : KIND_NARROW;
+      OUT_FP16:                   kind = (slot_fmt_i == ACC_FP16) ? KIND_COPY : KIND_NARROW;
+      OUT_FP8_E4M3, OUT_FP8_E5M2: kind = KIND_NARROW;
+      OUT_INT32:                  kind = KIND_COPY;
+      OUT_INT8:                   kind = KIND_INT8;
+      default:                    kind = KIND_NARROW;
+    endcase
+
+    s1_d         = '0;
+    s1_d.kind    = kind;
+    s1_d.out_fmt = out_fmt_i;
+    s1_d.shift   = shift_i;
+
+    case (kind)
+      KIND_COPY: begin
+        if (out_fmt_i inside {OUT_BF16, OUT_FP16}) begin
+          s1_d.data.copy.bits = {16'd0, x[31:16]};
+        end else begin
+          s1_d.data.copy.bits = (slot_fmt_i == ACC_FP16) ? widened : x;
+        end
+      end
+
+      KIND_NARROW: begin
+        s1_d.sign     = f[31];
+        s1_d.nan      = (f[30:23] == 8'hff) && (f[22:0] != '0);
+        s1_d.infinite = (f[30:23] == 8'hff) && (f[22:0] == '0);
+        if (out_fmt_i == OUT_FP8_E4M3) begin
+          s1_d.sat = !s1_d.nan && (f[30:0] > E4M3_MAX);
+        end else if (out_fmt_i == OUT_FP8_E5M2) begin
+          s1_d.sat = !s1_d.nan && (f[30:0] > E5M2_MAX);
+        end
+
+        // shift the significand so that its lsb is the output lsb, denormal outputs included
+        exp_eff = (f[30:23] == '0) ? 8'd1 : f[30:23];
+        sig     = {f[30:23] != '0, f[22:0]};
+        under   = (exp_eff < min_normal(out_fmt_i)) ? min_normal(out_fmt_i) - exp_eff : '0;
+        shift   = 8'd23 - 8'(man_bits(out_fmt_i)) + under;
+        if (shift > 8'(SHIFT_LIMIT)) begin
+          shift = 8'(SHIFT_LIMIT);
+        end
+        s1_d.data.narrow.kept    = KEPT_W'(sig >> shift);
+        s1_d.data.narrow.guard   = (shift > 8'(SIG_W)) ? 1'b0 : sig[5'(shift-8'd1)];
+        s1_d.data.narrow.sticky  = (sig & ~({SIG_W{1'b1}} << (shift - 8'd1))) != '0;
+        s1_d.data.narrow.base    = (exp_eff < min_normal(out_fmt_i)) ? '0 : exp_eff - min_normal(out_fmt_i);
+        s1_d.data.narrow.payload = f[22:13];
+      end
+
+      KIND_ITOF: begin
+        magnitude                = x[31] ? (~x + 32'd1) : x;
+        s1_d.sign                = x[31];
+        s1_d.data.itof.magnitude = magnitude;
+        s1_d.data.itof.zeros     = leading_zeros(magnitude);
+      end
+
+      KIND_INT8: begin
+        s1_d.data.int8_product = unsigned'(PRODUCT_W'(signed'(x)) * PRODUCT_W'(signed'(multiplier_i)));
+      end
+      default: begin
+        s1_d.data = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (en_i) begin
+      s1_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      s1_q <= s1_d;
+    end
+  end
+
+  // stage 2: rounding and packing, and the int8 rounding offset
+  stage2_t s2_d;
+  stage2_t s2_q;
+  logic s2_valid_q;
+
+  always_comb begin
+    logic [KEPT_W:0] rounded;
+    logic [18:0] magnitude;
+    logic [18:0] overflow;
+    logic [3:0] mbits;
+    logic [31:0] norm;
+    logic [SIG_W:0] sig;
+    logic [7:0] exp;
+    logic [SUM_W-1:0] offset;
+    logic [15:0] half;
+    logic [7:0] byte_out;
+
+    s2_d = '0;
+    s2_d.shift = s1_q.shift;
+    half = '0;
+    byte_out = '0;
+    norm = '0;
+    sig = '0;
+    exp = '0;
+    offset = '0;
+
+    mbits = man_bits(s1_q.out_fmt);
+    rounded   = {1'b0, s1_q.data.narrow.kept}
+              + (KEPT_W + 1)'(s1_q.data.narrow.guard
+                              && (s1_q.data.narrow.sticky || s1_q.data.narrow.kept[0]));
+    magnitude = (19'(s1_q.data.narrow.base) << mbits) + 19'(rounded);
+    overflow = (s1_q.out_fmt == OUT_BF16) ? (19'd255 << 7) : (19'd31 << 10);
+
+    case (s1_q.kind)
+      KIND_COPY: begin
+        s2_d.value = SUM_W'(s1_q.data.copy.bits);
+      end
+
+      KIND_NARROW: begin
+        half     = {s1_q.sign, magnitude[14:0]};
+        byte_out = {s1_q.sign, magnitude[6:0]};
+        case (s1_q.out_fmt)
+          OUT_BF16: begin
+            if (s1_q.nan) begin
+              half = {s1_q.sign, 15'h7fc0};
+            end else if (s1_q.infinite || magnitude >= overflow) begin
+              half = {s1_q.sign, 15'h7f80};
+            end
+            s2_d.value = SUM_W'(half);
+          end
+          OUT_FP16: begin
+            // a nan keeps the top of its payload, forced nonzero
+            if (s1_q.nan) begin
+              half = {s1_q.sign, 5'h1f, s1_q.data.narrow.payload | 10'(s1_q.data.narrow.payload == '0)};
+            end else if (s1_q.infinite || magnitude >= overflow) begin
+              half = {s1_q.sign, 15'h7c00};
+            end
+            s2_d.value = SUM_W'(half);
+          end
+          OUT_FP8_E4M3: begin
+            if (s1_q.nan) begin
+              byte_out = {s1_q.sign, 7'h7f};
+            end else if (s1_q.sat) begin
+              byte_out = {s1_q.sign, 7'h7e};
+            end
+            s2_d.value = SUM_W'(byte_out);
+            s2_d.sat   = s1_q.sat;
+          end
+          OUT_FP8_E5M2: begin
+            if (s1_q.nan) begin
+              byte_out = {s1_q.sign, 7'h7e};
+            end else if (s1_q.sat) begin
+              byte_out = {s1_q.sign, 7'h7b};
+            end
+            s2_d.value = SUM_W'(byte_out);
+            s2_d.sat   = s1_q.sat;
+          end
+          OUT_FP32, OUT_INT8, OUT_INT32: begin
+            s2_d.value = '0;
+          end
+          default: begin
+            s2_d.value = '0;
+          end
+        endcase
+      end
+
+      KIND_ITOF: begin
+        norm = s1_q.data.itof.magnitude << s1_q.data.itof.zeros;
+        sig  = {1'b0, norm[31:8]} + (SIG_W + 1)'(norm[7] && (norm[6:0] != '0 || norm[8]));
+        exp  = 8'd158 - 8'(s1_q.data.itof.zeros) + 8'(sig[SIG_W]);
+        if (s1_q.data.itof.magnitude == '0) begin
+          s2_d.value = '0;
+        end else begin
+          s2_d.value = SUM_W'({s1_q.sign, exp, sig[SIG_W] ? 23'd0 : sig[22:0]});
+        end
+      end
+
+      KIND_INT8: begin
+        // past 47 the rounded product shifts out to zero
+        s2_d.int8  = 1'b1;
+        s2_d.zero  = (s1_q.shift >= 6'(PRODUCT_W));
+        offset     = (s1_q.shift == '0) ? '0 : SUM_W'(1) << (s1_q.shift - 6'd1);
+        s2_d.value = {s1_q.data.int8_product[PRODUCT_W-1], s1_q.data.int8_product} + offset;
+      end
+      default: begin
+        s2_d.value = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (en_i) begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      s2_q <= s2_d;
+    end
+  end
+
+  // output: the int8 shift and saturation
+  always_comb begin
+    logic signed [SUM_W-1:0] scaled;
+    scaled   = $signed(s2_q.value) >>> s2_q.shift;
+    result_o = s2_q.value[31:0];
+    sat_o    = s2_valid_q && s2_q.sat;
+    if (s2_q.int8) begin
+      if (s2_q.zero) begin
+        result_o = '0;
+      end else if (scaled > SUM_W'(signed'(127))) begin
+        result_o = 32'h7f;
+        sat_o    = s2_valid_q;
+      end else if (scaled < -SUM_W'(signed'(128))) begin
+        result_o = 32'h80;
+        sat_o    = s2_valid_q;
+      end else begin
+        result_o = 32'(scaled[7:0]);
+      end
+    end
+  end
+
+  `MXU_ASSERT_KNOWN(pack_conv_en_known, en_i)
+  `MXU_ASSERT(
+    pack_conv_legal_pair,
+    valid_i |-> !(slot_fmt_i == ACC_INT32 && out_fmt_i inside {OUT_BF16, OUT_FP16, OUT_FP8_E4M3, OUT_FP8_E5M2}))
+  `MXU_ASSERT(pack_conv_int_out_from_int, valid_i && out_fmt_i inside {OUT_INT8, OUT_INT32} |-> slot_fmt_i == ACC_INT32)
+  `MXU_ASSERT(pack_conv_hold, !en_i |=> $stable(s2_valid_q) && $stable(s1_valid_q))
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/pack/mxu_pack_conv.sv
+rtl/pack/mxu_pack.sv

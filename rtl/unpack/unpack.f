@@ -1,0 +1,3 @@
+rtl/unpack/mxu_unpack_conv.sv
+rtl/unpack/mxu_unpacker.sv
+rtl/unpack/mxu_unpack.sv
