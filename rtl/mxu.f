@@ -1,6 +1,5 @@
 +incdir+rtl/common
-rtl/pkg/mxu_pkg.sv
-rtl/math/mxu_math_pkg.sv
+-f rtl/math/math.f
 rtl/common/mxu_ram_1rw.sv
 rtl/common/mxu_ram_1r1w.sv
 rtl/common/mxu_rst_sync.sv
@@ -11,7 +10,6 @@ rtl/common/mxu_rst_sync.sv
 -f rtl/unpack/unpack.f
 -f rtl/srcrf/srcrf.f
 -f rtl/seq/seq.f
--f rtl/math/math.f
 -f rtl/acc/acc.f
 -f rtl/pack/pack.f
 rtl/top/mxu_top.sv

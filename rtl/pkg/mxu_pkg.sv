@@ -12,7 +12,6 @@ package mxu_pkg;
   localparam int unsigned ACC_BLOCK_W = $clog2(ACC_BLOCKS);
 
   // operand and slot
-  localparam int unsigned OPERAND_W = 19;
   localparam int unsigned SLOT_W = 32;
 
   typedef struct packed {
@@ -45,7 +44,6 @@ package mxu_pkg;
   localparam int unsigned PACK_GRANULES = 16;
   localparam int unsigned DMA_GRANULES = 2;
 
-  typedef logic [SPAD_ADDR_W-1:0] spad_addr_t;
   typedef logic [GADDR_W-1:0] gaddr_t;
   typedef logic [GRANULE_W-1:0] granule_t;
 

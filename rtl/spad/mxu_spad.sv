@@ -1,0 +1,209 @@
+`include "mxu_assert.svh"
+
+module mxu_spad
+  import mxu_pkg::*;
+  import mxu_spad_pkg::*;
+#(
+  parameter int unsigned ROWS_PER_BANK = SPAD_DEPTH
+) (
+  input  logic                                      clk_i,
+  input  logic                                      rst_ni,
+
+  // unpackers, read only
+  input  logic     [1:0][UNPACK_GRANULES-1:0]       up_valid_i,
+  input  gaddr_t   [1:0][UNPACK_GRANULES-1:0]       up_addr_i,
+  output logic     [1:0][UNPACK_GRANULES-1:0]       up_gnt_o,
+  output logic     [1:0][UNPACK_GRANULES-1:0]       up_rvalid_o,
+  output granule_t [1:0][UNPACK_GRANULES-1:0]       up_rdata_o,
+
+  // pack
+  input  logic     [PACK_GRANULES-1:0]              pk_valid_i,
+  input  logic                                      pk_we_i,
+  input  gaddr_t   [PACK_GRANULES-1:0]              pk_addr_i,
+  input  granule_t [PACK_GRANULES-1:0]              pk_wdata_i,
+  output logic     [PACK_GRANULES-1:0]              pk_gnt_o,
+  output logic     [PACK_GRANULES-1:0]              pk_rvalid_o,
+  output granule_t [PACK_GRANULES-1:0]              pk_rdata_o,
+
+  // dma
+  input  logic     [DMA_GRANULES-1:0]               dma_valid_i,
+  input  logic                                      dma_we_i,
+  input  gaddr_t   [DMA_GRANULES-1:0]               dma_addr_i,
+  input  granule_t [DMA_GRANULES-1:0]               dma_wdata_i,
+  output logic     [DMA_GRANULES-1:0]               dma_gnt_o,
+  output logic     [DMA_GRANULES-1:0]               dma_rvalid_o,
+  output granule_t [DMA_GRANULES-1:0]               dma_rdata_o,
+
+  output logic                                      conflict_o
+);
+
+  localparam int unsigned ROW_W = $clog2(ROWS_PER_BANK);
+
+  if ((ROWS_PER_BANK < 2) || (ROWS_PER_BANK > (1 << (GADDR_W - SPAD_BANK_W)))
+      || ((1 << ROW_W) != ROWS_PER_BANK)) begin : g_bad_depth
+    $error("mxu_spad: ROWS_PER_BANK must be a power of two from 2 to %0d",
+           1 << (GADDR_W - SPAD_BANK_W));
+  end
+
+  // request register, macro and read data register
+  if (SPAD_RD_LATENCY != 3) begin : g_bad_latency
+    $error("mxu_spad: the read pipeline has three stages");
+  end
+
+  // flattened slots
+  logic     [SPAD_SLOTS-1:0]      slot_valid;
+  gaddr_t   [SPAD_SLOTS-1:0]      slot_addr;
+  granule_t [SPAD_SLOTS-1:0]      slot_wdata;
+  logic     [SPAD_REQUESTERS-1:0] req_we;
+  logic     [SPAD_SLOTS-1:0]      slot_gnt;
+  logic     [SPAD_SLOTS-1:0]      slot_rd;
+
+  always_comb begin
+    slot_wdata = '0;
+    for (int unsigned g = 0; g < UNPACK_GRANULES; g++) begin
+      slot_valid[SPAD_SLOT_UNPACK_A+g] = up_valid_i[0][g];
+      slot_addr[SPAD_SLOT_UNPACK_A+g]  = up_addr_i[0][g];
+      slot_valid[SPAD_SLOT_UNPACK_B+g] = up_valid_i[1][g];
+      slot_addr[SPAD_SLOT_UNPACK_B+g]  = up_addr_i[1][g];
+    end
+    for (int unsigned g = 0; g < PACK_GRANULES; g++) begin
+      slot_valid[SPAD_SLOT_PACK+g] = pk_valid_i[g];
+      slot_addr[SPAD_SLOT_PACK+g]  = pk_addr_i[g];
+      slot_wdata[SPAD_SLOT_PACK+g] = pk_wdata_i[g];
+    end
+    for (int unsigned g = 0; g < DMA_GRANULES; g++) begin
+      slot_valid[SPAD_SLOT_DMA+g] = dma_valid_i[g];
+      slot_addr[SPAD_SLOT_DMA+g]  = dma_addr_i[g];
+      slot_wdata[SPAD_SLOT_DMA+g] = dma_wdata_i[g];
+    end
+  end
+
+  always_comb begin
+    req_we                = '0;
+    req_we[SPAD_REQ_PACK] = pk_we_i;
+    req_we[SPAD_REQ_DMA]  = dma_we_i;
+  end
+
+  // arbitration and request mux
+  logic     [SPAD_BANKS-1:0]            bank_req;
+  logic     [SPAD_BANKS-1:0]            bank_we;
+  logic     [SPAD_BANKS-1:0][ROW_W-1:0] bank_row;
+  granule_t [SPAD_BANKS-1:0]            bank_wdata;
+  granule_t [SPAD_BANKS-1:0]            bank_rdata;
+
+  mxu_spad_xbar #(
+    .ROW_W(ROW_W)
+  ) u_xbar (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .slot_valid_i(slot_valid),
+    .slot_addr_i (slot_addr),
+    .slot_wdata_i(slot_wdata),
+    .req_we_i    (req_we),
+    .slot_gnt_o  (slot_gnt),
+    .bank_req_o  (bank_req),
+    .bank_we_o   (bank_we),
+    .bank_row_o  (bank_row),
+    .bank_wdata_o(bank_wdata),
+    .conflict_o  (conflict_o)
+  );
+
+
+  // banks
+  for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_bank
+    mxu_spad_bank #(
+      .ROWS_PER_BANK(ROWS_PER_BANK)
+    ) u_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (bank_req[b]),
+      .we_i   (bank_we[b]),
+      .row_i  (bank_row[b]),
+      .wdata_i(bank_wdata[b]),
+      .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // read return, two stages to the macro output and one after it
+  logic     [SPAD_SLOTS-1:0]                  rd_access_q;
+  logic     [SPAD_SLOTS-1:0]                  rd_macro_q;
+  logic     [SPAD_SLOTS-1:0]                  rvalid_q;
+  logic     [SPAD_SLOTS-1:0][SPAD_BANK_W-1:0] rd_bank_access_q;
+  logic     [SPAD_SLOTS-1:0][SPAD_BANK_W-1:0] rd_bank_macro_q;
+  granule_t [SPAD_SLOTS-1:0]                  rdata_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
+      slot_rd[s] = slot_gnt[s] && !req_we[spad_slot_owner(s)];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_access_q <= '0;
+      rd_macro_q  <= '0;
+      rvalid_q    <= '0;
+    end else begin
+      rd_access_q <= slot_rd;
+      rd_macro_q  <= rd_access_q;
+      rvalid_q    <= rd_macro_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
+      if (slot_rd[s]) begin
+        rd_bank_access_q[s] <= slot_addr[s][SPAD_BANK_W-1:0];
+      end
+      if (rd_access_q[s]) begin
+        rd_bank_macro_q[s] <= rd_bank_access_q[s];
+      end
+      if (rd_macro_q[s]) begin
+        rdata_q[s] <= bank_rdata[rd_bank_macro_q[s]];
+      end
+    end
+  end
+
+  // back to the requester ports
+  always_comb begin
+    for (int unsigned g = 0; g < UNPACK_GRANULES; g++) begin
+      up_gnt_o[0][g]    = slot_gnt[SPAD_SLOT_UNPACK_A+g];
+      up_rvalid_o[0][g] = rvalid_q[SPAD_SLOT_UNPACK_A+g];
+      up_rdata_o[0][g]  = rdata_q[SPAD_SLOT_UNPACK_A+g];
+      up_gnt_o[1][g]    = slot_gnt[SPAD_SLOT_UNPACK_B+g];
+      up_rvalid_o[1][g] = rvalid_q[SPAD_SLOT_UNPACK_B+g];
+      up_rdata_o[1][g]  = rdata_q[SPAD_SLOT_UNPACK_B+g];
+    end
+    for (int unsigned g = 0; g < PACK_GRANULES; g++) begin
+      pk_gnt_o[g]    = slot_gnt[SPAD_SLOT_PACK+g];
+      pk_rvalid_o[g] = rvalid_q[SPAD_SLOT_PACK+g];
+      pk_rdata_o[g]  = rdata_q[SPAD_SLOT_PACK+g];
+    end
+    for (int unsigned g = 0; g < DMA_GRANULES; g++) begin
+      dma_gnt_o[g]    = slot_gnt[SPAD_SLOT_DMA+g];
+      dma_rvalid_o[g] = rvalid_q[SPAD_SLOT_DMA+g];
+      dma_rdata_o[g]  = rdata_q[SPAD_SLOT_DMA+g];
+    end
+  end
+
+  `MXU_ASSERT_KNOWN(spad_we_known, {pk_we_i, dma_we_i})
+
+`ifndef SYNTHESIS
+  // cycles since reset, so that $past never looks into the reset
+  logic [1:0] since_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != 2'd3) begin
+      since_reset_q <= since_reset_q + 2'd1;
+    end
+  end
+
+  for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_slot_chk
+    `MXU_ASSERT(spad_read_returned_once,
+                (since_reset_q == 2'd3) |-> (rvalid_q[s] == $past(slot_rd[s], SPAD_RD_LATENCY)))
+  end
+`endif
+
+endmodule

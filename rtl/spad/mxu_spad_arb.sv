@@ -1,0 +1,71 @@
+`include "mxu_assert.svh"
+
+module mxu_spad_arb
+  import mxu_pkg::*;
+(
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  logic [SPAD_REQUESTERS-1:0] req_i,
+  output logic [SPAD_REQUESTERS-1:0] gnt_o
+);
+
+  localparam int unsigned REQ_IDX_W = $clog2(SPAD_REQUESTERS);
+
+  logic [REQ_IDX_W-1:0] prio_d, prio_q;
+  logic [REQ_IDX_W-1:0] winner;
+  logic                 found;
+
+  // first requester at or after the priority pointer
+  always_comb begin
+    gnt_o  = '0;
+    winner = prio_q;
+    found  = 1'b0;
+    for (int unsigned k = 0; k < SPAD_REQUESTERS; k++) begin
+      logic [REQ_IDX_W-1:0] idx;
+      idx = prio_q + REQ_IDX_W'(k);
+      if (!found && req_i[idx]) begin
+        found       = 1'b1;
+        winner      = idx;
+        gnt_o[idx]  = 1'b1;
+      end
+    end
+  end
+
+  assign prio_d = found ? winner + REQ_IDX_W'(1'b1) : prio_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prio_q <= '0;
+    end else begin
+      prio_q <= prio_d;
+    end
+  end
+
+  `MXU_ASSERT(spad_arb_onehot, $onehot0(gnt_o))
+  `MXU_ASSERT(spad_arb_gnt_has_req, (gnt_o & ~req_i) == '0)
+  `MXU_ASSERT(spad_arb_work_conserving, (req_i != '0) |-> (gnt_o != '0))
+
+`ifndef SYNTHESIS
+  // consecutive cycles each requester has waited, for the fairness bound
+  logic [SPAD_REQUESTERS-1:0][1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < SPAD_REQUESTERS; r++) begin
+        if (req_i[r] && !gnt_o[r]) begin
+          wait_q[r] <= wait_q[r] + 2'd1;
+        end else begin
+          wait_q[r] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < SPAD_REQUESTERS; r++) begin : g_fair
+    `MXU_ASSERT(spad_arb_fair, (req_i[r] && (wait_q[r] == 2'd3)) |-> gnt_o[r])
+  end
+`endif
+
+endmodule
