@@ -1,0 +1,1 @@
+rtl/acc/mxu_acc.sv

@@ -1,0 +1,125 @@
+`include "mxu_assert.svh"
+
+module mxu_acc
+  import mxu_pkg::*;
+#(
+  parameter  int unsigned ROWS  = 8,
+  localparam int unsigned SLOTS = ROWS * COLS
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // math port
+  input  acc_rd_t             math_rd_i,
+  output slot_t   [SLOTS-1:0] math_rd_data_o,
+  // the write's format and last flag serve the sequencer only
+  // verilator lint_off UNUSEDSIGNAL
+  input  acc_wr_t             math_wr_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  slot_t   [SLOTS-1:0] math_wr_data_i,
+
+  // pack port
+  input  acc_rd_t             pack_rd_i,
+  output logic                pack_rd_gnt_o,
+  output logic                pack_rvalid_o,
+  output slot_t   [SLOTS-1:0] pack_rd_data_o
+);
+
+  localparam int unsigned ROW_BITS = SLOTS * SLOT_W;
+
+  typedef logic [ROW_BITS-1:0] row_t;
+  typedef slot_t [SLOTS-1:0] block_t;
+
+  // pack arbitration, math always wins
+  logic pack_math_rd_clash;
+  logic pack_math_wr_clash;
+
+  assign pack_math_rd_clash = math_rd_i.valid && (math_rd_i.half == pack_rd_i.half);
+  assign pack_math_wr_clash = math_wr_i.valid && (math_wr_i.half == pack_rd_i.half)
+                           && (math_wr_i.block == pack_rd_i.block);
+  assign pack_rd_gnt_o = pack_rd_i.valid && !pack_math_rd_clash && !pack_math_wr_clash;
+
+  // halves
+  logic [ACC_HALVES-1:0]                  rd_en;
+  logic [ACC_HALVES-1:0][ACC_BLOCK_W-1:0] rd_addr;
+  logic [ACC_HALVES-1:0]                  wr_en;
+  row_t [ACC_HALVES-1:0]                  rd_data;
+  logic [ACC_HALVES-1:0]                  math_uses;
+  logic [ACC_HALVES-1:0]                  pack_uses;
+
+  for (genvar h = 0; h < ACC_HALVES; h++) begin : g_half
+    localparam logic HALF = (h == 1);
+
+    assign math_uses[h] = math_rd_i.valid && (math_rd_i.half == HALF);
+    assign pack_uses[h] = pack_rd_gnt_o && (pack_rd_i.half == HALF);
+    assign rd_en[h]     = math_uses[h] || pack_uses[h];
+    assign rd_addr[h]   = math_uses[h] ? math_rd_i.block : pack_rd_i.block;
+    assign wr_en[h]     = math_wr_i.valid && (math_wr_i.half == HALF);
+
+    mxu_ram_1r1w #(
+      .DEPTH(ACC_BLOCKS),
+      .WIDTH(ROW_BITS)
+    ) u_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (rd_en[h]),
+      .rd_addr_i(rd_addr[h]),
+      .rd_data_o(rd_data[h]),
+      .wr_en_i  (wr_en[h]),
+      .wr_addr_i(math_wr_i.block),
+      .wr_data_i(row_t'(math_wr_data_i))
+    );
+
+    `MXU_ASSERT(acc_no_same_row_rd_wr, !(rd_en[h] && wr_en[h] && (rd_addr[h] == math_wr_i.block)))
+  end
+
+  // second read cycle, half select and output register
+  logic   math_rd_valid_q;
+  logic   math_rd_half_q;
+  logic   pack_rd_valid_q;
+  logic   pack_rd_half_q;
+  logic   pack_rvalid_q;
+  block_t math_rd_data_q;
+  block_t pack_rd_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      math_rd_valid_q <= 1'b0;
+      math_rd_half_q  <= 1'b0;
+      pack_rd_valid_q <= 1'b0;
+      pack_rd_half_q  <= 1'b0;
+      pack_rvalid_q   <= 1'b0;
+    end else begin
+      math_rd_valid_q <= math_rd_i.valid;
+      pack_rd_valid_q <= pack_rd_gnt_o;
+      pack_rvalid_q   <= pack_rd_valid_q;
+      if (math_rd_i.valid) begin
+        math_rd_half_q <= math_rd_i.half;
+      end
+      if (pack_rd_gnt_o) begin
+        pack_rd_half_q <= pack_rd_i.half;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (math_rd_valid_q) begin
+      math_rd_data_q <= block_t'(rd_data[math_rd_half_q]);
+    end
+    if (pack_rd_valid_q) begin
+      pack_rd_data_q <= block_t'(rd_data[pack_rd_half_q]);
+    end
+  end
+
+  assign math_rd_data_o = math_rd_data_q;
+  assign pack_rvalid_o  = pack_rvalid_q;
+  assign pack_rd_data_o = pack_rd_data_q;
+
+  // port sharing
+  `MXU_ASSERT_KNOWN(acc_ctrl_known, {math_rd_i.valid, math_wr_i.valid, pack_rd_i.valid})
+  `MXU_ASSERT(acc_math_rd_known, math_rd_i.valid |-> !$isunknown({math_rd_i.half, math_rd_i.block}))
+  `MXU_ASSERT(acc_math_wr_known, math_wr_i.valid |-> !$isunknown({math_wr_i.half, math_wr_i.block}))
+  `MXU_ASSERT(acc_pack_rd_known, pack_rd_i.valid |-> !$isunknown({pack_rd_i.half, pack_rd_i.block}))
+  `MXU_ASSERT(acc_one_reader_per_half, (math_uses & pack_uses) == '0)
+
+endmodule

@@ -1,0 +1,209 @@
+`include "mxu_assert.svh"
+
+module mxu_seq
+  import mxu_pkg::*;
+#(
+  parameter int unsigned ROWS = 8,
+  parameter int unsigned INFLIGHT_W = 5,
+  localparam int unsigned TILE_W = $clog2(A_TILES),
+  localparam int unsigned BLOCK_W = $clog2(B_BLOCKS),
+  localparam int unsigned ROW_W = $clog2(KDIM)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // command handshake
+  input  cmd_t  cmd_i,
+  input  logic  cmd_start_i,
+  output logic  cmd_ready_o,
+  output logic  done_valid_o,
+  output done_t done_o,
+  input  logic  done_ready_i,
+  output logic  busy_o,
+
+  // operand file
+  output logic               srf_rd_en_o,
+  output logic [ TILE_W-1:0] srf_rd_a_tile_o,
+  output logic [BLOCK_W-1:0] srf_rd_b_block_o,
+  output logic [  ROW_W-1:0] srf_rd_a_row_o,
+  input  logic               srf_rd_ready_i,
+  output logic               srf_release_o,
+
+  // math pipeline
+  output math_issue_t issue_o,
+  // the write's format is not needed while nothing is forwarded
+  // verilator lint_off UNUSEDSIGNAL
+  input  acc_wr_t     acc_wr_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output math_perf_t  perf_o
+);
+
+  localparam int unsigned DONE_DEPTH = 8;
+  localparam int unsigned DONE_PTR_W = $clog2(DONE_DEPTH);
+  localparam int unsigned DONE_COUNT_W = DONE_PTR_W + 1;
+
+  // loops and addresses
+  logic                      next_valid;
+  logic                      instr_valid;
+  math_issue_t               instr;
+  logic        [ TILE_W-1:0] a_tile;
+  logic        [BLOCK_W-1:0] b_block;
+  logic        [  ROW_W-1:0] a_row;
+  logic                      instr_release;
+  logic                      fire;
+
+  mxu_seq_loop #(
+    .ROWS(ROWS)
+  ) u_loop (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .cmd_i       (cmd_i),
+    .cmd_start_i (cmd_start_i),
+    .next_valid_o(next_valid),
+    .valid_o     (instr_valid),
+    .instr_o     (instr),
+    .a_tile_o    (a_tile),
+    .b_block_o   (b_block),
+    .a_row_o     (a_row),
+    .release_o   (instr_release),
+    .advance_i   (fire)
+  );
+
+  // accumulator writes in flight
+  logic land;
+  logic query_inflight;
+  logic query_full;
+  logic any_inflight;
+
+  assign land = acc_wr_i.valid;
+
+  mxu_seq_hazard #(
+    .COUNT_W(INFLIGHT_W)
+  ) u_hazard (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .issue_i         (fire),
+    .issue_half_i    (instr.half),
+    .issue_block_i   (instr.block),
+    .land_i          (land),
+    .land_half_i     (acc_wr_i.half),
+    .land_block_i    (acc_wr_i.block),
+    .query_half_i    (instr.half),
+    .query_block_i   (instr.block),
+    .query_inflight_o(query_inflight),
+    .query_full_o    (query_full),
+    .any_inflight_o  (any_inflight)
+  );
+
+  // issue
+  logic bank_wait;
+  logic hazard_wait;
+
+  assign bank_wait   = !srf_rd_ready_i;
+  assign hazard_wait = (!instr.clear && query_inflight) || query_full;
+  assign fire        = instr_valid && !bank_wait && !hazard_wait;
+
+  always_comb begin
+    issue_o       = instr;
+    issue_o.valid = fire;
+  end
+
+  assign srf_rd_en_o      = fire;
+  assign srf_rd_a_tile_o  = a_tile;
+  assign srf_rd_b_block_o = b_block;
+  assign srf_rd_a_row_o   = a_row;
+  assign srf_release_o    = fire && instr_release;
+
+  // completion, in command order
+  done_t      [  DONE_DEPTH-1:0] done_q;
+  logic       [  DONE_PTR_W-1:0] head_q;
+  logic       [  DONE_PTR_W-1:0] tail_q;
+  logic       [DONE_COUNT_W-1:0] count_q;
+  logic       [DONE_COUNT_W-1:0] landed_q;
+  logic                          land_last;
+  logic                          accept;
+  done_t                         done_new;
+
+  // only the head's completion fields feed logic here, the rest is checked below
+  // verilator lint_off UNUSEDSIGNAL
+  math_cmd_t                     cmd;
+  math_spec_t                    spec;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign cmd       = math_cmd_t'(cmd_i);
+  assign spec      = math_spec_t'(cmd.head.spec);
+  assign land_last = acc_wr_i.valid && acc_wr_i.last;
+  assign accept    = done_valid_o && done_ready_i;
+
+  always_comb begin
+    done_new          = '0;
+    done_new.post_en  = cmd.head.post_en;
+    done_new.post_sem = cmd.head.post_sem;
+    done_new.irq      = cmd.head.irq;
+    done_new.tag      = cmd.head.tag;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q   <= '0;
+      head_q   <= '0;
+      tail_q   <= '0;
+      count_q  <= '0;
+      landed_q <= '0;
+    end else begin
+      if (cmd_start_i) begin
+        done_q[tail_q] <= done_new;
+        tail_q         <= tail_q + 1'b1;
+      end
+      if (accept) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q  <= count_q + DONE_COUNT_W'(cmd_start_i) - DONE_COUNT_W'(accept);
+      landed_q <= landed_q + DONE_COUNT_W'(land_last) - DONE_COUNT_W'(accept);
+    end
+  end
+
+  assign done_valid_o = (landed_q != '0);
+  assign done_o       = done_q[head_q];
+  assign busy_o       = (count_q != '0);
+  assign cmd_ready_o  = !next_valid && (count_q != DONE_COUNT_W'(DONE_DEPTH));
+
+  // performance events
+  always_comb begin
+    perf_o              = '0;
+    perf_o.active       = instr_valid || next_valid || any_inflight;
+    perf_o.issue        = fire;
+    perf_o.stall_bank   = instr_valid && bank_wait;
+    perf_o.stall_hazard = instr_valid && !bank_wait && hazard_wait;
+  end
+
+  // command handshake
+  `MXU_ASSERT_KNOWN(seq_ctrl_known, {cmd_start_i, done_ready_i, srf_rd_ready_i, acc_wr_i.valid})
+  `MXU_ASSERT(seq_start_ready, cmd_start_i |-> cmd_ready_o)
+  `MXU_ASSERT(seq_done_held, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
+  `MXU_ASSERT(seq_land_expected, land_last |-> (landed_q < count_q))
+
+  // commands arrive validated
+  logic cmd_counts_legal;
+  logic cmd_shape_legal;
+
+  assign cmd_counts_legal = (cmd.passes inside {[1 : 4]}) && (cmd.m_count inside {[1 : 8]})
+                         && (cmd.n_count inside {[1 : 4]}) && (cmd.k_steps != '0);
+
+  always_comb begin
+    if (spec.op == MOP_MATMUL) begin
+      cmd_shape_legal = (32'(cmd.a_base) < A_TILES);
+    end else begin
+      cmd_shape_legal = (cmd.n_count == 3'd1) && (32'(cmd.a_base) < A_TILES * KDIM / ROWS)
+                     && ((spec.op == MOP_ELWMUL) || (cmd.passes == 3'd1));
+    end
+  end
+
+  `MXU_ASSERT(seq_cmd_legal, cmd_start_i |-> cmd_counts_legal && cmd_shape_legal)
+
+  // issue rules
+  `MXU_ASSERT(seq_read_ready, srf_rd_en_o |-> srf_rd_ready_i)
+  `MXU_ASSERT(seq_release_on_issue, srf_release_o |-> srf_rd_en_o)
+  `MXU_ASSERT(seq_no_stale_read, issue_o.valid && !issue_o.clear |-> !query_inflight)
+
+endmodule

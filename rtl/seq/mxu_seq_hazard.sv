@@ -1,0 +1,76 @@
+`include "mxu_assert.svh"
+
+module mxu_seq_hazard
+  import mxu_pkg::*;
+#(
+  parameter int unsigned COUNT_W = 5
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // a write enters the pipeline
+  input logic                   issue_i,
+  input logic                   issue_half_i,
+  input logic [ACC_BLOCK_W-1:0] issue_block_i,
+
+  // a write reaches the accumulator
+  input logic                   land_i,
+  input logic                   land_half_i,
+  input logic [ACC_BLOCK_W-1:0] land_block_i,
+
+  // block of the next instruction
+  input  logic                   query_half_i,
+  input  logic [ACC_BLOCK_W-1:0] query_block_i,
+  output logic                   query_inflight_o,
+  output logic                   query_full_o,
+  output logic                   any_inflight_o
+);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // writes in flight per block
+  count_t [ACC_HALVES-1:0][ACC_BLOCKS-1:0] count_d;
+  count_t [ACC_HALVES-1:0][ACC_BLOCKS-1:0] count_q;
+  logic   [ACC_HALVES-1:0][ACC_BLOCKS-1:0] inflight;
+
+  always_comb begin
+    logic inc;
+    logic dec;
+    for (int unsigned h = 0; h < ACC_HALVES; h++) begin
+      for (int unsigned b = 0; b < ACC_BLOCKS; b++) begin
+        inc = issue_i && (issue_half_i == (h == 1)) && (issue_block_i == ACC_BLOCK_W'(b));
+        dec = land_i && (land_half_i == (h == 1)) && (land_block_i == ACC_BLOCK_W'(b));
+        case ({
+          inc, dec
+        })
+          2'b10:   count_d[h][b] = count_q[h][b] + 1'b1;
+          2'b01:   count_d[h][b] = count_q[h][b] - 1'b1;
+          default: count_d[h][b] = count_q[h][b];
+        endcase
+        inflight[h][b] = (count_q[h][b] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  assign query_inflight_o = inflight[query_half_i][query_block_i];
+  assign query_full_o     = (count_q[query_half_i][query_block_i] == '1);
+  assign any_inflight_o   = |inflight;
+
+  // counter range
+  `MXU_ASSERT(seq_hazard_no_underflow, land_i |-> inflight[land_half_i][land_block_i])
+  logic issue_lands;
+
+  assign issue_lands = land_i && (land_half_i == issue_half_i) && (land_block_i == issue_block_i);
+
+  `MXU_ASSERT(seq_hazard_no_overflow,
+              issue_i && !issue_lands |-> (count_q[issue_half_i][issue_block_i] != '1))
+
+endmodule

@@ -1,0 +1,275 @@
+`include "mxu_assert.svh"
+
+module mxu_seq_loop
+  import mxu_pkg::*;
+#(
+  parameter int unsigned ROWS = 8,
+  localparam int unsigned TILE_W = $clog2(A_TILES),
+  localparam int unsigned BLOCK_W = $clog2(B_BLOCKS),
+  localparam int unsigned ROW_W = $clog2(KDIM)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // command capture
+  input  cmd_t cmd_i,
+  input  logic cmd_start_i,
+  output logic next_valid_o,
+
+  // instruction at the head of the loops
+  output logic                      valid_o,
+  output math_issue_t               instr_o,
+  output logic        [ TILE_W-1:0] a_tile_o,
+  output logic        [BLOCK_W-1:0] b_block_o,
+  output logic        [  ROW_W-1:0] a_row_o,
+  output logic                      release_o,
+  input  logic                      advance_i
+);
+
+  // element-wise A operands are addressed in sub-blocks of ROWS rows
+  localparam int unsigned SUB_BLOCKS = A_TILES * KDIM / ROWS;
+  localparam int unsigned SUB_W = $clog2(SUB_BLOCKS);
+  localparam int unsigned ROW_SHIFT = $clog2(ROWS);
+  localparam int unsigned PASSES_MAX = 4;
+  localparam int unsigned M_MAX = 8;
+  localparam int unsigned N_MAX = 4;
+  localparam int unsigned PASS_W = $clog2(PASSES_MAX);
+  localparam int unsigned M_W = $clog2(M_MAX);
+  localparam int unsigned N_W = $clog2(N_MAX);
+  localparam int unsigned STEP_W = 16;
+
+  if ((ROWS & (ROWS - 1)) != 0 || ROWS > KDIM) begin : g_rows_check
+    $error("ROWS must be a power of two no larger than %0d", KDIM);
+  end
+
+  typedef struct packed {
+    math_op_e               op;
+    opnd_fmt_e              opnd_fmt;
+    acc_fmt_e               acc_fmt;
+    logic                   clear;
+    logic                   release_step;
+    logic                   half;
+    logic                   elw;
+    logic [PASS_W-1:0]      pass_last;
+    logic [M_W-1:0]         m_last;
+    logic [N_W-1:0]         n_last;
+    logic [STEP_W-1:0]      step_last;
+    logic [SUB_W-1:0]       a_base;
+    logic [SUB_W-1:0]       a_stride;
+    logic [BLOCK_W-1:0]     b_base;
+    logic [BLOCK_W-1:0]     b_stride;
+    logic [ACC_BLOCK_W-1:0] acc_base;
+    logic [ACC_BLOCK_W-1:0] m_stride;
+    logic [ACC_BLOCK_W-1:0] n_stride;
+  } loop_cfg_t;
+
+  // decode, reserved bits ignored
+  // verilator lint_off UNUSEDSIGNAL
+  math_cmd_t  cmd;
+  // verilator lint_on UNUSEDSIGNAL
+  math_spec_t spec;
+  loop_cfg_t  next_d;
+
+  assign cmd  = math_cmd_t'(cmd_i);
+  assign spec = math_spec_t'(cmd.head.spec);
+
+  always_comb begin
+    next_d.op           = spec.op;
+    next_d.opnd_fmt     = spec.opnd_fmt;
+    next_d.acc_fmt      = spec.acc_fmt;
+    next_d.clear        = spec.clear;
+    next_d.release_step = spec.release_step;
+    next_d.half         = cmd.half;
+    next_d.elw          = (spec.op != MOP_MATMUL);
+    next_d.pass_last    = PASS_W'(cmd.passes - 1'b1);
+    next_d.m_last       = M_W'(cmd.m_count - 1'b1);
+    next_d.n_last       = next_d.elw ? '0 : N_W'(cmd.n_count - 1'b1);
+    next_d.step_last    = cmd.k_steps - 1'b1;
+    next_d.a_base       = cmd.a_base[SUB_W-1:0];
+    next_d.a_stride     = cmd.a_stride[SUB_W-1:0];
+    next_d.b_base       = cmd.b_base;
+    next_d.b_stride     = cmd.b_stride;
+    next_d.acc_base     = cmd.acc_base;
+    next_d.m_stride     = cmd.m_stride;
+    next_d.n_stride     = cmd.n_stride;
+  end
+
+  // next command, taken when the current one issues its last instruction
+  logic      next_valid_q;
+  loop_cfg_t next_q;
+  logic      load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_q       <= '0;
+    end else begin
+      if (cmd_start_i) begin
+        next_valid_q <= 1'b1;
+        next_q       <= next_d;
+      end else if (load) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign next_valid_o = next_valid_q;
+
+  // loop state
+  logic                        valid_d;
+  logic                        valid_q;
+  loop_cfg_t                   cfg_d;
+  loop_cfg_t                   cfg_q;
+  logic      [        N_W-1:0] n_d;
+  logic      [        N_W-1:0] n_q;
+  logic      [        M_W-1:0] m_d;
+  logic      [        M_W-1:0] m_q;
+  logic      [     PASS_W-1:0] pass_d;
+  logic      [     PASS_W-1:0] pass_q;
+  logic      [     STEP_W-1:0] steps_left_d;
+  logic      [     STEP_W-1:0] steps_left_q;
+  logic                        first_d;
+  logic                        first_q;
+  logic      [      SUB_W-1:0] a_d;
+  logic      [      SUB_W-1:0] a_q;
+  logic      [    BLOCK_W-1:0] b_d;
+  logic      [    BLOCK_W-1:0] b_q;
+  logic      [ACC_BLOCK_W-1:0] acc_row_d;
+  logic      [ACC_BLOCK_W-1:0] acc_row_q;
+  logic      [ACC_BLOCK_W-1:0] acc_d;
+  logic      [ACC_BLOCK_W-1:0] acc_q;
+
+  // loop ends
+  logic                        wrap_n;
+  logic                        wrap_m;
+  logic                        wrap_pass;
+  logic                        wrap_step;
+  logic                        end_pass;
+  logic                        end_step;
+  logic                        end_cmd;
+  logic                        a_wrap;
+
+  assign wrap_n    = (n_q == cfg_q.n_last);
+  assign wrap_m    = (m_q == cfg_q.m_last);
+  assign wrap_pass = (pass_q == cfg_q.pass_last);
+  assign wrap_step = (steps_left_q == '0);
+  assign end_pass  = wrap_n && wrap_m;
+  assign end_step  = end_pass && wrap_pass;
+  assign end_cmd   = end_step && wrap_step;
+
+  // the A address follows n for MATMUL and m for element-wise operations
+  assign a_wrap = cfg_q.elw ? wrap_m : wrap_n;
+
+  assign load = next_valid_q && (!valid_q || (advance_i && end_cmd));
+
+  always_comb begin
+    valid_d      = valid_q;
+    cfg_d        = cfg_q;
+    n_d          = n_q;
+    m_d          = m_q;
+    pass_d       = pass_q;
+    steps_left_d = steps_left_q;
+    first_d      = first_q;
+    a_d          = a_q;
+    b_d          = b_q;
+    acc_row_d    = acc_row_q;
+    acc_d        = acc_q;
+
+    if (load) begin
+      valid_d      = 1'b1;
+      cfg_d        = next_q;
+      n_d          = '0;
+      m_d          = '0;
+      pass_d       = '0;
+      steps_left_d = next_q.step_last;
+      first_d      = 1'b1;
+      a_d          = next_q.a_base;
+      b_d          = next_q.b_base;
+      acc_row_d    = next_q.acc_base;
+      acc_d        = next_q.acc_base;
+    end else if (advance_i) begin
+      if (end_cmd) begin
+        valid_d = 1'b0;
+      end
+
+      // n loop
+      n_d   = wrap_n ? '0 : n_q + 1'b1;
+      acc_d = acc_q + cfg_q.n_stride;
+      a_d   = a_wrap ? cfg_q.a_base : a_q + cfg_q.a_stride;
+
+      // m loop
+      if (wrap_n) begin
+        m_d       = wrap_m ? '0 : m_q + 1'b1;
+        b_d       = wrap_m ? cfg_q.b_base : b_q + cfg_q.b_stride;
+        acc_row_d = wrap_m ? cfg_q.acc_base : acc_row_q + cfg_q.m_stride;
+        acc_d     = acc_row_d;
+      end
+
+      // pass and step loops
+      if (end_pass) begin
+        pass_d  = wrap_pass ? '0 : pass_q + 1'b1;
+        first_d = 1'b0;
+      end
+      if (end_step) begin
+        steps_left_d = steps_left_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= 1'b0;
+      cfg_q        <= '0;
+      n_q          <= '0;
+      m_q          <= '0;
+      pass_q       <= '0;
+      steps_left_q <= '0;
+      first_q      <= 1'b0;
+      a_q          <= '0;
+      b_q          <= '0;
+      acc_row_q    <= '0;
+      acc_q        <= '0;
+    end else begin
+      valid_q      <= valid_d;
+      cfg_q        <= cfg_d;
+      n_q          <= n_d;
+      m_q          <= m_d;
+      pass_q       <= pass_d;
+      steps_left_q <= steps_left_d;
+      first_q      <= first_d;
+      a_q          <= a_d;
+      b_q          <= b_d;
+      acc_row_q    <= acc_row_d;
+      acc_q        <= acc_d;
+    end
+  end
+
+  // instruction
+  assign valid_o = valid_q;
+
+  always_comb begin
+    instr_o          = '0;
+    instr_o.valid    = valid_q;
+    instr_o.op       = cfg_q.op;
+    instr_o.opnd_fmt = cfg_q.opnd_fmt;
+    instr_o.acc_fmt  = cfg_q.acc_fmt;
+    instr_o.phase    = pass_q;
+    instr_o.clear    = cfg_q.clear && first_q;
+    instr_o.half     = cfg_q.half;
+    instr_o.block    = acc_q;
+    instr_o.last     = end_cmd;
+  end
+
+  // an element-wise sub-block number holds the tile above the row group
+  assign a_tile_o  = cfg_q.elw ? a_q[SUB_W-1-:TILE_W] : a_q[TILE_W-1:0];
+  assign a_row_o   = cfg_q.elw ? ROW_W'(a_q) << ROW_SHIFT : '0;
+  assign b_block_o = b_q;
+  assign release_o = end_step && cfg_q.release_step;
+
+  `MXU_ASSERT(seq_loop_start_free, cmd_start_i |-> !next_valid_q)
+  `MXU_ASSERT(seq_loop_advance_valid, advance_i |-> valid_q)
+  `MXU_ASSERT(seq_loop_n_range, valid_q |-> (n_q <= cfg_q.n_last))
+  `MXU_ASSERT(seq_loop_m_range, valid_q |-> (m_q <= cfg_q.m_last))
+  `MXU_ASSERT(seq_loop_pass_range, valid_q |-> (pass_q <= cfg_q.pass_last))
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/seq/mxu_seq_loop.sv
+rtl/seq/mxu_seq_hazard.sv
+rtl/seq/mxu_seq.sv

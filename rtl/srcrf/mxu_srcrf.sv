@@ -1,0 +1,263 @@
+`include "mxu_assert.svh"
+
+module mxu_srcrf
+  import mxu_pkg::*;
+#(
+  parameter int unsigned ROWS = 8,
+  localparam int unsigned TILE_W = $clog2(A_TILES),
+  localparam int unsigned BLOCK_W = $clog2(B_BLOCKS),
+  localparam int unsigned ROW_W = $clog2(KDIM)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // unpacker writes and step handshake
+  input  srf_wr_t [UNPACK_WR_ROWS-1:0] a_wr_i,
+  input  srf_wr_t [UNPACK_WR_ROWS-1:0] b_wr_i,
+  input  logic                         a_step_done_i,
+  input  logic                         b_step_done_i,
+  output logic                         a_free_o,
+  output logic                         b_free_o,
+
+  // math read and release
+  input  logic                             rd_en_i,
+  input  logic     [ TILE_W-1:0]           rd_a_tile_i,
+  input  logic     [BLOCK_W-1:0]           rd_b_block_i,
+  input  logic     [  ROW_W-1:0]           rd_a_row_i,
+  output logic                             rd_ready_o,
+  input  logic                             release_i,
+  output operand_t [   KDIM-1:0][COLS-1:0] a_tile_o,
+  output operand_t [   ROWS-1:0][COLS-1:0] b_block_o,
+  output operand_t [   ROWS-1:0][COLS-1:0] a_elw_o
+);
+
+  localparam int unsigned BANK_W = $clog2(SRC_BANKS);
+  localparam int unsigned WR_SLOT_W = $bits(a_wr_i[0].slot);
+  localparam int unsigned INDEX_W = $bits(a_wr_i[0].index);
+
+  if ((ROWS & (ROWS - 1)) != 0 || ROWS > KDIM) begin : g_rows_check
+    $error("ROWS must be a power of two no larger than %0d", KDIM);
+  end
+
+  typedef logic [BANK_W-1:0] bank_t;
+
+  // bank ownership
+  logic  [SRC_BANKS-1:0] a_valid_d;
+  logic  [SRC_BANKS-1:0] a_valid_q;
+  logic  [SRC_BANKS-1:0] b_valid_d;
+  logic  [SRC_BANKS-1:0] b_valid_q;
+  bank_t                 a_wr_bank_q;
+  bank_t                 b_wr_bank_q;
+  bank_t                 rd_bank_q;
+
+  always_comb begin
+    a_valid_d = a_valid_q;
+    b_valid_d = b_valid_q;
+    if (release_i) begin
+      a_valid_d[rd_bank_q] = 1'b0;
+      b_valid_d[rd_bank_q] = 1'b0;
+    end
+    if (a_step_done_i) begin
+      a_valid_d[a_wr_bank_q] = 1'b1;
+    end
+    if (b_step_done_i) begin
+      b_valid_d[b_wr_bank_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q   <= '0;
+      b_valid_q   <= '0;
+      a_wr_bank_q <= '0;
+      b_wr_bank_q <= '0;
+      rd_bank_q   <= '0;
+    end else begin
+      a_valid_q <= a_valid_d;
+      b_valid_q <= b_valid_d;
+      if (a_step_done_i) begin
+        a_wr_bank_q <= a_wr_bank_q + 1'b1;
+      end
+      if (b_step_done_i) begin
+        b_wr_bank_q <= b_wr_bank_q + 1'b1;
+      end
+      if (release_i) begin
+        rd_bank_q <= rd_bank_q + 1'b1;
+      end
+    end
+  end
+
+  assign a_free_o   = !a_valid_q[a_wr_bank_q];
+  assign b_free_o   = !b_valid_q[b_wr_bank_q];
+  assign rd_ready_o = a_valid_q[rd_bank_q] && b_valid_q[rd_bank_q];
+
+  // A write decode, rows or columns of a tile
+  logic     [A_TILES-1:0][KDIM-1:0][COLS-1:0] a_we;
+  operand_t [A_TILES-1:0][KDIM-1:0][COLS-1:0] a_wdata;
+
+  for (genvar t = 0; t < A_TILES; t++) begin : g_a_tile
+    for (genvar k = 0; k < KDIM; k++) begin : g_a_row
+      localparam logic [WR_SLOT_W-1:0] TILE = WR_SLOT_W'(unsigned'(t));
+      localparam logic [INDEX_W-1:0] ROW = INDEX_W'(unsigned'(k));
+
+      always_comb begin
+        logic row_hit;
+        logic col_hit;
+        for (int unsigned j = 0; j < COLS; j++) begin
+          a_we[t][k][j]    = 1'b0;
+          a_wdata[t][k][j] = '0;
+          for (int unsigned p = 0; p < UNPACK_WR_ROWS; p++) begin
+            row_hit = !a_wr_i[p].column && (a_wr_i[p].index == ROW);
+            col_hit = a_wr_i[p].column && (a_wr_i[p].index == INDEX_W'(j));
+            if (a_wr_i[p].valid && (a_wr_i[p].slot == TILE) && (row_hit || col_hit)) begin
+              a_we[t][k][j]    = 1'b1;
+              a_wdata[t][k][j] = a_wdata[t][k][j] | (row_hit ? a_wr_i[p].data[j] : a_wr_i[p].data[k]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // B write decode, whole rows of a block
+  logic     [B_BLOCKS-1:0][ROWS-1:0]           b_we;
+  operand_t [B_BLOCKS-1:0][ROWS-1:0][COLS-1:0] b_wdata;
+
+  for (genvar b = 0; b < B_BLOCKS; b++) begin : g_b_block
+    localparam logic [WR_SLOT_W-1:0] BLOCK = WR_SLOT_W'(unsigned'(b));
+
+    always_comb begin
+      logic hit;
+      for (int unsigned i = 0; i < ROWS; i++) begin
+        b_we[b][i]    = 1'b0;
+        b_wdata[b][i] = '0;
+        for (int unsigned p = 0; p < UNPACK_WR_ROWS; p++) begin
+          hit = b_wr_i[p].valid && (b_wr_i[p].slot == BLOCK) && (b_wr_i[p].index == INDEX_W'(i));
+          if (hit) begin
+            b_we[b][i]    = 1'b1;
+            b_wdata[b][i] = b_wdata[b][i] | b_wr_i[p].data;
+          end
+        end
+      end
+    end
+  end
+
+  // banks
+  operand_t [SRC_BANKS-1:0][KDIM-1:0][COLS-1:0] bank_a_tile;
+  operand_t [SRC_BANKS-1:0][ROWS-1:0][COLS-1:0] bank_b_block;
+
+  for (genvar g = 0; g < SRC_BANKS; g++) begin : g_bank
+    logic                                    a_sel;
+    logic                                    b_sel;
+    logic [ A_TILES-1:0][KDIM-1:0][COLS-1:0] a_we_bank;
+    logic [B_BLOCKS-1:0][ROWS-1:0]           b_we_bank;
+
+    assign a_sel = (a_wr_bank_q == bank_t'(g));
+    assign b_sel = (b_wr_bank_q == bank_t'(g));
+
+    always_comb begin
+      for (int unsigned t = 0; t < A_TILES; t++) begin
+        for (int unsigned k = 0; k < KDIM; k++) begin
+          a_we_bank[t][k] = a_we[t][k] & {COLS{a_sel}};
+        end
+      end
+      for (int unsigned b = 0; b < B_BLOCKS; b++) begin
+        b_we_bank[b] = b_we[b] & {ROWS{b_sel}};
+      end
+    end
+
+    mxu_srcrf_bank #(
+      .ROWS(ROWS)
+    ) u_bank (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .a_we_i      (a_we_bank),
+      .a_wdata_i   (a_wdata),
+      .b_we_i      (b_we_bank),
+      .b_wdata_i   (b_wdata),
+      .rd_a_tile_i (rd_a_tile_i),
+      .rd_b_block_i(rd_b_block_i),
+      .a_tile_o    (bank_a_tile[g]),
+      .b_block_o   (bank_b_block[g])
+    );
+
+    `MXU_ASSERT(srcrf_owned_a_kept, a_valid_q[g] |-> !(|a_we_bank))
+    `MXU_ASSERT(srcrf_owned_b_kept, b_valid_q[g] |-> !(|b_we_bank))
+  end
+
+  // read port, registered
+  operand_t [ KDIM-1:0][COLS-1:0] a_tile_d;
+  operand_t [ ROWS-1:0][COLS-1:0] a_elw_d;
+  logic     [ROW_W-1:0]           elw_base;
+  operand_t [ KDIM-1:0][COLS-1:0] a_tile_q;
+  operand_t [ ROWS-1:0][COLS-1:0] b_block_q;
+  operand_t [ ROWS-1:0][COLS-1:0] a_elw_q;
+
+  assign a_tile_d = bank_a_tile[rd_bank_q];
+
+  // element-wise rows start at a multiple of ROWS, so the low row bits are constant
+  assign elw_base = rd_a_row_i & ~ROW_W'(ROWS - 1);
+
+  always_comb begin
+    for (int unsigned i = 0; i < ROWS; i++) begin
+      a_elw_d[i] = a_tile_d[elw_base|ROW_W'(i)];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) begin
+      a_tile_q  <= a_tile_d;
+      b_block_q <= bank_b_block[rd_bank_q];
+      a_elw_q   <= a_elw_d;
+    end
+  end
+
+  assign a_tile_o  = a_tile_q;
+  assign b_block_o = b_block_q;
+  assign a_elw_o   = a_elw_q;
+
+  // write and read rules
+  logic a_wr_any;
+  logic b_wr_any;
+  logic a_wr_bad;
+  logic b_wr_bad;
+  logic a_overlap;
+  logic b_overlap;
+
+  always_comb begin
+    a_wr_any  = 1'b0;
+    b_wr_any  = 1'b0;
+    a_wr_bad  = 1'b0;
+    b_wr_bad  = 1'b0;
+    a_overlap = 1'b0;
+    b_overlap = 1'b0;
+    for (int unsigned p = 0; p < UNPACK_WR_ROWS; p++) begin
+      a_wr_any |= a_wr_i[p].valid;
+      b_wr_any |= b_wr_i[p].valid;
+      a_wr_bad |= a_wr_i[p].valid && (32'(a_wr_i[p].slot) >= A_TILES);
+      b_wr_bad |= b_wr_i[p].valid && (b_wr_i[p].column || (32'(b_wr_i[p].index) >= ROWS));
+      for (int unsigned q = p + 1; q < UNPACK_WR_ROWS; q++) begin
+        a_overlap |= a_wr_i[p].valid && a_wr_i[q].valid && (a_wr_i[p].slot == a_wr_i[q].slot)
+                   && ((a_wr_i[p].column != a_wr_i[q].column) || (a_wr_i[p].index == a_wr_i[q].index));
+        b_overlap |= b_wr_i[p].valid && b_wr_i[q].valid && (b_wr_i[p].slot == b_wr_i[q].slot)
+                   && (b_wr_i[p].index == b_wr_i[q].index);
+      end
+    end
+  end
+
+  `MXU_ASSERT_KNOWN(srcrf_ctrl_known, {a_step_done_i, b_step_done_i, rd_en_i, release_i})
+  `MXU_ASSERT_KNOWN(srcrf_wr_known, {a_wr_any, b_wr_any})
+  `MXU_ASSERT(srcrf_a_write_owned, a_wr_any |-> a_free_o)
+  `MXU_ASSERT(srcrf_b_write_owned, b_wr_any |-> b_free_o)
+  `MXU_ASSERT(srcrf_a_step_free, a_step_done_i |-> a_free_o)
+  `MXU_ASSERT(srcrf_b_step_free, b_step_done_i |-> b_free_o)
+  `MXU_ASSERT(srcrf_a_write_range, !a_wr_bad)
+  `MXU_ASSERT(srcrf_b_write_range, !b_wr_bad)
+  `MXU_ASSERT(srcrf_a_write_once, !a_overlap)
+  `MXU_ASSERT(srcrf_b_write_once, !b_overlap)
+  `MXU_ASSERT(srcrf_read_ready, rd_en_i |-> rd_ready_o)
+  `MXU_ASSERT(srcrf_release_ready, release_i |-> rd_ready_o)
+  `MXU_ASSERT(srcrf_read_known, rd_en_i |-> !$isunknown({rd_a_tile_i, rd_b_block_i, rd_a_row_i}))
+  `MXU_ASSERT(srcrf_elw_row_aligned, rd_en_i |-> ((rd_a_row_i & ROW_W'(ROWS - 1)) == '0))
+
+endmodule
