@@ -1,0 +1,170 @@
+`include "mxu_assert.svh"
+
+module mxu_combine_align
+  import mxu_pkg::*;
+  import mxu_math_pkg::*;
+(
+  input  logic          clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // the reset also disables the concurrent assertions, which counts as a synchronous use
+  input  logic          rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  logic          valid_i,
+  input  combine_ctrl_t ctrl_i,
+  input  lane_sum_t     r0_i,
+  input  lane_sum_t     r1_i,
+  output logic          valid_o,
+  output prep_t         prep_o
+);
+
+  localparam int unsigned FP32_LANE_SHIFT = FRAME_FRAC_FP32 - FRAME_FRAC_16;
+  localparam logic [SHIFT_W-1:0] MAX_SHIFT = '1;
+
+  typedef logic [FRAME_W-1:0] frame_t;
+  typedef logic [LANE_PART_W-1:0] part_t;
+
+  // P1: lane common exponent and each lane sum aligned to it
+  logic                    sum_of_products;
+  logic                    fp32;
+  logic   [LANE_EXP_W-1:0] exp0;
+  logic   [LANE_EXP_W-1:0] exp1;
+  logic   [LANE_EXP_W-1:0] lane_exp;
+  frame_t                  frame0;
+  frame_t                  frame1;
+
+  assign sum_of_products = (ctrl_i.op == MOP_MATMUL);
+  assign fp32            = is_fp32(ctrl_i.acc_fmt);
+
+  // element-wise ops use lane r0 alone
+  assign exp0            = r0_i.exp;
+  assign exp1            = sum_of_products ? r1_i.exp : '0;
+  assign lane_exp        = (exp1 > exp0) ? exp1 : exp0;
+
+  // lane sums carry 10 fractional bits, the fp32 frame 23
+  function automatic frame_t lane_frame(logic [LANE_SUM_W-1:0] sum, logic to_fp32);
+    frame_t wide;
+    wide = {{(FRAME_W - LANE_SUM_W) {sum[LANE_SUM_W-1]}}, sum};
+    return to_fp32 ? (wide << FP32_LANE_SHIFT) : wide;
+  endfunction
+
+  assign frame0 = lane_frame($unsigned(r0_i.sum), fp32);
+  assign frame1 = sum_of_products ? lane_frame($unsigned(r1_i.sum), fp32) : '0;
+
+  // a shift of 29 or more leaves nothing of a lane, so 31 stands for all of them
+  function automatic logic [SHIFT_W-1:0] capped_distance(logic [LANE_EXP_W-1:0] high,
+                                                         logic [LANE_EXP_W-1:0] low);
+    logic [LANE_EXP_W-1:0] distance;
+    distance = high - low;
+    return (distance > LANE_EXP_W'(MAX_SHIFT)) ? MAX_SHIFT : distance[SHIFT_W-1:0];
+  endfunction
+
+  // floor of the lane term in the lane frame and the bit just below it
+  logic [FRAME_W:0] shifted0;
+  logic [FRAME_W:0] shifted1;
+
+  assign shifted0 = $unsigned($signed({frame0, 1'b0}) >>> capped_distance(lane_exp, exp0));
+  assign shifted1 = $unsigned($signed({frame1, 1'b0}) >>> capped_distance(lane_exp, exp1));
+
+  logic                           p1_valid_q;
+  combine_ctrl_t                  p1_ctrl_q;
+  logic          [LANE_EXP_W-1:0] p1_lane_exp_q;
+  frame_t                         p1_lane0_q;
+  frame_t                         p1_lane1_q;
+  logic                           p1_round0_q;
+  logic                           p1_round1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      p1_ctrl_q     <= ctrl_i;
+      p1_lane_exp_q <= lane_exp;
+      p1_lane0_q    <= shifted0[FRAME_W:1];
+      p1_lane1_q    <= shifted1[FRAME_W:1];
+      p1_round0_q   <= shifted0[0];
+      p1_round1_q   <= shifted1[0];
+    end
+  end
+
+  // P2: lane part at the lane exponent, rounded with ties towards +inf
+  part_t lane_part;
+
+  assign lane_part = {{(LANE_PART_W - FRAME_W){p1_lane0_q[FRAME_W-1]}}, p1_lane0_q}
+                   + {{(LANE_PART_W - FRAME_W){p1_lane1_q[FRAME_W-1]}}, p1_lane1_q}
+                   + part_t'(p1_round0_q) + part_t'(p1_round1_q);
+
+  // P2: the accumulator's special values (infinity, largest fp16) as a Dst datum
+  // depend on the lane exponent only, so their alignment is prepared here
+  logic                  p2_fp32;
+  logic                  p2_fp16;
+  logic [LANE_EXP_W-1:0] special_exp;
+  logic [     MAG_W-1:0] special_sig;
+  logic                  special_major;
+  logic [   SHIFT_W-1:0] special_shift;
+  logic [       MAG_W:0] special_halves;
+  logic [     MAG_W-1:0] special_mag;
+
+  assign p2_fp32 = is_fp32(p1_ctrl_q.acc_fmt);
+  assign p2_fp16 = (p1_ctrl_q.acc_fmt == ACC_FP16);
+  assign special_exp = p2_fp16 ? FP16_MAX_EXP : INF_EXP;
+  assign special_sig    = p2_fp16 ? MAG_W'(11'h7ff)
+                        : (p2_fp32 ? (MAG_W'(1) << FRAME_FRAC_FP32) : (MAG_W'(1) << FRAME_FRAC_16));
+  assign special_major = (special_exp > p1_lane_exp_q);
+  assign special_shift = special_major ? capped_distance(special_exp, p1_lane_exp_q) : '0;
+  assign special_halves = {special_sig, 1'b0} >> capped_distance(p1_lane_exp_q, special_exp);
+  assign special_mag    = special_major ? special_sig
+                        : (special_halves[MAG_W:1] + MAG_W'(special_halves[0]));
+
+  prep_t prep_d;
+
+  always_comb begin
+    prep_d = '0;
+    prep_d.ctrl = p1_ctrl_q;
+    prep_d.lane_exp = p1_lane_exp_q;
+    prep_d.lane_part = lane_part;
+    prep_d.lane0 = p1_lane0_q;
+    prep_d.lane1 = p1_lane1_q;
+    prep_d.lane_limit = EXP_DIFF_W'(p1_lane_exp_q) + EXP_DIFF_W'(frame_frac(p1_ctrl_q.acc_fmt));
+    prep_d.special_major = special_major;
+    prep_d.special_shift = special_shift;
+    prep_d.special_new_exp = special_major ? special_exp : p1_lane_exp_q;
+    prep_d.special_mag = special_mag;
+  end
+
+  logic  p2_valid_q;
+  prep_t p2_prep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q <= 1'b0;
+    end else begin
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) begin
+      p2_prep_q <= prep_d;
+    end
+  end
+
+  assign valid_o = p2_valid_q;
+  assign prep_o  = p2_prep_q;
+
+`ifndef SYNTHESIS
+  logic int_exp_zero;
+
+  assign int_exp_zero = (r0_i.exp == '0) && (!sum_of_products || (r1_i.exp == '0));
+`endif
+
+  `MXU_ASSERT_KNOWN(align_valid_known, valid_i)
+  `MXU_ASSERT(align_ctrl_known, valid_i |-> !$isunknown(ctrl_i))
+  `MXU_ASSERT(align_int_exp_zero, valid_i && (ctrl_i.opnd_fmt == OPND_INT8) |-> int_exp_zero)
+
+endmodule

@@ -1,0 +1,10 @@
+export PLATFORM           = asap7
+export DESIGN_NAME       ?= mxu_combine
+export DESIGN_NICKNAME    = math_$(DESIGN_NAME)
+export VERILOG_FILES      = $(addprefix $(REPO_ROOT)/,$(shell grep -v '^[-+]' $(REPO_ROOT)/rtl/math/math.f))
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/common
+export SDC_FILE           = $(REPO_ROOT)/syn/math/math.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export CORNER             = WC
+export ADDER_MAP_FILE    :=
