@@ -9,7 +9,7 @@ FILELIST := rtl/mxu.f
 LINT_ROWS ?= 8 2
 export TMPDIR ?= /tmp
 
-.PHONY: all venv lint elab test formal coverage mutants synth synth-math pnr ci clean
+.PHONY: all venv lint elab test formal coverage mutants ci clean
 
 all: lint elab test
 
@@ -36,10 +36,29 @@ elab:
 	  check -assert"
 
 test: venv
-	$(PY) -m pytest -q -p no:cacheprovider dv/tests
+	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) -m pytest -q -p no:cacheprovider dv/tests
 
 formal:
-	bash formal/run.sh
+	MXU_FORMAL_DIR=$(abspath $(BUILD))/formal bash formal/run.sh
+
+# the tests again, built with line and branch coverage, then the merged report
+coverage: venv
+	rm -f $(BUILD)/coverage/*.dat
+	MXU_COVERAGE=1 MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) -m pytest -q -p no:cacheprovider dv/tests
+	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/coverage_report.py
+
+# the rows of dv/mutants/mutants.tsv whose units have passing tests of their own
+MUTANT_UNITS ?= cmd spad math
+MUTANT_JOBS ?= 4
+mutants: venv
+	$(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+
+# lint, elab, formal and the coverage run of the tests are independent, so CI runs them side by side
+ci:
+	$(MAKE) -j4 --output-sync=target lint elab formal coverage
+	$(MAKE) mutants
+
+include syn/flow.mk
 
 clean:
 	rm -rf $(BUILD)

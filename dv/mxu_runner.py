@@ -7,6 +7,7 @@ from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[1]
 BUILD_ROOT = Path(os.environ.get("MXU_BUILD_DIR", REPO / "build"))
+COVERAGE_DIR = BUILD_ROOT / "coverage"
 
 
 def read_filelist(name):
@@ -25,10 +26,34 @@ def read_filelist(name):
 
 def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=None,
         defines=None, testcase=None, seed=12345, timeout_s=None, extra_args=()):
-    """Builds (once per build_name) and runs test_module; raises when a test fails."""
-    build_dir = BUILD_ROOT / (build_name or toplevel)
+    """Builds (once per build_name) and runs test_module; raises when a test fails.
+
+    With MXU_COVERAGE=1 the model is built apart with line and user coverage, and the run
+    writes COVERAGE_DIR/<build_name>-<test_module>[-<testcase>].dat.
+    """
+    name = build_name or toplevel
+    coverage = os.environ.get("MXU_COVERAGE") == "1"
+    build_dir = BUILD_ROOT / (f"{name}-coverage" if coverage else name)
+    coverage_args = []
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
+    if coverage:
+        # toggle coverage stays off: it is not part of the sign-off figures
+        coverage_args = ["--coverage-line", "--coverage-user"]
+        cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
+        stem = "-".join([name, test_module, *cases])
+        data = COVERAGE_DIR / f"{stem}.dat"
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+        data.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{data}")
     runner = get_runner("verilator")
+    # the cocotb runner marks every signal public, which keeps Verilator from optimizing
+    # the lanes; only the toplevel's ports are needed, so the rest is turned back off
+    build_dir.mkdir(parents=True, exist_ok=True)
+    public = build_dir / "public.vlt"
+    public.write_text(f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n')
     build_args = [
+        "--no-public-flat-rw",
+        str(public),
         "-Wno-fatal",
         "--assert",
         "-Wno-WIDTHTRUNC",
@@ -39,6 +64,7 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
         "--x-initial", "unique",
         "-O2",
         "--threads", "1",
+        *coverage_args,
         *extra_args,
     ]
     runner.build(
@@ -58,7 +84,7 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
         build_dir=str(build_dir),
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"],
+        plusargs=plusargs,
         extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])},
     )
     from cocotb_tools.runner import get_results

@@ -201,6 +201,7 @@ module mxu_cmd
   `MXU_ASSERT(cmd_start_rule, (start & ~(dec_valid & eng_cmd_ready_i)) == '0)
   `MXU_ASSERT(cmd_start_needs_run, (start != '0) |-> run_i)
   `MXU_ASSERT(cmd_no_lost_post, (post_accepted & ~post_gnt) == '0)
+  `MXU_ASSERT(cmd_no_double_post, (post_gnt & ~post_accepted) == '0)
   `MXU_ASSERT(cmd_sem_wait_no_start, (eng_sem_wait_o & start) == '0)
   `MXU_ASSERT_KNOWN(cmd_engine_ctrl_known, {eng_cmd_ready_i, eng_done_valid_i, run_i})
 

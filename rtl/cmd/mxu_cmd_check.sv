@@ -91,6 +91,7 @@ module mxu_cmd_check
   assign math_count_bad = (math.passes == '0)
                        || (32'(math.passes) > MATH_PASSES_MAX)
                        || (math_add_sub && (math.passes != 3'd1))
+                       || ((math_spec.opnd_fmt == OPND_INT8) && (math.passes != 3'd1))
                        || (math.m_count == '0)
                        || (32'(math.m_count) > MATH_M_MAX)
                        || (math.n_count == '0)

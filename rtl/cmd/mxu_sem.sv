@@ -159,7 +159,69 @@ module mxu_sem
     end
   end
 
+  // grants per semaphore and the value they give
+  logic [SEM_COUNT-1:0][SUM_W-1:0] waits_granted;
+  logic [SEM_COUNT-1:0][SUM_W-1:0] posts_granted;
+  logic [SEM_COUNT-1:0][SUM_W-1:0] value_expected;
+  logic [SEM_COUNT-1:0][SUM_W-1:0] value_wide;
+  logic [SEM_COUNT-1:0]            waits_within_value;
+  logic [SEM_COUNT-1:0]            waits_refused_at_value;
+  logic [SEM_COUNT-1:0]            posts_refused_at_room;
+  logic [  ENGINES-1:0]            wait_order_kept;
+  logic [  ENGINES-1:0]            post_order_kept;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SEM_COUNT; s++) begin
+      waits_granted[s] = '0;
+      posts_granted[s] = '0;
+      waits_refused_at_value[s] = 1'b1;
+      posts_refused_at_room[s] = 1'b1;
+      for (int unsigned e = 0; e < ENGINES; e++) begin
+        if (32'(wait_sem_i[e]) == s) begin
+          waits_granted[s] = waits_granted[s] + SUM_W'(wait_gnt_o[e]);
+        end
+        if (32'(post_sem_i[e]) == s) begin
+          posts_granted[s] = posts_granted[s] + SUM_W'(post_gnt_o[e]);
+        end
+      end
+      for (int unsigned e = 0; e < ENGINES; e++) begin
+        if (wait_req_i[e] && !wait_gnt_o[e] && (32'(wait_sem_i[e]) == s)) begin
+          waits_refused_at_value[s] = write_here[s] || (waits_granted[s] == SUM_W'(value_q[s]));
+        end
+        if (post_req_i[e] && !post_gnt_o[e] && (32'(post_sem_i[e]) == s)) begin
+          posts_refused_at_room[s] = posts_granted[s] == SUM_W'(post_room[s]);
+        end
+      end
+      waits_within_value[s] = waits_granted[s] <= SUM_W'(value_q[s]);
+      value_expected[s] = SUM_W'(base_value[s]) + posts_granted[s] + SUM_W'(host_post_gnt[s])
+                        - waits_granted[s];
+      value_wide[s] = SUM_W'(value_q[s]);
+    end
+    for (int unsigned e = 0; e < ENGINES; e++) begin
+      wait_order_kept[e] = 1'b1;
+      post_order_kept[e] = 1'b1;
+      for (int unsigned f = 0; f < e; f++) begin
+        if (wait_gnt_o[e] && wait_req_i[f] && !wait_gnt_o[f] && (wait_sem_i[f] == wait_sem_i[e]))
+        begin
+          wait_order_kept[e] = 1'b0;
+        end
+        if (post_gnt_o[e] && post_req_i[f] && !post_gnt_o[f] && (post_sem_i[f] == post_sem_i[e]))
+        begin
+          post_order_kept[e] = 1'b0;
+        end
+      end
+    end
+  end
+
   `MXU_ASSERT(sem_value_in_range, value_in_range == '1)
+  `MXU_ASSERT(sem_waits_within_value, waits_within_value == '1)
+  `MXU_ASSERT(sem_value_accounting, 1'b1 |=> (value_wide == $past(value_expected)))
+  `MXU_ASSERT(sem_waits_refused_at_value, waits_refused_at_value == '1)
+  `MXU_ASSERT(sem_posts_refused_at_room, posts_refused_at_room == '1)
+  `MXU_ASSERT(sem_wait_priority, wait_order_kept == '1)
+  `MXU_ASSERT(sem_post_priority, post_order_kept == '1)
+  `MXU_ASSERT(sem_answer_each, host_valid_i |=> (host_ack_o || host_refused_o))
+  `MXU_ASSERT(sem_answer_requested, !host_valid_i |=> !(host_ack_o || host_refused_o))
   `MXU_ASSERT(sem_next_in_range, next_in_range == '1)
   `MXU_ASSERT(sem_wait_gnt_has_req, (wait_gnt_o & ~wait_req_i) == '0)
   `MXU_ASSERT(sem_post_gnt_has_req, (post_gnt_o & ~post_req_i) == '0)

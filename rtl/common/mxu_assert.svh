@@ -1,15 +1,17 @@
 `ifndef MXU_ASSERT_SVH
 `define MXU_ASSERT_SVH
 
-// concurrent checks on clk_i, off while rst_ni is low; none of them reach synthesis
+// concurrent checks on clk_i, off while rst_ni is low; none of them reach synthesis.
+// the edge at time 0 is skipped because the simulator may clock once before the
+// testbench has driven the reset
 `ifndef SYNTHESIS
 `define MXU_ASSERT(name, prop) \
-  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+  name: assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop)) \
     else $error("%m: %s failed", `"name`");
 `define MXU_ASSUME(name, prop) \
-  name: assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+  name: assume property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop));
 `define MXU_COVER(name, prop) \
-  name: cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+  name: cover property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop));
 `define MXU_ASSERT_KNOWN(name, sig) \
   `MXU_ASSERT(name, !$isunknown(sig))
 `else

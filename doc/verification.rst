@@ -1,0 +1,166 @@
+Verification
+============
+
+Sombor-MXU is verified against a transaction-level Python reference model written from this specification (dv/model). The cocotb testbenches drive the RTL in Verilator, compare every result with the model or with an independent implementation (NumPy, ml-dtypes), and run with the RTL's concurrent assertions enabled (``--assert``). SymbiYosys proves the invariants that simulation reaches least easily, and Verilator measures line and branch coverage of the RTL.
+
+Testbenches
+-----------
+
+Each testbench is a pytest entry point that builds one Verilator model through dv/mxu_runner.py and runs its cocotb tests. ``make test`` runs all of them, and ``pytest dv/tests/unit/cmd`` runs one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Testbench
+     - Design under test
+     - What the tests cover
+   * - dv/tests/unit/model
+     - reference model only
+     - Command layouts, input and output conversions against ml-dtypes, and the arithmetic model.
+   * - dv/tests/unit/cmd
+     - mxu_cmd
+     - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
+   * - dv/tests/unit/spad
+     - mxu_spad
+     - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters and a reset in mid-traffic.
+   * - dv/tests/unit/math
+     - mxu_math_array (ROWS = 8)
+     - Reset with an idle and with a busy pipeline, directed arithmetic corners, single rounding into a BF16 accumulator, random instructions over every operation, format pair and phase into shared blocks, and the error bound over 10,000 random blocks at one to four passes (run in four shards).
+   * - dv/tests/top
+     - mxu_top in mxu_tb_top
+     - End-to-end GEMM and element-wise streams, the utilization target, unpack ordering, resets in mid-traffic and after drain, DMA errors, the register map and the format conversions.
+
+Formal proofs
+-------------
+
+``make formal`` runs formal/run.sh, which runs every .sby file in formal/ with ``sby -f`` and fails unless every task of every file ends in PASS. FAIL, ERROR, UNKNOWN and a time-out are failures. A prove task uses k-induction with the stated depth, so a pass holds for every trace length. Each cover task reaches the situations that its properties are written for, which shows that the assumptions do not exclude them. The times below are wall-clock times of ``make formal`` on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 22 30
+
+   * - Job
+     - Property
+     - Size
+     - Method and result
+   * - formal/sem.sby
+     - No semaphore post is lost or counted twice, and every value stays within 0..max (table below).
+     - mxu_cmd (ROWS = 1) with its eight semaphores and five engines. The pool and the push checker are cut, so the decode registers are free inputs.
+     - k-induction, depth 6 (the step closes at 1): PASS, 51 s. Cover, depth 6: 32 of 32 reached, 34 s.
+   * - formal/srcrf.sby
+     - An operand bank is never written while math owns it.
+     - mxu_srcrf, ROWS = 1, two banks
+     - k-induction, depth 3: PASS, 136 s. Cover, depth 8: 2 of 2 reached, 112 s.
+   * - formal/seq_hazard.sby
+     - Math never reads an accumulator block while a write to it is in flight.
+     - mxu_seq, ROWS = 1, with the math array replaced by writes landing after any latency
+     - k-induction, depth 3: PASS, 20 s. Cover, depth 14: 4 of 4 reached, 15 s.
+
+In the semaphore proof the engines and the host are free inputs. The only assumptions are their protocols: an engine holds a completion and its payload until it is accepted, and the host leaves at least one idle cycle after each request. The properties are immediate assertions in formal/mxu_sem_fv.sv, checked every cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Property
+     - Concurrent assertion in the RTL
+   * - A completion with a post is accepted exactly when its post is granted, and an ungranted post is still presented in the next cycle.
+     - cmd_no_lost_post (mxu_cmd), sem_post_gnt_has_req (mxu_sem)
+   * - The value after a cycle is the value at its start, or the value written by the host, plus granted posts minus granted waits.
+     - none
+   * - The value never leaves 0..max.
+     - sem_value_in_range, sem_next_in_range
+   * - Waits granted on a semaphore never exceed its value at the start of the cycle, and none is granted on a semaphore that the host writes in that cycle.
+     - sem_no_wait_on_write only (the bound on the count has none)
+   * - Posts granted never exceed the room below max, and a post or wait is refused only when the room or the value is used up.
+     - none
+   * - Grants follow the fixed priority DMA, unpack A, unpack B, math, pack.
+     - none
+   * - Every host request is answered once, a write with value above max is refused, and a host post is refused only when the engine posts of its cycle filled the room.
+     - sem_answer_once (at most one answer)
+   * - After reset every value is 0 and every max is 15.
+     - none
+   * - A start needs a valid decode register, a ready engine and CTRL.run, and the semaphore-wait flag is raised exactly for a requested wait that is not granted.
+     - cmd_start_rule, cmd_start_needs_run, cmd_sem_wait_no_start (flag and start never together)
+
+Coverage
+--------
+
+Coverage is measured on the same testbenches. With ``MXU_COVERAGE=1`` the runner builds each model apart (folder name ending in -coverage) with ``--coverage-line --coverage-user`` and without toggle coverage, and each run writes build/coverage/<build>-<test module>[-<test cases>].dat. dv/coverage_report.py then merges the runs with ``verilator_coverage --write``, writes annotated sources with ``verilator_coverage --annotate`` into build/coverage/annotated, and prints the figures per RTL unit (a folder under rtl/) and for the whole RTL. It also writes summary.txt, uncovered.txt and excluded.txt into build/coverage. Both scripts place build/ at MXU_BUILD_DIR when it is set.
+
+::
+
+   MXU_COVERAGE=1 pytest dv/tests
+   python dv/coverage_report.py
+
+The figures count coverage points. A point is one source location, and it counts as hit when any instance in any run reached it.
+
+* Line coverage is the share of points hit among every point of Verilator's line coverage, that is every block and every branch arm.
+* Branch coverage is the share of branch arms hit. These are the points that Verilator files as branch: both arms of an if outside an else-if chain, and both arms of a conditional operator. Case items and the arms of an else-if chain are filed as blocks, so they count in line coverage only.
+* The report also gives the blocks alone, which is the figure that ``verilator_coverage --report summary`` calls line.
+* Cover properties (``MXU_COVER``) are counted apart and do not enter these figures.
+
+The report fails below 90% line or 90% branch coverage for the whole RTL. It also fails when a file of the shipped file list (rtl/mxu.f) with procedural code has no point in any run, because the total is then incomplete, and when an exclusion no longer matches any point of a measured file.
+
+Exclusions are kept in dv/coverage_exclusions.txt, one a line: a path glob from the repository root, optionally followed by ``:line``, ``:first-last`` or ``:/regex/`` on the source line, then the reason. An entry without a reason is rejected. The file holds no exclusion at present.
+
+Results
+-------
+
+The unit testbenches and the model tests were run with the assertions on, and the unit testbenches also with coverage. Every test passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Testbench
+     - Result
+   * - dv/tests/unit/model
+     - 163 tests passed (no RTL, so no coverage)
+   * - dv/tests/unit/cmd
+     - 10 tests passed
+   * - dv/tests/unit/spad
+     - 9 tests passed (random traffic at three seeds)
+   * - dv/tests/unit/math
+     - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards)
+   * - dv/tests/top
+     - not run
+
+Coverage of these runs, per RTL unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Line
+     - Branch
+     - Blocks alone
+   * - cmd
+     - 99.32% (145/146)
+     - 98.75% (79/80)
+     - 100.00% (66/66)
+   * - common
+     - 92.31% (12/13)
+     - 90.00% (9/10)
+     - 100.00% (3/3)
+   * - math
+     - 91.30% (252/276)
+     - 96.05% (146/152)
+     - 85.48% (106/124)
+   * - spad
+     - 96.05% (73/76)
+     - 96.88% (31/32)
+     - 95.45% (42/44)
+   * - measured files
+     - 94.32% (482/511)
+     - 96.72% (265/274)
+     - 91.56% (217/237)
+
+All four cover properties in these units were hit. Nineteen files of the shipped file list were not measured (the acc, csr, dma, pack, seq, srcrf and unpack units and mxu_rst_sync), so the figure for the whole RTL does not exist yet and the report exits with a failure.
+
+Not run
+-------
+
+The top-level testbench (dv/tests/top) was not run, with or without coverage, so the whole-RTL coverage target has not been measured. The mutant flow was not run.
