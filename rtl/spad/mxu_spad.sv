@@ -45,21 +45,20 @@ module mxu_spad
            1 << (GADDR_W - SPAD_BANK_W));
   end
 
-  // request register, macro and read data register
+  // access register, macro and read data register
   if (SPAD_RD_LATENCY != 3) begin : g_bad_latency
     $error("mxu_spad: the read pipeline has three stages");
   end
 
   // flattened slots
-  logic     [SPAD_SLOTS-1:0]      slot_valid;
-  gaddr_t   [SPAD_SLOTS-1:0]      slot_addr;
-  granule_t [SPAD_SLOTS-1:0]      slot_wdata;
-  logic     [SPAD_REQUESTERS-1:0] req_we;
-  logic     [SPAD_SLOTS-1:0]      slot_gnt;
-  logic     [SPAD_SLOTS-1:0]      slot_rd;
+  logic     [SPAD_SLOTS-1:0]       slot_valid;
+  gaddr_t   [SPAD_SLOTS-1:0]       slot_addr;
+  granule_t [SPAD_WRITE_SLOTS-1:0] slot_wdata;
+  logic     [SPAD_REQUESTERS-1:0]  req_we;
+  logic     [SPAD_SLOTS-1:0]       slot_gnt;
+  logic     [SPAD_SLOTS-1:0]       slot_rd;
 
   always_comb begin
-    slot_wdata = '0;
     for (int unsigned g = 0; g < UNPACK_GRANULES; g++) begin
       slot_valid[SPAD_SLOT_UNPACK_A+g] = up_valid_i[0][g];
       slot_addr[SPAD_SLOT_UNPACK_A+g]  = up_addr_i[0][g];
@@ -69,12 +68,12 @@ module mxu_spad
     for (int unsigned g = 0; g < PACK_GRANULES; g++) begin
       slot_valid[SPAD_SLOT_PACK+g] = pk_valid_i[g];
       slot_addr[SPAD_SLOT_PACK+g]  = pk_addr_i[g];
-      slot_wdata[SPAD_SLOT_PACK+g] = pk_wdata_i[g];
+      slot_wdata[g]                = pk_wdata_i[g];
     end
     for (int unsigned g = 0; g < DMA_GRANULES; g++) begin
       slot_valid[SPAD_SLOT_DMA+g] = dma_valid_i[g];
       slot_addr[SPAD_SLOT_DMA+g]  = dma_addr_i[g];
-      slot_wdata[SPAD_SLOT_DMA+g] = dma_wdata_i[g];
+      slot_wdata[PACK_GRANULES+g] = dma_wdata_i[g];
     end
   end
 
@@ -124,13 +123,9 @@ module mxu_spad
     );
   end
 
-  // read return, two stages to the macro output and one after it
-  logic     [SPAD_SLOTS-1:0]                  rd_access_q;
-  logic     [SPAD_SLOTS-1:0]                  rd_macro_q;
-  logic     [SPAD_SLOTS-1:0]                  rvalid_q;
-  logic     [SPAD_SLOTS-1:0][SPAD_BANK_W-1:0] rd_bank_access_q;
-  logic     [SPAD_SLOTS-1:0][SPAD_BANK_W-1:0] rd_bank_macro_q;
-  granule_t [SPAD_SLOTS-1:0]                  rdata_q;
+  // read return
+  logic     [SPAD_SLOTS-1:0] rvalid;
+  granule_t [SPAD_SLOTS-1:0] rdata;
 
   always_comb begin
     for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
@@ -138,51 +133,37 @@ module mxu_spad
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_access_q <= '0;
-      rd_macro_q  <= '0;
-      rvalid_q    <= '0;
-    end else begin
-      rd_access_q <= slot_rd;
-      rd_macro_q  <= rd_access_q;
-      rvalid_q    <= rd_macro_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
-      if (slot_rd[s]) begin
-        rd_bank_access_q[s] <= slot_addr[s][SPAD_BANK_W-1:0];
-      end
-      if (rd_access_q[s]) begin
-        rd_bank_macro_q[s] <= rd_bank_access_q[s];
-      end
-      if (rd_macro_q[s]) begin
-        rdata_q[s] <= bank_rdata[rd_bank_macro_q[s]];
-      end
-    end
+  for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_rdret
+    mxu_spad_rdret u_rdret (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_i        (slot_rd[s]),
+      .bank_i      (slot_addr[s][SPAD_BANK_W-1:0]),
+      .bank_rdata_i(bank_rdata),
+      .rvalid_o    (rvalid[s]),
+      .rdata_o     (rdata[s])
+    );
   end
 
   // back to the requester ports
   always_comb begin
     for (int unsigned g = 0; g < UNPACK_GRANULES; g++) begin
       up_gnt_o[0][g]    = slot_gnt[SPAD_SLOT_UNPACK_A+g];
-      up_rvalid_o[0][g] = rvalid_q[SPAD_SLOT_UNPACK_A+g];
-      up_rdata_o[0][g]  = rdata_q[SPAD_SLOT_UNPACK_A+g];
+      up_rvalid_o[0][g] = rvalid[SPAD_SLOT_UNPACK_A+g];
+      up_rdata_o[0][g]  = rdata[SPAD_SLOT_UNPACK_A+g];
       up_gnt_o[1][g]    = slot_gnt[SPAD_SLOT_UNPACK_B+g];
-      up_rvalid_o[1][g] = rvalid_q[SPAD_SLOT_UNPACK_B+g];
-      up_rdata_o[1][g]  = rdata_q[SPAD_SLOT_UNPACK_B+g];
+      up_rvalid_o[1][g] = rvalid[SPAD_SLOT_UNPACK_B+g];
+      up_rdata_o[1][g]  = rdata[SPAD_SLOT_UNPACK_B+g];
     end
     for (int unsigned g = 0; g < PACK_GRANULES; g++) begin
       pk_gnt_o[g]    = slot_gnt[SPAD_SLOT_PACK+g];
-      pk_rvalid_o[g] = rvalid_q[SPAD_SLOT_PACK+g];
-      pk_rdata_o[g]  = rdata_q[SPAD_SLOT_PACK+g];
+      pk_rvalid_o[g] = rvalid[SPAD_SLOT_PACK+g];
+      pk_rdata_o[g]  = rdata[SPAD_SLOT_PACK+g];
     end
     for (int unsigned g = 0; g < DMA_GRANULES; g++) begin
       dma_gnt_o[g]    = slot_gnt[SPAD_SLOT_DMA+g];
-      dma_rvalid_o[g] = rvalid_q[SPAD_SLOT_DMA+g];
-      dma_rdata_o[g]  = rdata_q[SPAD_SLOT_DMA+g];
+      dma_rvalid_o[g] = rvalid[SPAD_SLOT_DMA+g];
+      dma_rdata_o[g]  = rdata[SPAD_SLOT_DMA+g];
     end
   end
 
@@ -202,7 +183,7 @@ module mxu_spad
 
   for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_slot_chk
     `MXU_ASSERT(spad_read_returned_once,
-                (since_reset_q == 2'd3) |-> (rvalid_q[s] == $past(slot_rd[s], SPAD_RD_LATENCY)))
+                (since_reset_q == 2'd3) |-> (rvalid[s] == $past(slot_rd[s], SPAD_RD_LATENCY)))
   end
 `endif
 

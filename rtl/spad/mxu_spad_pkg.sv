@@ -9,6 +9,9 @@ package mxu_spad_pkg;
   localparam int unsigned SPAD_SLOT_DMA = SPAD_SLOT_PACK + PACK_GRANULES;
   localparam int unsigned SPAD_SLOTS = SPAD_SLOT_DMA + DMA_GRANULES;
 
+  // pack and dma slots, the ones that write, are the last of the order
+  localparam int unsigned SPAD_WRITE_SLOTS = SPAD_SLOTS - SPAD_SLOT_PACK;
+
   function automatic spad_requester_e spad_slot_owner(int unsigned slot);
     if (slot < SPAD_SLOT_UNPACK_B) begin
       return SPAD_REQ_UNPACK_A;

@@ -10,7 +10,7 @@ module mxu_spad_xbar
   input  logic                                 rst_ni,
   input  logic     [SPAD_SLOTS-1:0]            slot_valid_i,
   input  gaddr_t   [SPAD_SLOTS-1:0]            slot_addr_i,
-  input  granule_t [SPAD_SLOTS-1:0]            slot_wdata_i,
+  input  granule_t [SPAD_WRITE_SLOTS-1:0]      slot_wdata_i,
   input  logic     [SPAD_REQUESTERS-1:0]       req_we_i,
   output logic     [SPAD_SLOTS-1:0]            slot_gnt_o,
   output logic     [SPAD_BANKS-1:0]            bank_req_o,
@@ -71,20 +71,26 @@ module mxu_spad_xbar
     end
   end
 
-  // bank access mux
+  // bank access
   always_comb begin
-    bank_row_o   = '0;
-    bank_wdata_o = '0;
     for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
       bank_req_o[b] = |bank_req[b];
       bank_we_o[b]  = |(bank_gnt[b] & req_we_i);
-      for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
-        if (bank_sel[b][s]) begin
-          bank_row_o[b]   |= slot_addr_i[s][SPAD_BANK_W+:ROW_W];
-          bank_wdata_o[b] |= slot_wdata_i[s];
-        end
-      end
     end
+  end
+
+  for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_mux
+    mxu_spad_mux #(
+      .ROW_W(ROW_W)
+    ) u_mux (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sel_i       (bank_sel[b]),
+      .slot_addr_i (slot_addr_i),
+      .slot_wdata_i(slot_wdata_i),
+      .row_o       (bank_row_o[b]),
+      .wdata_o     (bank_wdata_o[b])
+    );
   end
 
   assign conflict_o = |(bank_req & ~bank_gnt);

@@ -1,0 +1,305 @@
+`include "mxu_assert.svh"
+
+module mxu_dma
+  import mxu_pkg::*;
+  import mxu_dma_pkg::*;
+#(
+  parameter int unsigned AXI_ID_W = 4
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+
+  // command handshake
+  input  cmd_t                              cmd_i,
+  input  logic                              cmd_start_i,
+  output logic                              cmd_ready_o,
+  output logic                              done_valid_o,
+  output done_t                             done_o,
+  input  logic                              done_ready_i,
+  output logic                              busy_o,
+
+  // scratchpad requester
+  output logic     [DMA_GRANULES-1:0]       spad_valid_o,
+  output logic                              spad_we_o,
+  output gaddr_t   [DMA_GRANULES-1:0]       spad_addr_o,
+  output granule_t [DMA_GRANULES-1:0]       spad_wdata_o,
+  input  logic     [DMA_GRANULES-1:0]       spad_gnt_i,
+  input  logic     [DMA_GRANULES-1:0]       spad_rvalid_i,
+  input  granule_t [DMA_GRANULES-1:0]       spad_rdata_i,
+
+  // axi4 manager
+  output logic     [AXI_ID_W-1:0]           axi_awid_o,
+  output logic     [AXI_ADDR_W-1:0]         axi_awaddr_o,
+  output logic     [7:0]                    axi_awlen_o,
+  output logic     [2:0]                    axi_awsize_o,
+  output logic     [1:0]                    axi_awburst_o,
+  output logic                              axi_awlock_o,
+  output logic     [3:0]                    axi_awcache_o,
+  output logic     [2:0]                    axi_awprot_o,
+  output logic     [3:0]                    axi_awqos_o,
+  output logic                              axi_awvalid_o,
+  input  logic                              axi_awready_i,
+  output logic     [AXI_DATA_W-1:0]         axi_wdata_o,
+  output logic     [AXI_STRB_W-1:0]         axi_wstrb_o,
+  output logic                              axi_wlast_o,
+  output logic                              axi_wvalid_o,
+  input  logic                              axi_wready_i,
+  input  logic     [AXI_ID_W-1:0]           axi_bid_i,
+  input  logic     [1:0]                    axi_bresp_i,
+  input  logic                              axi_bvalid_i,
+  output logic                              axi_bready_o,
+  output logic     [AXI_ID_W-1:0]           axi_arid_o,
+  output logic     [AXI_ADDR_W-1:0]         axi_araddr_o,
+  output logic     [7:0]                    axi_arlen_o,
+  output logic     [2:0]                    axi_arsize_o,
+  output logic     [1:0]                    axi_arburst_o,
+  output logic                              axi_arlock_o,
+  output logic     [3:0]                    axi_arcache_o,
+  output logic     [2:0]                    axi_arprot_o,
+  output logic     [3:0]                    axi_arqos_o,
+  output logic                              axi_arvalid_o,
+  input  logic                              axi_arready_i,
+  input  logic     [AXI_ID_W-1:0]           axi_rid_i,
+  input  logic     [AXI_DATA_W-1:0]         axi_rdata_i,
+  input  logic     [1:0]                    axi_rresp_i,
+  input  logic                              axi_rlast_i,
+  input  logic                              axi_rvalid_i,
+  output logic                              axi_rready_o,
+
+  // status
+  output dma_err_t                          err_o,
+  output logic                              axi_idle_o,
+  output logic     [1:0]                    beat_o
+);
+
+  localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(AXI_BEAT_BYTES));
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
+
+  if (AXI_BEAT_BYTES != DMA_GRANULES * GRANULE_BYTES) begin : g_bad_beat
+    $error("mxu_dma: an axi beat must be the two granules of the dma requester port");
+  end
+
+  // command tracking and burst split
+  dma_cmd_t     cmd;
+  dma_cmd_idx_t cmd_idx;
+  logic         track_room;
+  logic         split_idle;
+  logic         rd_push;
+  logic         wr_push;
+  dma_burst_t   burst;
+  logic         rd_full;
+  logic         rd_empty;
+  logic         rd_idle;
+  logic         wr_full;
+  logic         wr_empty;
+  dma_cmd_evt_t rd_done;
+  dma_cmd_evt_t wr_done;
+  dma_fail_t    rd_fail;
+  dma_fail_t    wr_fail;
+
+  assign cmd         = dma_cmd_t'(cmd_i);
+  assign cmd_ready_o = split_idle && track_room;
+
+  mxu_dma_track u_track (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (cmd_start_i),
+    .head_i      (cmd.head),
+    .idx_o       (cmd_idx),
+    .room_o      (track_room),
+    .busy_o      (busy_o),
+    .rd_done_i   (rd_done),
+    .wr_done_i   (wr_done),
+    .rd_fail_i   (rd_fail),
+    .wr_fail_i   (wr_fail),
+    .done_valid_o(done_valid_o),
+    .done_o      (done_o),
+    .done_ready_i(done_ready_i),
+    .err_o       (err_o)
+  );
+
+  mxu_dma_split u_split (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .cmd_i    (cmd),
+    .start_i  (cmd_start_i),
+    .cmd_idx_i(cmd_idx),
+    .idle_o   (split_idle),
+    .rd_idle_i(rd_idle),
+    .rd_full_i(rd_full),
+    .wr_idle_i(wr_empty),
+    .wr_full_i(wr_full),
+    .rd_push_o(rd_push),
+    .wr_push_o(wr_push),
+    .burst_o  (burst)
+  );
+
+  // loads
+  logic     [DMA_GRANULES-1:0] rd_spad_valid;
+  gaddr_t   [DMA_GRANULES-1:0] rd_spad_addr;
+  logic     [AXI_ADDR_W-1:0]   araddr;
+  logic     [7:0]              arlen;
+  logic                        arvalid;
+  logic                        rready;
+
+  mxu_dma_rd u_rd (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (rd_push),
+    .burst_i     (burst),
+    .full_o      (rd_full),
+    .empty_o     (rd_empty),
+    .idle_o      (rd_idle),
+    .arvalid_o   (arvalid),
+    .araddr_o    (araddr),
+    .arlen_o     (arlen),
+    .arready_i   (axi_arready_i),
+    .rdata_i     (axi_rdata_i),
+    .rresp_i     (axi_rresp_i),
+    .rlast_i     (axi_rlast_i),
+    .rvalid_i    (axi_rvalid_i),
+    .rready_o    (rready),
+    .spad_valid_o(rd_spad_valid),
+    .spad_addr_o (rd_spad_addr),
+    .spad_wdata_o(spad_wdata_o),
+    .spad_gnt_i  (spad_gnt_i),
+    .done_o      (rd_done),
+    .fail_o      (rd_fail)
+  );
+
+  // stores
+  logic     [DMA_GRANULES-1:0] wr_spad_valid;
+  gaddr_t   [DMA_GRANULES-1:0] wr_spad_addr;
+  logic     [AXI_ADDR_W-1:0]   awaddr;
+  logic     [7:0]              awlen;
+  logic                        awvalid;
+  logic                        wvalid;
+  logic                        wlast;
+  logic                        bready;
+
+  mxu_dma_wr u_wr (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (wr_push),
+    .burst_i      (burst),
+    .full_o       (wr_full),
+    .empty_o      (wr_empty),
+    .awvalid_o    (awvalid),
+    .awaddr_o     (awaddr),
+    .awlen_o      (awlen),
+    .awready_i    (axi_awready_i),
+    .wdata_o      (axi_wdata_o),
+    .wstrb_o      (axi_wstrb_o),
+    .wlast_o      (wlast),
+    .wvalid_o     (wvalid),
+    .wready_i     (axi_wready_i),
+    .bresp_i      (axi_bresp_i),
+    .bvalid_i     (axi_bvalid_i),
+    .bready_o     (bready),
+    .spad_valid_o (wr_spad_valid),
+    .spad_addr_o  (wr_spad_addr),
+    .spad_gnt_i   (spad_gnt_i),
+    .spad_rvalid_i(spad_rvalid_i),
+    .spad_rdata_i (spad_rdata_i),
+    .done_o       (wr_done),
+    .fail_o       (wr_fail)
+  );
+
+  // scratchpad port, loads write and stores read, never in the same cycle
+  assign spad_valid_o = rd_spad_valid | wr_spad_valid;
+  assign spad_we_o    = (rd_spad_valid != '0);
+  assign spad_addr_o  = (rd_spad_valid != '0) ? rd_spad_addr : wr_spad_addr;
+
+  // axi
+  assign axi_arid_o    = '0;
+  assign axi_araddr_o  = araddr;
+  assign axi_arlen_o   = arlen;
+  assign axi_arsize_o  = AXI_SIZE_BEAT;
+  assign axi_arburst_o = AXI_BURST_INCR;
+  assign axi_arlock_o  = 1'b0;
+  assign axi_arcache_o = AXI_CACHE_MODIFIABLE_BUFFERABLE;
+  assign axi_arprot_o  = '0;
+  assign axi_arqos_o   = '0;
+  assign axi_arvalid_o = arvalid;
+  assign axi_rready_o  = rready;
+
+  assign axi_awid_o    = '0;
+  assign axi_awaddr_o  = awaddr;
+  assign axi_awlen_o   = awlen;
+  assign axi_awsize_o  = AXI_SIZE_BEAT;
+  assign axi_awburst_o = AXI_BURST_INCR;
+  assign axi_awlock_o  = 1'b0;
+  assign axi_awcache_o = AXI_CACHE_MODIFIABLE_BUFFERABLE;
+  assign axi_awprot_o  = '0;
+  assign axi_awqos_o   = '0;
+  assign axi_awvalid_o = awvalid;
+  assign axi_wvalid_o  = wvalid;
+  assign axi_wlast_o   = wlast;
+  assign axi_bready_o  = bready;
+
+  // status
+  assign axi_idle_o = split_idle && rd_empty && wr_empty;
+  assign beat_o[0]  = axi_rvalid_i && rready;
+  assign beat_o[1]  = wvalid && axi_wready_i;
+
+  // requester rules
+  `MXU_ASSERT(dma_spad_one_direction, !((rd_spad_valid != '0) && (wr_spad_valid != '0)))
+  `MXU_ASSERT(dma_spad_two_banks,
+              (spad_valid_o == '1) |-> (spad_addr_o[0][SPAD_BANK_W-1:0]
+                                        != spad_addr_o[1][SPAD_BANK_W-1:0]))
+  `MXU_ASSERT(dma_start_ready, cmd_start_i |-> cmd_ready_o)
+
+`ifndef SYNTHESIS
+  // axi rules, checked on the ports only
+  localparam int unsigned OUT_W = $clog2(AXI_MAX_OUTSTANDING) + 2;
+
+  logic             ar_hs;
+  logic             r_last_hs;
+  logic             aw_hs;
+  logic             b_hs;
+  logic [OUT_W-1:0] rd_out_q;
+  logic [OUT_W-1:0] wr_out_q;
+
+  assign ar_hs     = arvalid && axi_arready_i;
+  assign r_last_hs = axi_rvalid_i && rready && axi_rlast_i;
+  assign aw_hs     = awvalid && axi_awready_i;
+  assign b_hs      = axi_bvalid_i && bready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_out_q <= '0;
+      wr_out_q <= '0;
+    end else begin
+      rd_out_q <= rd_out_q + OUT_W'(ar_hs) - OUT_W'(r_last_hs);
+      wr_out_q <= wr_out_q + OUT_W'(aw_hs) - OUT_W'(b_hs);
+    end
+  end
+
+  `MXU_ASSERT(dma_axi_rd_outstanding, rd_out_q <= OUT_W'(AXI_MAX_OUTSTANDING))
+  `MXU_ASSERT(dma_axi_wr_outstanding, wr_out_q <= OUT_W'(AXI_MAX_OUTSTANDING))
+  `MXU_ASSERT(dma_axi_r_expected, (axi_rvalid_i && rready) |-> (rd_out_q != '0))
+  `MXU_ASSERT(dma_axi_b_expected, b_hs |-> (wr_out_q != '0))
+  `MXU_ASSERT(dma_axi_rid, (axi_rvalid_i && rready) |-> (axi_rid_i == '0))
+  `MXU_ASSERT(dma_axi_bid, b_hs |-> (axi_bid_i == '0))
+  `MXU_ASSERT(dma_axi_ar_page,
+              arvalid |-> ((32'(araddr[11:DMA_BEAT_OFFSET_W]) + 32'(arlen))
+                           < (DMA_PAGE_BYTES / AXI_BEAT_BYTES)))
+  `MXU_ASSERT(dma_axi_aw_page,
+              awvalid |-> ((32'(awaddr[11:DMA_BEAT_OFFSET_W]) + 32'(awlen))
+                           < (DMA_PAGE_BYTES / AXI_BEAT_BYTES)))
+  `MXU_ASSERT(dma_axi_ar_len, arvalid |-> (arlen < 8'(AXI_MAX_BEATS)))
+  `MXU_ASSERT(dma_axi_aw_len, awvalid |-> (awlen < 8'(AXI_MAX_BEATS)))
+  `MXU_ASSERT(dma_axi_ready_known, !$isunknown({axi_arready_i, axi_awready_i, axi_wready_i}))
+
+  `MXU_ASSERT(dma_axi_ar_stable,
+              (arvalid && !axi_arready_i) |=> (arvalid && $stable({araddr, arlen})))
+  `MXU_ASSERT(dma_axi_aw_stable,
+              (awvalid && !axi_awready_i) |=> (awvalid && $stable({awaddr, awlen})))
+  `MXU_ASSERT(dma_axi_w_stable,
+              (wvalid && !axi_wready_i) |=> (wvalid && $stable({axi_wdata_o, axi_wstrb_o, wlast})))
+  `MXU_ASSERT(dma_done_stable,
+              (done_valid_o && !done_ready_i) |=> (done_valid_o && $stable(done_o)))
+`endif
+
+endmodule
