@@ -1,0 +1,39 @@
+# one clock, 400 MHz; ASAP7 works in picoseconds
+set clk_period 2500
+set clk_port [get_ports clk_i]
+create_clock -name core_clock -period $clk_period $clk_port
+set_clock_uncertainty 50 [get_clocks core_clock]
+
+# The neighbouring registers hang on the same clock tree as ours, so port delays are
+# measured from the clock at one of our flip-flops rather than from the ideal edge.
+# Without this, the tree's insertion delay (up to 300 ps at the slow corner) becomes
+# a false hold violation on every input that the hold repair cannot buffer away.
+# Before clock tree synthesis the reference pin has no latency and nothing changes.
+set reference_pin ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference_pin $pin
+    break
+  }
+}
+set port_clock [list -clock core_clock]
+if {$reference_pin ne ""} {
+  lappend port_clock -reference_pin $reference_pin
+}
+
+# ports: the surrounding tile registers its side, so each port gets 30% of the
+# period as the outside share at the slow corner and a small hold share
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$clk_period * 0.3}] {*}$port_clock $data_inputs
+set_input_delay -min 20 {*}$port_clock $data_inputs
+set_output_delay -max [expr {$clk_period * 0.3}] {*}$port_clock [all_outputs]
+set_output_delay -min 20 {*}$port_clock [all_outputs]
+
+# rst_ni of the whole block is asserted asynchronously and released through the
+# reset synchronizer, so its path into the synchronizer is not a timed data path.
+# A unit laid out alone gets the synchronized reset on rst_ni, so there its release
+# keeps the port delays and is timed as recovery and removal at every register.
+set rst_ports [get_ports -quiet rst_ni]
+if {[llength $rst_ports] > 0 && [llength [get_cells -quiet u_rst_sync]] > 0} {
+  set_false_path -from $rst_ports
+}

@@ -1,0 +1,75 @@
+# sign-off figures of one routed build, read from the final database and its extracted parasitics
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+proc fmt { value } {
+  return [format %.1f $value]
+}
+
+# cells without fill, tap and decap
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  }
+  if { [$master isFiller] || [$master isEndCap] || [string match "TAPCELL*" [$master getName]] \
+    || [string match "DECAP*" [$master getName]] } {
+    continue
+  }
+  incr cells
+}
+
+# nets without wires
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} || [$net isSpecial] } {
+    continue
+  }
+  if { [$net getITermCount] + [$net getBTermCount] < 2 } {
+    continue
+  }
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+
+# router violations after the last iteration
+set metrics_file $::env(LOG_DIR)/5_2_route.json
+set metrics_id [open $metrics_file r]
+set metrics [read $metrics_id]
+close $metrics_id
+if { ![regexp {"detailedroute__route__drc_errors": *([0-9]+)} $metrics -> drc] } {
+  error "no router violation count in $metrics_file"
+}
+
+set pass [expr { $unrouted == 0 && $drc == 0 }]
+set figures [list build $::env(DESIGN_NICKNAME) unit $::env(DESIGN_NAME) \
+  params [list $::env(VERILOG_TOP_PARAMS)] cells $cells macros $macros unrouted $unrouted drc $drc]
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    set wns [sta::worst_slack -corner $corner -$check]
+    set tns [sta::total_negative_slack -corner $corner -$check]
+    set name [expr { $check == "max" ? "setup" : "hold" }]
+    lappend figures ${corner}_${name}_wns [fmt $wns] ${corner}_${name}_tns [fmt $tns]
+    if { $wns < 0 } {
+      set pass 0
+    }
+  }
+}
+lappend figures result [expr { $pass ? "pass" : "fail" }]
+
+set out [open $::env(MXU_SUMMARY) w]
+puts $out $figures
+close $out
+puts $figures
+
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    report_checks -path_delay $check -scenes $corner -format full -digits 1
+  }
+}
