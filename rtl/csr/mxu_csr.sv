@@ -228,6 +228,7 @@ module mxu_csr
   // apb: accesses are decided in the setup cycle and complete in the first access cycle,
   // except doorbell and semaphore writes, which wait for the command path's answer
   logic busy_q;
+  logic pready_q;
   logic setup;
   logic access_error;
   logic write_ok;
@@ -237,7 +238,9 @@ module mxu_csr
   logic answer;
   logic answer_error;
 
-  assign setup        = psel_i && !penable_i && !busy_q;
+  // a transfer is taken in its setup cycle, or in its first access cycle when the setup
+  // cycle fell in the last cycle of reset, so the first access after reset is served
+  assign setup        = psel_i && !busy_q && !pready_q;
   assign access_error = (sel == REG_NONE) || (pwrite_i && (!writable || (pstrb_i != 4'hF)));
   assign write_ok     = setup && pwrite_i && !access_error;
   assign issue_push   = write_ok && (sel == REG_DOORBELL);
@@ -246,7 +249,6 @@ module mxu_csr
   assign answer       = busy_q && (push_ack_i || push_refused_i || sem_ack_i || sem_refused_i);
   assign answer_error = push_refused_i || sem_refused_i;
 
-  logic                 pready_q;
   logic                 pslverr_q;
   logic          [31:0] prdata_q;
   logic          [31:0] rdata;
