@@ -101,6 +101,9 @@ class Instruction:
     e_int: int = None
     index: int = 0
     observed: np.ndarray = None
+    source: "Instruction" = None
+    distance: int = None
+    model: arith.BlockResult = None
 
     @property
     def addr(self):
@@ -171,6 +174,12 @@ class MathArrayBench:
         self.read_driven_poison = False
         self.driven = (None, None, None)
         self.issue_idle = False
+        # forward: issue every cycle, even behind a write to the same block still in flight
+        self.forward = False
+        self.last_issued = {}
+        self.mismatched = []
+        self.forward_reads = 0
+        self.read_write_collisions = 0
 
     def fail(self, text):
         self.failure_count += 1
@@ -280,7 +289,19 @@ class MathArrayBench:
         self.ovf_seen += ovf
         self.flush_seen += flush
 
-        if rd >> 6:
+        if rd >> 6 and self.forward:
+            progress = True
+            fields = unpack_fields(ACC_RD_FIELDS, rd)
+            addr = (fields["half"], fields["block"])
+            self.forward_reads += 1
+            data = self.acc[addr]
+            written = unpack_fields(ACC_WR_FIELDS, wr)
+            if wr >> 9 and (written["half"], written["block"]) == addr:
+                # a read of the row written in the same cycle is undefined on the macros
+                self.read_write_collisions += 1
+                data = self.poison["d"]
+            self.read_data.append((self.cycle + ACC_RD_LATENCY, data))
+        elif rd >> 6:
             progress = True
             fields = unpack_fields(ACC_RD_FIELDS, rd)
             addr = (fields["half"], fields["block"])
@@ -318,18 +339,25 @@ class MathArrayBench:
             self.set_operands(self.poison["a"], self.poison["b"], self.poison["e"])
 
         self.stage_r = None
-        if self.pending and not self.in_flight.get(self.pending[0].addr):
+        if self.pending and (self.forward or not self.in_flight.get(self.pending[0].addr)):
             instruction = self.pending.popleft()
             addr = instruction.addr
             if instruction.preload is not None:
+                if self.in_flight.get(addr):
+                    self.fail(f"instruction {instruction.index}: preload of block {addr[0]}/{addr[1]} "
+                              f"with a write in flight")
                 self.acc[addr] = pack_slots(instruction.preload)
             if instruction.clear:
                 instruction.dst = np.zeros((self.rows, COLS), dtype=np.int64)
+            elif self.in_flight.get(addr):
+                # sequential semantics: the dst is what the last earlier write to the block wrote
+                instruction.source = self.last_issued[addr]
             else:
                 instruction.dst = unpack_slots(self.acc[addr], self.rows)
-            self.in_flight[addr] = 1
+            self.last_issued[addr] = instruction
+            self.in_flight[addr] = self.in_flight.get(addr, 0) + 1
             self.writes.append(instruction)
-            if not instruction.clear:
+            if not instruction.clear and not self.forward:
                 self.reads.append(instruction)
             self.stage_r = instruction
             self.issued += 1
@@ -357,7 +385,9 @@ class MathArrayBench:
             return
         instruction = self.writes.popleft()
         addr = instruction.addr
-        self.in_flight.pop(addr, None)
+        self.in_flight[addr] = self.in_flight.get(addr, 1) - 1
+        if not self.in_flight[addr]:
+            del self.in_flight[addr]
         self.written += 1
         if ((fields["half"], fields["block"]) != addr or fields["acc_fmt"] != instruction.acc_fmt
                 or fields["last"] != instruction.last):
@@ -378,6 +408,13 @@ class MathArrayBench:
         observed = np.stack([unpack_slots(data, self.rows) for _, data, _, _ in done])
         for (instruction, _, _, _), data in zip(done, observed):
             instruction.observed = data
+            if instruction.source is not None:
+                if instruction.source.observed is None:
+                    self.fail(f"instruction {instruction.index}: the write it accumulates onto "
+                              f"(instruction {instruction.source.index}) never came")
+                    instruction.dst = np.zeros((self.rows, COLS), dtype=np.int64)
+                else:
+                    instruction.dst = instruction.source.observed
 
         # precomputed expectations hold while the dst the instruction read is the one they assumed
         ready = [n for n, (instruction, _, _, _) in enumerate(done) if instruction.expected is not None]
@@ -406,6 +443,7 @@ class MathArrayBench:
             expected = arith.apply_instruction(instruction.op, instruction.opnd_fmt, instruction.acc_fmt,
                                                instruction.phase, instruction.clear, instruction.a_tile,
                                                instruction.b_block, instruction.a_elw, instruction.dst)
+            instruction.model = expected
             self.ovf_expected += expected.overflow_count
             self.flush_expected += expected.flush_count
             self.datum_checks += expected.slots.size
@@ -413,11 +451,13 @@ class MathArrayBench:
 
     def compare(self, instruction, expected, data, ovf, flush):
         addr = instruction.addr
+        bad = np.argwhere(data != expected.slots)
+        if len(bad) or ovf != expected.overflow_count or flush != expected.flush_count:
+            self.mismatched.append((instruction, expected))
         if ovf != expected.overflow_count or flush != expected.flush_count:
             self.fail(f"instruction {instruction.index} ({instruction.mode()}, block {addr[0]}/{addr[1]}"
                       f"{', ' + instruction.label if instruction.label else ''}): ovf count {ovf} flush count "
                       f"{flush}, expected {expected.overflow_count} and {expected.flush_count}")
-        bad = np.argwhere(data != expected.slots)
         for i, j in bad[:8]:
             self.fail(self.describe(instruction, i, j, expected, data))
         if len(bad) > 8:
@@ -849,6 +889,222 @@ async def random_modes(dut):
     bench.finish("random_modes", started)
 
 
+# forwarding
+
+FORWARD_WINDOW = 9
+DISTANCE_BUCKETS = ("1", "2", "3", "4", "5-9", "10+", "first")
+
+
+def distance_bucket(distance):
+    if distance is None:
+        return "first"
+    if distance <= 4:
+        return str(distance)
+    return "5-9" if distance <= FORWARD_WINDOW else "10+"
+
+
+def edge_slots(rng, rows, acc_fmt):
+    """Accumulator contents near both ends of the format's range, with ordinary values between."""
+    shape = (rows, COLS)
+    if acc_fmt == ACC_INT32:
+        return random_slots(rng, rows, acc_fmt)
+    sign = rng.integers(0, 2, shape)
+    band = rng.random(shape)
+    if acc_fmt == ACC_FP16:
+        exp = np.where(band < 0.4, rng.integers(27, 32, shape),
+                       np.where(band < 0.7, rng.integers(1, 4, shape), rng.integers(10, 21, shape)))
+        return ((sign << 15) | (exp << 10) | rng.integers(0, 1024, shape)) << 16
+    exp = np.where(band < 0.4, rng.integers(245, 256, shape),
+                   np.where(band < 0.7, rng.integers(1, 9, shape), rng.integers(110, 146, shape)))
+    word = (sign << 31) | (exp << 23) | rng.integers(0, 1 << 23, shape)
+    return word & 0xFFFF0000 if acc_fmt == ACC_BF16 else word
+
+
+def extreme_block(rng, rows, opnd_fmt, op):
+    """Operands whose results overflow, clamp, saturate or flush now and then."""
+    shapes = ((KDIM, COLS), (rows, COLS), (rows, COLS))
+    data = []
+    for shape in shapes:
+        band = rng.random(shape)
+        if opnd_fmt == INT8:
+            data.append(np.where(band < 0.6, rng.choice([0x7F, 0x80, 0x81], shape), rng.integers(0, 256, shape)))
+            continue
+        if opnd_fmt == FP16:
+            high, low, mid = (24, 31), (1, 9), (10, 20)
+        else:
+            high, low, mid = (190, 255), (1, 6) if op in (ELWADD, ELWSUB) else (58, 70), (110, 140)
+        exp = np.where(band < 0.4, rng.integers(high[0], high[1] + 1, shape),
+                       np.where(band < 0.7, rng.integers(low[0], low[1] + 1, shape),
+                                rng.integers(mid[0], mid[1] + 1, shape)))
+        man = rng.integers(0, 1024, shape)
+        data.append(arith.make_operand(rng.integers(0, 2, shape), man, exp))
+    return tuple(data)
+
+
+def forwarding_stream(rng, rows, count):
+    """Commands and single instructions into a few hot blocks, so that most read a write in flight."""
+    blocks = 2 * ACC_BLOCKS
+    instructions = []
+    last = {}
+    hot = []
+    home = {}
+    preloads = {}
+    epoch_end = 0
+
+    def address(addr):
+        return addr // ACC_BLOCKS, addr % ACC_BLOCKS
+
+    def cold_block(avoid):
+        while True:
+            addr = int(rng.integers(0, blocks))
+            if addr not in hot and addr not in avoid:
+                return addr
+
+    def emit(op, opnd_fmt, acc_fmt, phase, clear, addr, data, last_flag):
+        if instructions and instructions[-1].addr == address(addr) and instructions[-1].acc_fmt != acc_fmt:
+            # the sequencer never issues a format change right behind a write to the same block
+            filler = cold_block({addr})
+            filler_fmt = arith.LEGAL_FORMATS[int(rng.integers(0, len(arith.LEGAL_FORMATS)))]
+            emit(MATMUL, *filler_fmt, 0, 0, filler, random_block(rng, rows, filler_fmt[0], MATMUL), 1)
+        n = len(instructions)
+        instruction = Instruction(op, opnd_fmt, acc_fmt, phase, clear, *address(addr), *data, last=last_flag,
+                                  preload=preloads.pop(addr, None))
+        instruction.distance = n - last[addr] if addr in last else None
+        instruction.label = f"distance {instruction.distance}" if instruction.distance else "first"
+        last[addr] = n
+        instructions.append(instruction)
+
+    def operands(opnd_fmt, op):
+        if rng.random() < 0.4:
+            return extreme_block(rng, rows, opnd_fmt, op)
+        return random_block(rng, rows, opnd_fmt, op)
+
+    def random_pair(addr):
+        if addr in home and rng.random() < 0.75:
+            return home[addr]
+        return arith.LEGAL_FORMATS[int(rng.integers(0, len(arith.LEGAL_FORMATS)))]
+
+    while len(instructions) < count:
+        n = len(instructions)
+        if n >= epoch_end:
+            # new hot blocks come from blocks without a write in the last 16 issues, so a preload is safe
+            size = int(rng.choice([1, 2, 3, 4], p=[0.2, 0.35, 0.3, 0.15]))
+            idle = [addr for addr in range(blocks) if n - last.get(addr, -100) > 16]
+            hot = [int(addr) for addr in rng.choice(idle, size, replace=False)]
+            preloads.clear()
+            for addr in hot:
+                home[addr] = arith.LEGAL_FORMATS[int(rng.integers(0, len(arith.LEGAL_FORMATS)))]
+                if rng.random() < 0.6:
+                    preloads[addr] = edge_slots(rng, rows, home[addr][1])
+            epoch_end = n + int(rng.integers(30, 150))
+
+        # one command: passes, then blocks, like the sequencer's loops
+        targets = [hot[k] for k in rng.permutation(len(hot))[:int(rng.integers(1, len(hot) + 1))]]
+        if rng.random() < 0.2:
+            targets.append(cold_block(set(targets)))
+        op = int(rng.integers(0, 4))
+        opnd_fmt, acc_fmt = random_pair(targets[0])
+        passes = 1 if op in (ELWADD, ELWSUB) else int(rng.integers(1, 5))
+        clear = int(rng.random() < 0.15)
+        data = {addr: operands(opnd_fmt, op) for addr in targets}
+        for phase in range(passes):
+            for addr in targets:
+                emit(op, opnd_fmt, acc_fmt, phase, int(clear and phase == 0), addr, data[addr],
+                     int(phase == passes - 1))
+
+        # single instructions between commands, any op and phase
+        for _ in range(int(rng.choice([0, 1, 2, 3], p=[0.5, 0.2, 0.15, 0.15]))):
+            addr = hot[int(rng.integers(0, len(hot)))] if rng.random() < 0.7 else cold_block(set())
+            op = int(rng.integers(0, 4))
+            opnd_fmt, acc_fmt = random_pair(addr)
+            phase = 0 if op in (ELWADD, ELWSUB) else int(rng.integers(0, 4))
+            emit(op, opnd_fmt, acc_fmt, phase, int(rng.random() < 0.1), addr, operands(opnd_fmt, op),
+                 int(rng.integers(0, 2)))
+    return instructions
+
+
+def forwarding_coverage(instructions):
+    """Counts of the cases the stream is meant to exercise, from the model's results."""
+    counts = {f"distance {bucket}": 0 for bucket in DISTANCE_BUCKETS}
+    special = ("infinity", "fp16 clamp", "int32 saturation", "flush")
+    counts.update({f"{name} fed forward": 0 for name in special})
+    counts["format change at distance 2+"] = 0
+    counts["clear behind a write in flight"] = 0
+    modes = set()
+    previous = {}
+    for instruction in instructions:
+        counts[f"distance {distance_bucket(instruction.distance)}"] += 1
+        source = previous.get(instruction.addr)
+        previous[instruction.addr] = instruction
+        near = instruction.distance is not None and instruction.distance <= FORWARD_WINDOW
+        if not near:
+            continue
+        if instruction.clear:
+            counts["clear behind a write in flight"] += 1
+            continue
+        modes.add((instruction.op, instruction.opnd_fmt, instruction.acc_fmt, instruction.phase))
+        if source.acc_fmt != instruction.acc_fmt:
+            counts["format change at distance 2+"] += 1
+        if source.model is None:
+            continue
+        if source.model.overflow.any():
+            kind = {ACC_FP16: "fp16 clamp", ACC_INT32: "int32 saturation"}.get(source.acc_fmt, "infinity")
+            counts[f"{kind} fed forward"] += 1
+        if source.model.flush.any():
+            counts["flush fed forward"] += 1
+    return counts, modes
+
+
+def forwarding_context(instructions, instruction, expected):
+    """The instructions to the same block in the window before a mismatch, and its first bad datum."""
+    lines = [f"mismatch at instruction {instruction.index}, block {instruction.half}/{instruction.block}:"]
+    for earlier in instructions[max(0, instruction.index - FORWARD_WINDOW):instruction.index + 1]:
+        if earlier.addr == instruction.addr:
+            lines.append(f"  {earlier.index}: {earlier.mode()} last {earlier.last} ({earlier.label})")
+    bad = np.argwhere(instruction.observed != expected.slots)
+    if len(bad):
+        i, j = bad[0]
+        lines.append(f"  slot ({i}, {j}): dst {int(instruction.dst[i, j]):#010x} expected "
+                     f"{int(expected.slots[i, j]):#010x} observed {int(instruction.observed[i, j]):#010x}, "
+                     f"{len(bad)} slots differ")
+    else:
+        lines.append(f"  slots agree, status counts differ (model ovf {expected.overflow_count} "
+                     f"flush {expected.flush_count})")
+    return "\n".join(lines)
+
+
+@cocotb.test()
+async def forwarding_chains(dut):
+    """Back-to-back instructions into blocks whose earlier writes are still in flight."""
+    started = time.perf_counter()
+    bench = await start(dut, 71)
+    bench.forward = True
+    rng = np.random.default_rng(72)
+    instructions = forwarding_stream(rng, bench.rows, int(os.environ.get("MXU_FORWARD_INSTRUCTIONS", 3000)))
+    bench.submit(instructions)
+    first_cycle = bench.cycle
+    await bench.run()
+    bench.check_completed()
+
+    counts, modes = forwarding_coverage(instructions)
+    dut._log.info("forwarding_chains coverage: " + ", ".join(f"{name} {value}" for name, value in counts.items()))
+    dut._log.info(f"forwarding_chains: {len(instructions)} instructions in {bench.cycle - first_cycle} cycles, "
+                  f"{bench.forward_reads} accumulator reads, {bench.read_write_collisions} of them of the row "
+                  f"written in the same cycle")
+    for instruction, expected in bench.mismatched:
+        dut._log.error(forwarding_context(instructions, instruction, expected))
+
+    # the stream itself must reach what it is for, or a pass means little
+    for name, value in counts.items():
+        if name not in ("distance 10+", "distance first") and value < 20:
+            bench.fail(f"forwarding_chains stimulus: only {value} cases of {name}")
+    all_modes = {(op, opnd_fmt, acc_fmt, phase) for op in range(4) for opnd_fmt, acc_fmt in arith.LEGAL_FORMATS
+                 for phase in ([0] if op in (ELWADD, ELWSUB) else range(4))}
+    for mode in sorted(all_modes - modes):
+        bench.fail(f"forwarding_chains stimulus: {mode_name(*mode, 0)} never behind a write in flight")
+    bench.finish("forwarding_chains", started)
+
+
 # error bound
 
 TRUNCATION = {
@@ -1050,7 +1306,7 @@ def _run(build_name, rows, testcase, run_name="run"):
 
 def test_math_array_r8():
     _run("math_array_r8", 8, ["reset_quiet", "reset_in_traffic", "directed_corners", "bf16_single_rounding",
-                              "random_modes"])
+                              "random_modes", "forwarding_chains"])
 
 
 def test_math_array_error_bound():
