@@ -10,7 +10,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Issue
      - Reason and state
    * - Forwarding is built but not used
-     - mxu_math_array forwards a block's result to the next instruction into it at distances 1 to 4, with the special values decided in stage A. mxu_seq still holds an instruction that reads the accumulator while its block has a write in flight, so back-to-back accumulation into one block stalls for the pipeline latency (9 cycles from issue to write). The relaxed rule (wait only on a format change in flight) is not built, and forwarding is exercised only by the math designer's own smoke tests, not by a test in this repository.
+     - mxu_math_array forwards a block's result to the next instruction into it at distances 1 to 4, with the special values decided in stage A. mxu_seq still holds an instruction that reads the accumulator while its block has a write in flight, so back-to-back accumulation into one block stalls for the pipeline latency (9 cycles from issue to write). The relaxed rule (wait only on a format change in flight) is not built. Forwarding itself is checked at the array's ports by the forwarding_chains test of dv/tests/unit/math, and the sequencer's formal proof (formal/seq_hazard.sby) still states the waiting rule.
    * - Stage A timing is a synthesis figure only
      - ``make synth-math`` gives 2.18 ns for the accumulate stage at the ASAP7 slow corner against 2.5 ns, before placement and wires. The same flow times a 30-bit add at 0.555 ns, so stage A is about four adds deep, and after layout it may miss. A leading-one predictor beside the adder is not built.
    * - Reset recovery is not timed
@@ -25,3 +25,11 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - ``make elab`` takes about five minutes, because read_slang elaborates the engine flattened, and the ROWS = 8 Verilator builds of mxu_math_array and mxu_top take several minutes each. CI runs lint, elab, formal and the coverage run of the tests side by side, then the mutants, and exceeds the ten and thirty minute aims.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
+   * - Coverage of the whole RTL not confirmed
+     - The 90% line and branch target was measured only on the unit tests (mxu_cmd, mxu_spad, mxu_math_array). The run of every test with coverage, top level included, is in CI (``make ci``), which prints the figures. A figure below the target is reported there without failing CI until it has been confirmed and closed.
+   * - Mutants of the units tested only at the top level are not in CI
+     - The table holds 30 rows. The rows of mxu_cmd, mxu_spad and the math units run in CI against their unit tests. The rows of mxu_csr, mxu_dma, mxu_unpack, mxu_pack, mxu_srcrf, mxu_seq and mxu_acc map to top-level tests, whose model takes several minutes to build per mutant, and had not all been run when this list was written. Row M018 is waived: it changes only the text of an elaboration-time error message.
+   * - Full-engine synthesis and unit layouts
+     - ``make synth`` (the whole engine at ROWS = 8) and ``make pnr`` (unit layouts at ROWS = 2) have not produced a complete result. The runs that exist are in the Physical design chapter.
+   * - Whole-engine timing of the control path
+     - A generic gate-level synthesis of mxu_cmd found a path of 54 gate levels from the host semaphore request through the wait grant, the engine start and the refill arbiter to a list's head pointer. It has not been timed on ASAP7.

@@ -1,0 +1,56 @@
+# Sombor-MXU
+
+Sombor-MXU is the matrix engine of one accelerator tile. A host programs it over APB4, it moves data between system memory and a 512 KiB scratchpad over an AXI4 manager, and it computes one 8x16 output block per cycle over a 16-deep reduction with 2,048 multipliers. The arithmetic of every output datum follows the reference page "Matrix Unit (FPU) floating-point arithmetic, exactly" of the Tenstorrent Tensix ISA documentation bit for bit.
+
+```
+ APB4 --> mxu_csr --> mxu_cmd (64-entry pool, 5 lists, 8 semaphores) --> dma, unpack, math, pack
+                 irq_o <-- mxu_csr
+ AXI4 <--> mxu_dma <--> mxu_spad (32 banks) --> mxu_unpack (A, B) --> mxu_srcrf (2 banks)
+                            ^                                             |
+                            |                                        mxu_seq (issue)
+                            |                                             v
+                       mxu_pack <-- mxu_acc (2 halves) <-- mxu_combine x128 <-- mxu_lane x256
+```
+
+## Features
+
+- Command queues for DMA, unpack A, unpack B, math and pack in one 64-entry pool with per-list reservation, prefetch into decode registers, and eight hardware semaphores with bounded per-cycle grants.
+- AXI4 256-bit manager with 2-D strided loads and stores, bursts split at 16 beats and 4 KiB, 16 bursts in flight per direction, and an eight-entry error log.
+- Scratchpad of 32 banks of 16-byte granules with per-bank round-robin arbitration among the unpackers, the packer and DMA.
+- Unpackers for BF16, FP16, FP32 rounded to TF32, FP8 E4M3 and E5M2 with E8M0 block scales, and INT8, with transposition of A tiles.
+- MATMUL, ELWMUL, ELWADD and ELWSUB with one to four precision passes into FP32, BF16, FP16 or INT32 accumulator slots.
+- Packer with copies, exact widening, round-to-nearest-even conversion to BF16 and FP16, saturating FP8, INT32 to FP32, INT8 with per-column scale, and ReLU.
+- Sticky status, saturating overflow and flush counts, interrupts and performance counters. The C register header is `sw/mxu_regs.h`.
+
+The specification is in `doc/`: `interface.rst` (ports, registers, commands, ordering, reset), `numerics.rst` (arithmetic contract and error bound), `verification.rst`, `design_review.rst`, `physical.rst` and `known_issues.rst`.
+
+## Building and testing
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Icarus Verilog and the OpenROAD flow scripts for ASAP7. Python packages are pinned in `dv/requirements.txt` and installed into `build/venv` by `make venv`.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full engine (ROWS = 8) and the layout build (ROWS = 2) |
+| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | unit and top-level cocotb tests (pytest) |
+| `make formal` | SymbiYosys proofs of the operand file, the sequencer hazard rule and the semaphores |
+| `make ci` | everything CI runs |
+
+The test command used by CI is `bash .ci/run`, which installs the packages and runs `make ci`.
+
+## Measured results
+
+Each figure names the make target or test that produced it on this repository's RTL. Targets that were missed or not measured are listed in `doc/known_issues.rst`.
+
+| item | result | measured by |
+|---|---|---|
+| 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
+| random GEMM shapes, element-wise work, format conversions, DMA errors, resets, registers | all ten top-level tests pass | `make test`, dv/tests/top |
+| utilization, four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating | 512 instructions in 559 math-active cycles, 91.6% (target 90%) | `make test`, test_utilization |
+| error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
+| bit-exact random instructions of every operation, format pair and phase, and forwarding chains | no mismatch | `make test`, test_math_array_r8 |
+| stage A (accumulate loop) at the ASAP7 slow corner | 2.18 ns of 2.5 ns after synthesis, no layout | `make synth-math` |
+| formal proofs (semaphores, operand banks, accumulator hazard) | all pass by k-induction | `make formal` |
+| line and branch coverage, unit tests only | cmd 99% and 99%, spad 96% and 97%, math 91% and 96% | `make coverage` on dv/tests/unit |
+
+The whole engine has not been synthesized and timed (`make synth`), and `make pnr` has not completed a unit layout. The results that exist are in `doc/physical.rst`.
