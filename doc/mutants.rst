@@ -33,6 +33,7 @@ The rules for the table are these:
 
 * The table is committed before any of its rows is run.
 * A row leaves the table only when its mutant does not build or its line no longer holds the old text.
+* When lines are added or removed above a row, its line number is moved to follow its text. The old and new text stay as drawn.
 * Later draws only add rows.
 * A surviving mutant gets a new test that kills it, or is proved equivalent with eqy or mcy. At most two rows are waived, each with its reason in this chapter.
 * The rows of a unit join the CI target in the landing in which the unit's own tests first pass.

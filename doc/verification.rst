@@ -26,7 +26,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters and a reset in mid-traffic.
    * - dv/tests/unit/math
      - mxu_math_array (ROWS = 8)
-     - Reset with an idle and with a busy pipeline, directed arithmetic corners, single rounding into a BF16 accumulator, random instructions over every operation, format pair and phase into shared blocks, and the error bound over 10,000 random blocks at one to four passes (run in four shards).
+     - Reset with an idle and with a busy pipeline, directed arithmetic corners, single rounding into a BF16 accumulator, random instructions over every operation, format pair and phase into shared blocks, back-to-back chains into one block that exercise forwarding at distances 1 to 9 with special values fed forward, and the error bound over 10,000 random blocks at one to four passes (run in four shards).
    * - dv/tests/top
      - mxu_top in mxu_tb_top
      - End-to-end GEMM and element-wise streams, the utilization target, unpack ordering, resets in mid-traffic and after drain, DMA errors, the register map and the format conversions.

@@ -7,8 +7,8 @@ and the RTL under rtl/ never carries them.
 Candidate lines are taken from every .sv file under rtl/ except rtl/pkg and rtl/common.
 Only logic that is taped out is drawn: comments, preprocessor lines, assertion macros,
 everything between `ifndef SYNTHESIS and its `endif, module headers, declarations
-(ports, nets, parameters, typedefs), loop headers, reset conditions and elaboration
-checks are skipped. A line is a
+(ports, nets, parameters, typedefs), loop headers, reset conditions, conditions on
+parameters alone and the arguments of elaboration checks and messages are skipped. A line is a
 candidate when at least one operator below applies to it.
 
 A line is control when one of its signal names (parameters in capitals do not count)
@@ -76,6 +76,8 @@ DECLARATION_WORDS = {
     "function", "endfunction", "task", "endtask", "struct", "enum", "union",
 }
 
+SYSTEM_TASKS = r"\$(error|fatal|warning|info|display)\b"
+
 TOKEN = re.compile(r"""
     (?P<space>\s+)
   | (?P<sized>\d+\s*'[sS]?[bBoOdDhH]\s*[0-9a-fA-F_xXzZ?]+)
@@ -110,7 +112,8 @@ def logic_lines(path):
     in_header = False
     in_typedef = 0
     in_block_comment = False
-    in_macro = 0
+    in_call = 0
+    in_declaration = False
     for number, raw in enumerate(lines, start=1):
         code = raw
         if in_block_comment:
@@ -135,8 +138,11 @@ def logic_lines(path):
             elif word == "endif" and stack:
                 stack.pop()
             continue
-        if in_macro or (stripped.startswith("`") and not directive):
-            in_macro = max(0, in_macro + stripped.count("(") - stripped.count(")"))
+        if in_call or stripped.startswith("`") or re.search(SYSTEM_TASKS, stripped):
+            in_call = max(0, in_call + stripped.count("(") - stripped.count(")"))
+            continue
+        if in_declaration:
+            in_declaration = not stripped.endswith(";")
             continue
         if any(stack) or not stripped:
             continue
@@ -155,13 +161,14 @@ def logic_lines(path):
         first = re.match(r"[\w$]+", stripped)
         first_word = first.group() if first else ""
         if first_word in DECLARATION_WORDS:
+            in_declaration = not stripped.endswith((";", ",", "(", ")"))
             continue
         if re.match(r"[\w:]+(\s*\[[^\]]*\])*\s+[\w\[\]:\s,-]+;$", stripped) and not re.match(
                 r"(assign|return|end|else|begin|default)\b", stripped):
             continue
-        if re.search(r"\$(error|fatal|warning|info|display)", stripped):
-            continue
         if re.match(r"for\s*\(", stripped) or re.match(r"if\s*\(\s*!\s*rst_ni\s*\)", stripped):
+            continue
+        if re.match(r"(end\s+)?(else\s+)?if\b", stripped) and all(name.isupper() for name in identifiers(code)):
             continue
         if re.match(r"(end|begin|else|endcase|endgenerate|generate|always\w*|initial)\b\s*"
                     r"(begin)?\s*(:\s*\w+)?$", stripped):
@@ -169,8 +176,16 @@ def logic_lines(path):
         yield number, code
 
 
+KEYWORDS = {
+    "if", "else", "begin", "end", "assign", "case", "casez", "unique", "priority", "default", "return",
+    "inside", "signed", "unsigned", "automatic", "for", "int", "logic", "always_comb", "always_ff",
+    "posedge", "negedge", "or", "and", "not", "endcase",
+}
+
+
 def identifiers(code):
-    return [text for kind, text, _ in tokens(code) if kind == "ident" and text[0] not in "$`"]
+    return [text for kind, text, _ in tokens(code)
+            if kind == "ident" and text[0] not in "$`" and text not in KEYWORDS]
 
 
 def is_control(code):

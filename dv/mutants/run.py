@@ -1,0 +1,266 @@
+#!/usr/bin/env python3
+"""Runs the planted faults of mutants.tsv, each in its own copy of the repository.
+
+A snapshot of the tree is taken into <work>/source first. A row is applied to a copy of
+that snapshot under <work>/<id>/, never to the tree it is run from, and
+its mapped test is run there with the model built in <work>/<id>/build. A failing test
+kills the mutant (the testbench's cycle watchdog counts, as a failed check). A mutant
+that does not build, whose line no longer holds the old text, whose test cannot be
+collected or which runs past the wall-clock limit is not killed. Before the mutants,
+each mapped test is run once on an unmodified copy, and the mutants of a test that
+fails there are not run. The exit status is non-zero when a selected row is neither
+killed nor marked equivalent or waived in the table.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[1]
+TABLE = HERE / "mutants.tsv"
+COLUMNS = ("id", "unit", "class", "file", "line", "old", "new", "test", "status")
+SETTLED = ("equivalent", "waived")
+COPY_IGNORE = shutil.ignore_patterns(".git", "build", "__pycache__", "*.result.xml", "results.xml",
+                                     "sim_build", ".pytest_cache")
+
+KILLED = "killed"
+SURVIVED = "survived"
+NO_BUILD = "no build"
+LINE_GONE = "line gone"
+TIMEOUT = "timeout"
+NOT_RUN = "not run"
+BASELINE_FAILS = "baseline fails"
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def read_table(path):
+    lines = path.read_text().splitlines()
+    if not lines or tuple(lines[0].split("\t")) != COLUMNS:
+        raise SystemExit(f"{path}: header is not {' '.join(COLUMNS)}")
+    rows = []
+    for line in lines[1:]:
+        if line.strip():
+            fields = line.split("\t")
+            if len(fields) != len(COLUMNS):
+                raise SystemExit(f"{path}: row has {len(fields)} fields: {line}")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_status(path, results):
+    lines = path.read_text().splitlines()
+    out = [lines[0]]
+    for line in lines[1:]:
+        fields = line.split("\t")
+        if fields and fields[0] in results and not fields[-1].startswith(SETTLED):
+            fields[-1] = results[fields[0]]
+        out.append("\t".join(fields))
+    path.write_text("\n".join(out) + "\n")
+
+
+def make_copy(source, target):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(source, target, ignore=COPY_IGNORE, symlinks=True)
+
+
+def apply(copy, row):
+    """Writes the mutated line into the copy; False when the old text is not on the line."""
+    path = copy / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return True
+
+
+def model_built(build_dir, since):
+    """True when a Verilator executable was linked under build_dir after since."""
+    for makefile in build_dir.rglob("Vtop.mk"):
+        for candidate in makefile.parent.iterdir():
+            if candidate.is_file() and os.access(candidate, os.X_OK) and candidate.stat().st_mtime >= since \
+                    and candidate.suffix not in (".o", ".a", ".so", ".sh", ".py"):
+                return True
+    return False
+
+
+def run_tests(copy, tests, log, timeout, python, extra_env):
+    """({test: outcome}, seconds) of one pytest run; outcome is passed, failed, no build, timeout or error."""
+    env = dict(os.environ, MXU_BUILD_DIR=str(copy / "build"), PYTHONDONTWRITEBYTECODE="1", **extra_env)
+    report = log.with_suffix(".xml")
+    report.unlink(missing_ok=True)
+    command = [python, "-m", "pytest", "-q", "-s", "-p", "no:cacheprovider", f"--junitxml={report}", *tests]
+    started = time.time()
+    with log.open("w") as out:
+        out.write(" ".join(command) + "\n")
+        out.flush()
+        process = subprocess.Popen(command, cwd=copy, env=env, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return {test: TIMEOUT for test in tests}, time.time() - started
+    seconds = time.time() - started
+    if code == 0:
+        return {test: "passed" for test in tests}, seconds
+    if code != 1:
+        return {test: "error" for test in tests}, seconds
+    if not model_built(copy / "build", started):
+        return {test: NO_BUILD for test in tests}, seconds
+    failing = set()
+    if report.exists():
+        for case in ET.parse(report).iter("testcase"):
+            if any(child.tag in ("failure", "error") for child in case):
+                failing.add(case.get("name"))
+    else:
+        failing = {short(test) for test in tests}
+    return {test: "failed" if short(test) in failing else "passed" for test in tests}, seconds
+
+
+def short(test):
+    return test.split("::")[-1]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--work", type=Path, default=REPO / "build" / "mutants",
+                        help="folder for the copies, logs and builds")
+    parser.add_argument("--jobs", type=int, default=3, help="mutants run in parallel")
+    parser.add_argument("--units", nargs="*", help="run only the rows of these units")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--timeout", type=float, default=3600, help="wall-clock limit of one test run, seconds")
+    parser.add_argument("--no-baseline", action="store_true",
+                        help="skip the run of each mapped test on the unmodified copy")
+    parser.add_argument("--check", action="store_true", help="only check that every old text is on its line")
+    parser.add_argument("--record", action="store_true", help="write the results into the status column")
+    parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
+    parser.add_argument("--env", action="append", default=[], metavar="NAME=VALUE",
+                        help="extra environment for the test runs")
+    parser.add_argument("--python", default=sys.executable)
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("no rows selected", file=sys.stderr)
+        return 1
+    extra_env = dict(item.split("=", 1) for item in args.env)
+    work = args.work.resolve()
+    if work.is_relative_to(REPO) and not work.is_relative_to(REPO / "build"):
+        print(f"{work}: the work folder must lie outside the repository or under build/", file=sys.stderr)
+        return 1
+    work.mkdir(parents=True, exist_ok=True)
+
+    # one snapshot of the tree, so that the baseline and every mutant see the same sources
+    source = work / "source"
+    make_copy(REPO, source)
+
+    results = {}
+    seconds = {}
+    gone = []
+    for row in rows:
+        text = (source / row["file"]).read_text().split("\n") if (source / row["file"]).exists() else []
+        index = int(row["line"]) - 1
+        if index >= len(text) or text[index].strip() != row["old"]:
+            results[row["id"]] = LINE_GONE
+            gone.append(row["id"])
+    if args.check:
+        for row in rows:
+            say(f"{row['id']} {results.get(row['id'], 'line present')}")
+        return 1 if gone else 0
+
+    pending = [row for row in rows if row["id"] not in results and not row["status"].startswith(SETTLED)]
+    for row in rows:
+        if row["status"].startswith(SETTLED) and row["id"] not in results:
+            results[row["id"]] = row["status"]
+
+    # baselines first in the queue, so that a mutant waiting for its own never blocks them;
+    # the tests of one file share one copy and one model build
+    groups = {}
+    for row in pending:
+        tests_of_file = groups.setdefault(row["test"].split("::")[0], [])
+        if row["test"] not in tests_of_file:
+            tests_of_file.append(row["test"])
+
+    def run_baseline(number, tests):
+        if args.no_baseline:
+            return {test: "passed" for test in tests}
+        copy = work / f"baseline{number}"
+        make_copy(source, copy)
+        outcomes, took = run_tests(copy, tests, work / f"baseline{number}.log", args.timeout * len(tests),
+                                   args.python, extra_env)
+        for test in tests:
+            say(f"baseline {short(test)}: {outcomes[test]} ({took:.0f} s for {len(tests)} tests)")
+        if all(outcome == "passed" for outcome in outcomes.values()) and not args.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+        return outcomes
+
+    def run_mutant(row):
+        if baseline[row["test"].split("::")[0]].result()[row["test"]] != "passed":
+            return row["id"], BASELINE_FAILS, 0.0
+        copy = work / row["id"]
+        make_copy(source, copy)
+        if not apply(copy, row):
+            return row["id"], LINE_GONE, 0.0
+        outcomes, took = run_tests(copy, [row["test"]], work / f"{row['id']}.log", args.timeout, args.python,
+                                   extra_env)
+        outcome = outcomes[row["test"]]
+        result = {"failed": KILLED, "passed": SURVIVED, "error": NOT_RUN}.get(outcome, outcome)
+        say(f"{row['id']} {row['file']}:{row['line']} {short(row['test'])}: {result} in {took:.0f} s")
+        if result == KILLED and not args.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+        return row["id"], result, took
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baseline = {name: pool.submit(run_baseline, number, tests)
+                    for number, (name, tests) in enumerate(sorted(groups.items()))}
+        for identifier, result, took in pool.map(run_mutant, pending):
+            results[identifier] = result
+            seconds[identifier] = took
+
+    # summary
+    print()
+    print(f"{'id':5} {'unit':7} {'class':8} {'test':28} {'result':15} {'seconds':>7}  line")
+    for row in rows:
+        result = results[row["id"]]
+        took = f"{seconds[row['id']]:.0f}" if row["id"] in seconds else "-"
+        print(f"{row['id']:5} {row['unit']:7} {row['class']:8} {short(row['test']):28} {result:15} {took:>7}  "
+              f"{row['file']}:{row['line']}")
+    if args.record:
+        write_status(args.table, {key: value for key, value in results.items()
+                                  if not value.startswith(SETTLED)})
+    killed = sum(1 for value in results.values() if value == KILLED)
+    failed = sum(1 for value in results.values() if value != KILLED and not value.startswith(SETTLED))
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
