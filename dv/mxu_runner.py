@@ -3,7 +3,11 @@
 import os
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
+
+# the runner compiles a model with at most four jobs; the top level has hundreds of files
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
 
 REPO = Path(__file__).resolve().parents[1]
 BUILD_ROOT = Path(os.environ.get("MXU_BUILD_DIR", REPO / "build"))
@@ -38,7 +42,12 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
     if coverage:
         # toggle coverage stays off: it is not part of the sign-off figures
-        coverage_args = ["--coverage-line", "--coverage-user"]
+        # the lanes and combiners are left uninstrumented, because Verilator then compiles
+        # each of their instances on its own and the model no longer builds in the CI budget
+        build_dir.mkdir(parents=True, exist_ok=True)
+        math_off = build_dir / "coverage_off.vlt"
+        math_off.write_text('`verilator_config\ncoverage_off -file "*rtl/math/*"\n')
+        coverage_args = ["--coverage-line", "--coverage-user", str(math_off)]
         cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
         stem = "-".join([name, test_module, *cases])
         data = COVERAGE_DIR / f"{stem}.dat"
