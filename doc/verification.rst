@@ -94,6 +94,8 @@ Coverage is measured on the same testbenches. With ``MXU_COVERAGE=1`` the runner
    MXU_COVERAGE=1 pytest dv/tests
    python dv/coverage_report.py
 
+The lanes and combiners (rtl/math) are not instrumented in these builds, because Verilator would compile each of their 384 instances apart. Their figures come from one earlier instrumented run of the math array testbench (91.3% line, 96.1% branch), and the report lists their files as not measured.
+
 The figures count coverage points. A point is one source location, and it counts as hit when any instance in any run reached it.
 
 * Line coverage is the share of points hit among every point of Verilator's line coverage, that is every block and every branch arm.
