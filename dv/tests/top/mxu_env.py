@@ -217,6 +217,7 @@ class MxuEnv:
         self.started = time.time()
         self.pushed = []
         self.acc_dumped = [None, None]
+        self.refusals = 0
 
         dut.rst_n.value = 1
         cocotb.start_soon(self._assert_reset())
@@ -366,8 +367,11 @@ class MxuEnv:
 
     # command stream
 
-    async def push(self, command, retry=True):
-        """Stages and pushes one command; returns the refusal reason (0 when accepted)."""
+    async def push(self, command, retry=True, on_refusal=None):
+        """Stages and pushes one command; returns the refusal reason (0 when accepted).
+
+        A push refused for lack of room is retried when retry is set, after on_refusal(count) if given.
+        """
         for word, value in enumerate(command.words):
             await self.write_ok(reg("CMD", word), value)
         while True:
@@ -377,7 +381,10 @@ class MxuEnv:
                 self.fail(f"push refused with reason 0: {command}")
             if reason in (mm.REFUSE_FULL, mm.REFUSE_LIST_FULL):
                 self.sticky_host |= STICKY_REFUSED
+                self.refusals += 1
                 if retry:
+                    if on_refusal is not None:
+                        await on_refusal(self.refusals)
                     await ClockCycles(self.dut.clk, 16)
                     continue
                 return reason

@@ -418,6 +418,47 @@ async def dma_errors(dut):
     env.finish()
 
 
+# push refusal under load
+
+@cocotb.test()
+async def push_flood(dut):
+    env = make_env(dut, "push_flood", backpressure=0.5)
+    await env.start()
+    loads = [mm.dma(dir_store=0, axi_addr=0x20000 + 0x100 * index, spad_addr=0x10000 + 0x40 * index, row_bytes=64,
+                    rows=1, tag=index, **({"wait_en": 1, "wait_sem": 7} if index == 0 else {}))
+             for index in range(80)]
+
+    # the first load waits on a semaphore, so the list fills: one decode register and 48 pool entries
+    for command in loads[:49]:
+        await env.push(command, retry=False)
+    reason = await env.push(loads[49], retry=False)
+    if reason != mm.REFUSE_LIST_FULL:
+        env.fail(f"push 50 to a stalled DMA list: reason {reason}, expected LIST_FULL")
+    queue = await env.read(reg("QUEUE", mm.ENG_DMA))
+    if queue != 49:
+        env.fail(f"QUEUE[0] {queue:#x} with the list full, expected count 49 and room 0")
+
+    # the other lists keep their reserved entries
+    reason = await env.push(mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, spad_addr=0x60000, row_stride=32, count=1,
+                                      k_steps=1, release_step=0, tag=0x90), retry=False)
+    if reason != mm.REFUSE_NONE:
+        env.fail(f"unpack push refused with reason {reason} while only the DMA list is full")
+
+    # retry the refused push; its third refusal posts the semaphore that releases the list
+    async def release(count):
+        if count == 4:
+            await env.write_ok(reg("SEM_POST"), 7)
+            env.model.sem_post(7)
+
+    await env.push(loads[49], on_refusal=release)
+    if env.refusals < 4:
+        env.fail(f"{env.refusals} refused pushes, expected the retried push to be refused three times")
+    await env.push_all(loads[50:])
+    await env.wait_idle()
+    await env.check("push_flood", final=True)
+    env.finish()
+
+
 # registers
 
 def parse_header(path):
@@ -812,6 +853,10 @@ def test_reset_after_drain():
 
 def test_dma_errors():
     run_top("dma_errors")
+
+
+def test_push_flood():
+    run_top("push_flood")
 
 
 def test_registers():
