@@ -45,7 +45,7 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| random GEMM shapes, element-wise work, format conversions, DMA errors, resets, registers | all ten top-level tests pass | `make test`, dv/tests/top |
+| random GEMM shapes, element-wise work, format conversions, DMA errors, resets, registers, push flood | all eleven top-level tests pass | `make test`, dv/tests/top |
 | utilization, four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating | 512 instructions in 559 math-active cycles, 91.6% (target 90%) | `make test`, test_utilization |
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
 | bit-exact random instructions of every operation, format pair and phase, and forwarding chains | no mismatch | `make test`, test_math_array_r8 |
