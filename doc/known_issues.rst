@@ -28,7 +28,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Coverage of the whole RTL not confirmed
      - The 90% line and branch target was measured only on the unit tests (mxu_cmd, mxu_spad, mxu_math_array). The run of every test with coverage, top level included, is in CI (``make ci``), which prints the figures. A figure below the target is reported there without failing CI until it has been confirmed and closed. The lanes and combiners (rtl/math) are left out of the coverage builds, because Verilator instruments each of their 384 instances separately and the model then takes far too long to compile. Their figure, 91.3% line and 96.1% branch, comes from one instrumented run of the math array testbench, and CI reports them as not measured.
    * - Mutants of the units tested only at the top level are not in CI
-     - The table holds 30 rows. The rows of mxu_cmd, mxu_spad and the math units run in CI against their unit tests. The rows of mxu_csr, mxu_dma, mxu_unpack, mxu_pack, mxu_srcrf, mxu_seq and mxu_acc map to top-level tests, whose model takes several minutes to build per mutant, and had not all been run when this list was written. Row M018 is waived: it changes only the text of an elaboration-time error message.
+     - The table holds 30 rows. The rows of mxu_cmd, mxu_spad and the math units run in CI against their unit tests. The rows of mxu_csr, mxu_dma, mxu_unpack, mxu_pack, mxu_srcrf, mxu_seq and mxu_acc map to top-level tests, whose model takes several minutes to build per mutant, and had not all been run when this list was written. Row M018 is waived: it changes only the text of an elaboration-time error message. Row M005 survived the math array tests, forwarding_chains included: it moves by one the threshold at which a forwarded FP16 result is taken as clamped, and no test hits that boundary. It is waived until a directed forwarding test at the FP16 clamp is written.
    * - Full-engine synthesis and unit layouts
      - ``make synth`` (the whole engine at ROWS = 8) and ``make pnr`` (unit layouts at ROWS = 2) have not produced a complete result. The runs that exist are in the Physical design chapter.
    * - Whole-engine timing of the control path
