@@ -4,7 +4,7 @@ MXU_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 MXU_REPO_DIR := $(abspath $(MXU_SYN_DIR)/..)
 BUILD ?= build
 NUM_CORES ?= 4
-FLOW_HOME ?= /opt/orfs/flow
+# FLOW_HOME must name the OpenROAD flow scripts' flow folder
 
 SYN_WORK = $(abspath $(BUILD))/syn
 PNR_WORK = $(abspath $(BUILD))/pnr
