@@ -31,4 +31,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
-export SKIP_INCREMENTAL_REPAIR = 1
+
+# repair targets above zero slack, because the extracted parasitics of the routed
+# design come out worse than the estimates the repairs work from
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 30

@@ -5,6 +5,8 @@ MXU_REPO_DIR := $(abspath $(MXU_SYN_DIR)/..)
 BUILD ?= build
 NUM_CORES ?= 4
 # FLOW_HOME must name the OpenROAD flow scripts' flow folder
+FLOW_CHECK = @test -d "$(FLOW_HOME)/platforms/asap7" \
+  || { echo "FLOW_HOME does not name the OpenROAD flow folder"; exit 1; }
 
 SYN_WORK = $(abspath $(BUILD))/syn
 PNR_WORK = $(abspath $(BUILD))/pnr
@@ -23,6 +25,7 @@ SYN_NETLISTS = $(call orfs_results,$(SYN_WORK),mxu_top_r8)/1_2_yosys.v \
 
 # the three syntheses run side by side, each on one core
 synth:
+	$(FLOW_CHECK)
 	@mkdir -p $(SYN_WORK)
 	@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk -j3 BUILD=$(abspath $(BUILD)) \
 	  $(addprefix synth-,$(SYN_MATH_UNITS) mxu_top_r8)
@@ -72,6 +75,7 @@ pnr:
 	exit $$status
 
 pnr-%:
+	$(FLOW_CHECK)
 	@mkdir -p $(PNR_WORK); rm -f $(PNR_WORK)/$*.summary
 	@echo "layout of $* ($(PNR_UNIT.$*) $(PNR_PARAMS.$*))"
 	@test -n "$(PNR_UNIT.$*)" || { echo "no layout build named $*"; exit 1; }
@@ -90,6 +94,7 @@ GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 gls:
+	$(FLOW_CHECK)
 	@mkdir -p $(GLS_WORK) $(PNR_WORK)
 	@$(ORFS) WORK_HOME=$(PNR_WORK) MXU_UNIT=$(PNR_UNIT.$(GLS_BUILD)) \
 	  MXU_PARAMS='$(PNR_PARAMS.$(GLS_BUILD))' MXU_BUILD=$(GLS_BUILD) $(GLS_NETLIST) \
