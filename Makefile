@@ -20,7 +20,15 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV)/bin/pip install --quiet --disable-pip-version-check -r dv/requirements.txt
 	touch $@
 
+# every hand-written SystemVerilog file must be formatted with rtl/lint/verible.flags
+SV_SOURCES = $(shell find rtl formal syn dv/tests -name '*.sv' -o -name '*.svh' | sort)
+
 lint:
+	@echo "verible-verilog-format --verify"
+	@status=0; for file in $(SV_SOURCES); do \
+	  verible-verilog-format --flagfile=rtl/lint/verible.flags --verify $$file >/dev/null 2>&1 \
+	    || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 	@set -e; for rows in $(LINT_ROWS); do \
 	  echo "verilator -Wall ROWS=$$rows"; \
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(FILELIST) --top-module $(TOP) -GROWS=$$rows; \

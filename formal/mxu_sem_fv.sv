@@ -154,13 +154,13 @@ module mxu_sem_fv
       post_reqs[s] = '0;
       for (int unsigned e = 0; e < ENGINES; e++) begin
         if (32'(head[e].wait_sem) == s) begin
-          waits[s] = waits[s] + COUNT_W'(wait_gnt[e]);
+          waits[s]        = waits[s] + COUNT_W'(wait_gnt[e]);
           wait_refused[s] = wait_refused[s] || (wait_req[e] && !wait_gnt[e]);
         end
         if (32'(eng_done_i[e].post_sem) == s) begin
-          posts[s] = posts[s] + COUNT_W'(post_taken[e]);
+          posts[s]        = posts[s] + COUNT_W'(post_taken[e]);
           post_refused[s] = post_refused[s] || (post_req[e] && !post_taken[e]);
-          post_reqs[s] = post_reqs[s] + COUNT_W'(post_req[e]);
+          post_reqs[s]    = post_reqs[s] + COUNT_W'(post_req[e]);
         end
       end
       if (host_write[s]) begin

@@ -24,25 +24,25 @@ module mxu_cmd_check
 
   // verilator lint_off UNUSEDSIGNAL
   // every layout overlays the same 256 bits, and reserved fields are ignored
-  cmd_head_t   head;
-  dma_cmd_t    dma;
-  unpack_cmd_t unpack;
-  math_cmd_t   math;
-  pack_cmd_t   pack;
+  cmd_head_t    head;
+  dma_cmd_t     dma;
+  unpack_cmd_t  unpack;
+  math_cmd_t    math;
+  pack_cmd_t    pack;
 
   unpack_spec_t unpack_spec;
   math_spec_t   math_spec;
   pack_spec_t   pack_spec;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign head = cmd_i[31:0];
-  assign dma = cmd_i;
-  assign unpack = cmd_i;
-  assign math = cmd_i;
-  assign pack = cmd_i;
+  assign head        = cmd_i[31:0];
+  assign dma         = cmd_i;
+  assign unpack      = cmd_i;
+  assign math        = cmd_i;
+  assign pack        = cmd_i;
   assign unpack_spec = unpack.head.spec;
-  assign math_spec = math.head.spec;
-  assign pack_spec = pack.head.spec;
+  assign math_spec   = math.head.spec;
+  assign pack_spec   = pack.head.spec;
 
   // dma
   logic dma_count_bad;
@@ -77,7 +77,7 @@ module mxu_cmd_check
   logic math_add_sub;
 
   assign math_elementwise = (math_spec.op != MOP_MATMUL);
-  assign math_add_sub = (math_spec.op == MOP_ELWADD) || (math_spec.op == MOP_ELWSUB);
+  assign math_add_sub     = (math_spec.op == MOP_ELWADD) || (math_spec.op == MOP_ELWSUB);
 
   always_comb begin
     case (math_spec.opnd_fmt)

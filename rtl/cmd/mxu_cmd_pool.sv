@@ -110,8 +110,8 @@ module mxu_cmd_pool
     end
   end
 
-  assign rd_addr = head_q[rd_list];
-  assign rd_next = next_q[rd_addr];
+  assign rd_addr       = head_q[rd_list];
+  assign rd_next       = next_q[rd_addr];
 
   // decode registers and second stage; a read is issued only while fewer than two commands are
   // held after this cycle's start, so the second stage and a read in flight never meet
@@ -149,7 +149,7 @@ module mxu_cmd_pool
 
     for (int unsigned l = 0; l < ENGINES; l++) begin
       push_here[l] = push_i && (32'(push_list_i) == l);
-      free_d = free_d + count_t'(dec_load[l]);
+      free_d       = free_d + count_t'(dec_load[l]);
 
       if (read[l]) begin
         head_d[l] = rd_next;

@@ -172,10 +172,10 @@ module mxu_sem
 
   always_comb begin
     for (int unsigned s = 0; s < SEM_COUNT; s++) begin
-      waits_granted[s] = '0;
-      posts_granted[s] = '0;
+      waits_granted[s]          = '0;
+      posts_granted[s]          = '0;
       waits_refused_at_value[s] = 1'b1;
-      posts_refused_at_room[s] = 1'b1;
+      posts_refused_at_room[s]  = 1'b1;
       for (int unsigned e = 0; e < ENGINES; e++) begin
         if (32'(wait_sem_i[e]) == s) begin
           waits_granted[s] = waits_granted[s] + SUM_W'(wait_gnt_o[e]);

@@ -1,18 +1,18 @@
 `include "mxu_assert.svh"
 
 module mxu_ram_1r1w #(
-  parameter int unsigned DEPTH = 32,
-  parameter int unsigned WIDTH = 4096,
+  parameter  int unsigned DEPTH  = 32,
+  parameter  int unsigned WIDTH  = 4096,
   localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
   input  logic              rd_en_i,
   input  logic [ADDR_W-1:0] rd_addr_i,
-  output logic [WIDTH-1:0]  rd_data_o,
+  output logic [ WIDTH-1:0] rd_data_o,
   input  logic              wr_en_i,
   input  logic [ADDR_W-1:0] wr_addr_i,
-  input  logic [WIDTH-1:0]  wr_data_i
+  input  logic [ WIDTH-1:0] wr_data_i
 );
 
 `ifdef MXU_ASAP7_MACROS
@@ -43,7 +43,7 @@ module mxu_ram_1r1w #(
     end
 `endif
   end else begin : g_behavioral
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q     [DEPTH];
     logic [WIDTH-1:0] rd_data_q;
 
     always_ff @(posedge clk_i) begin

@@ -1,8 +1,8 @@
 `include "mxu_assert.svh"
 
 module mxu_ram_1rw #(
-  parameter int unsigned DEPTH = 1024,
-  parameter int unsigned WIDTH = 128,
+  parameter  int unsigned DEPTH  = 1024,
+  parameter  int unsigned WIDTH  = 128,
   localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk_i,
@@ -10,8 +10,8 @@ module mxu_ram_1rw #(
   input  logic              req_i,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
 );
 
 `ifdef MXU_ASAP7_MACROS
@@ -29,8 +29,8 @@ module mxu_ram_1rw #(
     localparam int unsigned SEL_W = (MACRO_ROWS > 1) ? $clog2(MACRO_ROWS) : 1;
 
     logic [MACRO_ROWS-1:0][WIDTH-1:0] row_rdata;
-    logic [SEL_W-1:0]                 sel_d;
-    logic [SEL_W-1:0]                 sel_q;
+    logic [     SEL_W-1:0]            sel_d;
+    logic [     SEL_W-1:0]            sel_q;
 
     assign sel_d = (MACRO_ROWS > 1) ? SEL_W'(addr_i >> $clog2(MACRO_DEPTH)) : '0;
 
@@ -59,7 +59,7 @@ module mxu_ram_1rw #(
 `endif
   end else begin : g_behavioral
     // contents are not reset and read as unknown until written
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q   [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

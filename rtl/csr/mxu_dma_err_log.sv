@@ -38,9 +38,9 @@ module mxu_dma_err_log
   logic                            push;
   logic                            full;
 
-  assign full = 32'(count_q) == DMA_ERR_LOG_DEPTH;
-  assign pop = pop_i && (count_q != '0);
-  assign push = err_i.valid && (!full || pop);
+  assign full   = 32'(count_q) == DMA_ERR_LOG_DEPTH;
+  assign pop    = pop_i && (count_q != '0);
+  assign push   = err_i.valid && (!full || pop);
 
   assign drop_o = err_i.valid && !push;
 

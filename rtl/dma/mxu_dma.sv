@@ -6,70 +6,70 @@ module mxu_dma
 #(
   parameter int unsigned AXI_ID_W = 4
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // command handshake
-  input  cmd_t                              cmd_i,
-  input  logic                              cmd_start_i,
-  output logic                              cmd_ready_o,
-  output logic                              done_valid_o,
-  output done_t                             done_o,
-  input  logic                              done_ready_i,
-  output logic                              busy_o,
+  input  cmd_t  cmd_i,
+  input  logic  cmd_start_i,
+  output logic  cmd_ready_o,
+  output logic  done_valid_o,
+  output done_t done_o,
+  input  logic  done_ready_i,
+  output logic  busy_o,
 
   // scratchpad requester
-  output logic     [DMA_GRANULES-1:0]       spad_valid_o,
-  output logic                              spad_we_o,
-  output gaddr_t   [DMA_GRANULES-1:0]       spad_addr_o,
-  output granule_t [DMA_GRANULES-1:0]       spad_wdata_o,
-  input  logic     [DMA_GRANULES-1:0]       spad_gnt_i,
-  input  logic     [DMA_GRANULES-1:0]       spad_rvalid_i,
-  input  granule_t [DMA_GRANULES-1:0]       spad_rdata_i,
+  output logic     [DMA_GRANULES-1:0] spad_valid_o,
+  output logic                        spad_we_o,
+  output gaddr_t   [DMA_GRANULES-1:0] spad_addr_o,
+  output granule_t [DMA_GRANULES-1:0] spad_wdata_o,
+  input  logic     [DMA_GRANULES-1:0] spad_gnt_i,
+  input  logic     [DMA_GRANULES-1:0] spad_rvalid_i,
+  input  granule_t [DMA_GRANULES-1:0] spad_rdata_i,
 
   // axi4 manager
-  output logic     [AXI_ID_W-1:0]           axi_awid_o,
-  output logic     [AXI_ADDR_W-1:0]         axi_awaddr_o,
-  output logic     [7:0]                    axi_awlen_o,
-  output logic     [2:0]                    axi_awsize_o,
-  output logic     [1:0]                    axi_awburst_o,
-  output logic                              axi_awlock_o,
-  output logic     [3:0]                    axi_awcache_o,
-  output logic     [2:0]                    axi_awprot_o,
-  output logic     [3:0]                    axi_awqos_o,
-  output logic                              axi_awvalid_o,
-  input  logic                              axi_awready_i,
-  output logic     [AXI_DATA_W-1:0]         axi_wdata_o,
-  output logic     [AXI_STRB_W-1:0]         axi_wstrb_o,
-  output logic                              axi_wlast_o,
-  output logic                              axi_wvalid_o,
-  input  logic                              axi_wready_i,
-  input  logic     [AXI_ID_W-1:0]           axi_bid_i,
-  input  logic     [1:0]                    axi_bresp_i,
-  input  logic                              axi_bvalid_i,
-  output logic                              axi_bready_o,
-  output logic     [AXI_ID_W-1:0]           axi_arid_o,
-  output logic     [AXI_ADDR_W-1:0]         axi_araddr_o,
-  output logic     [7:0]                    axi_arlen_o,
-  output logic     [2:0]                    axi_arsize_o,
-  output logic     [1:0]                    axi_arburst_o,
-  output logic                              axi_arlock_o,
-  output logic     [3:0]                    axi_arcache_o,
-  output logic     [2:0]                    axi_arprot_o,
-  output logic     [3:0]                    axi_arqos_o,
-  output logic                              axi_arvalid_o,
-  input  logic                              axi_arready_i,
-  input  logic     [AXI_ID_W-1:0]           axi_rid_i,
-  input  logic     [AXI_DATA_W-1:0]         axi_rdata_i,
-  input  logic     [1:0]                    axi_rresp_i,
-  input  logic                              axi_rlast_i,
-  input  logic                              axi_rvalid_i,
-  output logic                              axi_rready_o,
+  output logic [  AXI_ID_W-1:0] axi_awid_o,
+  output logic [AXI_ADDR_W-1:0] axi_awaddr_o,
+  output logic [           7:0] axi_awlen_o,
+  output logic [           2:0] axi_awsize_o,
+  output logic [           1:0] axi_awburst_o,
+  output logic                  axi_awlock_o,
+  output logic [           3:0] axi_awcache_o,
+  output logic [           2:0] axi_awprot_o,
+  output logic [           3:0] axi_awqos_o,
+  output logic                  axi_awvalid_o,
+  input  logic                  axi_awready_i,
+  output logic [AXI_DATA_W-1:0] axi_wdata_o,
+  output logic [AXI_STRB_W-1:0] axi_wstrb_o,
+  output logic                  axi_wlast_o,
+  output logic                  axi_wvalid_o,
+  input  logic                  axi_wready_i,
+  input  logic [  AXI_ID_W-1:0] axi_bid_i,
+  input  logic [           1:0] axi_bresp_i,
+  input  logic                  axi_bvalid_i,
+  output logic                  axi_bready_o,
+  output logic [  AXI_ID_W-1:0] axi_arid_o,
+  output logic [AXI_ADDR_W-1:0] axi_araddr_o,
+  output logic [           7:0] axi_arlen_o,
+  output logic [           2:0] axi_arsize_o,
+  output logic [           1:0] axi_arburst_o,
+  output logic                  axi_arlock_o,
+  output logic [           3:0] axi_arcache_o,
+  output logic [           2:0] axi_arprot_o,
+  output logic [           3:0] axi_arqos_o,
+  output logic                  axi_arvalid_o,
+  input  logic                  axi_arready_i,
+  input  logic [  AXI_ID_W-1:0] axi_rid_i,
+  input  logic [AXI_DATA_W-1:0] axi_rdata_i,
+  input  logic [           1:0] axi_rresp_i,
+  input  logic                  axi_rlast_i,
+  input  logic                  axi_rvalid_i,
+  output logic                  axi_rready_o,
 
   // status
-  output dma_err_t                          err_o,
-  output logic                              axi_idle_o,
-  output logic     [1:0]                    beat_o
+  output dma_err_t       err_o,
+  output logic           axi_idle_o,
+  output logic     [1:0] beat_o
 );
 
   localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(AXI_BEAT_BYTES));
@@ -136,12 +136,12 @@ module mxu_dma
   );
 
   // loads
-  logic     [DMA_GRANULES-1:0] rd_spad_valid;
-  gaddr_t   [DMA_GRANULES-1:0] rd_spad_addr;
-  logic     [AXI_ADDR_W-1:0]   araddr;
-  logic     [7:0]              arlen;
-  logic                        arvalid;
-  logic                        rready;
+  logic   [DMA_GRANULES-1:0] rd_spad_valid;
+  gaddr_t [DMA_GRANULES-1:0] rd_spad_addr;
+  logic   [  AXI_ADDR_W-1:0] araddr;
+  logic   [             7:0] arlen;
+  logic                      arvalid;
+  logic                      rready;
 
   mxu_dma_rd u_rd (
     .clk_i       (clk_i),
@@ -169,14 +169,14 @@ module mxu_dma
   );
 
   // stores
-  logic     [DMA_GRANULES-1:0] wr_spad_valid;
-  gaddr_t   [DMA_GRANULES-1:0] wr_spad_addr;
-  logic     [AXI_ADDR_W-1:0]   awaddr;
-  logic     [7:0]              awlen;
-  logic                        awvalid;
-  logic                        wvalid;
-  logic                        wlast;
-  logic                        bready;
+  logic   [DMA_GRANULES-1:0] wr_spad_valid;
+  gaddr_t [DMA_GRANULES-1:0] wr_spad_addr;
+  logic   [  AXI_ADDR_W-1:0] awaddr;
+  logic   [             7:0] awlen;
+  logic                      awvalid;
+  logic                      wvalid;
+  logic                      wlast;
+  logic                      bready;
 
   mxu_dma_wr u_wr (
     .clk_i        (clk_i),
@@ -207,9 +207,9 @@ module mxu_dma
   );
 
   // scratchpad port, loads write and stores read, never in the same cycle
-  assign spad_valid_o = rd_spad_valid | wr_spad_valid;
-  assign spad_we_o    = (rd_spad_valid != '0);
-  assign spad_addr_o  = (rd_spad_valid != '0) ? rd_spad_addr : wr_spad_addr;
+  assign spad_valid_o  = rd_spad_valid | wr_spad_valid;
+  assign spad_we_o     = (rd_spad_valid != '0);
+  assign spad_addr_o   = (rd_spad_valid != '0) ? rd_spad_addr : wr_spad_addr;
 
   // axi
   assign axi_arid_o    = '0;
@@ -239,15 +239,15 @@ module mxu_dma
   assign axi_bready_o  = bready;
 
   // status
-  assign axi_idle_o = split_idle && rd_empty && wr_empty;
-  assign beat_o[0]  = axi_rvalid_i && rready;
-  assign beat_o[1]  = wvalid && axi_wready_i;
+  assign axi_idle_o    = split_idle && rd_empty && wr_empty;
+  assign beat_o[0]     = axi_rvalid_i && rready;
+  assign beat_o[1]     = wvalid && axi_wready_i;
 
   // requester rules
   `MXU_ASSERT(dma_spad_one_direction, !((rd_spad_valid != '0) && (wr_spad_valid != '0)))
-  `MXU_ASSERT(dma_spad_two_banks,
-              (spad_valid_o == '1) |-> (spad_addr_o[0][SPAD_BANK_W-1:0]
-                                        != spad_addr_o[1][SPAD_BANK_W-1:0]))
+  `MXU_ASSERT(
+      dma_spad_two_banks,
+      (spad_valid_o == '1) |-> (spad_addr_o[0][SPAD_BANK_W-1:0] != spad_addr_o[1][SPAD_BANK_W-1:0]))
   `MXU_ASSERT(dma_start_ready, cmd_start_i |-> cmd_ready_o)
 
 `ifndef SYNTHESIS
@@ -282,24 +282,24 @@ module mxu_dma
   `MXU_ASSERT(dma_axi_b_expected, b_hs |-> (wr_out_q != '0))
   `MXU_ASSERT(dma_axi_rid, (axi_rvalid_i && rready) |-> (axi_rid_i == '0))
   `MXU_ASSERT(dma_axi_bid, b_hs |-> (axi_bid_i == '0))
-  `MXU_ASSERT(dma_axi_ar_page,
-              arvalid |-> ((32'(araddr[11:DMA_BEAT_OFFSET_W]) + 32'(arlen))
-                           < (DMA_PAGE_BYTES / AXI_BEAT_BYTES)))
-  `MXU_ASSERT(dma_axi_aw_page,
-              awvalid |-> ((32'(awaddr[11:DMA_BEAT_OFFSET_W]) + 32'(awlen))
-                           < (DMA_PAGE_BYTES / AXI_BEAT_BYTES)))
+  `MXU_ASSERT(
+      dma_axi_ar_page,
+      arvalid |-> ((32'(araddr[11:DMA_BEAT_OFFSET_W]) + 32'(arlen)) < (DMA_PAGE_BYTES / AXI_BEAT_BYTES)))
+  `MXU_ASSERT(
+      dma_axi_aw_page,
+      awvalid |-> ((32'(awaddr[11:DMA_BEAT_OFFSET_W]) + 32'(awlen)) < (DMA_PAGE_BYTES / AXI_BEAT_BYTES)))
   `MXU_ASSERT(dma_axi_ar_len, arvalid |-> (arlen < 8'(AXI_MAX_BEATS)))
   `MXU_ASSERT(dma_axi_aw_len, awvalid |-> (awlen < 8'(AXI_MAX_BEATS)))
   `MXU_ASSERT(dma_axi_ready_known, !$isunknown({axi_arready_i, axi_awready_i, axi_wready_i}))
 
-  `MXU_ASSERT(dma_axi_ar_stable,
-              (arvalid && !axi_arready_i) |=> (arvalid && $stable({araddr, arlen})))
-  `MXU_ASSERT(dma_axi_aw_stable,
-              (awvalid && !axi_awready_i) |=> (awvalid && $stable({awaddr, awlen})))
-  `MXU_ASSERT(dma_axi_w_stable,
-              (wvalid && !axi_wready_i) |=> (wvalid && $stable({axi_wdata_o, axi_wstrb_o, wlast})))
-  `MXU_ASSERT(dma_done_stable,
-              (done_valid_o && !done_ready_i) |=> (done_valid_o && $stable(done_o)))
+  `MXU_ASSERT(dma_axi_ar_stable, (arvalid && !axi_arready_i) |=> (arvalid && $stable
+                                 ({araddr, arlen})))
+  `MXU_ASSERT(dma_axi_aw_stable, (awvalid && !axi_awready_i) |=> (awvalid && $stable
+                                 ({awaddr, awlen})))
+  `MXU_ASSERT(dma_axi_w_stable, (wvalid && !axi_wready_i) |=> (wvalid && $stable
+                                ({axi_wdata_o, axi_wstrb_o, wlast})))
+  `MXU_ASSERT(dma_done_stable, (done_valid_o && !done_ready_i) |=> (done_valid_o && $stable(done_o)
+                               ))
 `endif
 
 endmodule

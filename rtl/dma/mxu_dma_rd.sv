@@ -4,32 +4,32 @@ module mxu_dma_rd
   import mxu_pkg::*;
   import mxu_dma_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                              push_i,
-  input  dma_burst_t                        burst_i,
-  output logic                              full_o,
-  output logic                              empty_o,
-  output logic                              idle_o,
+  input  logic       push_i,
+  input  dma_burst_t burst_i,
+  output logic       full_o,
+  output logic       empty_o,
+  output logic       idle_o,
 
-  output logic                              arvalid_o,
-  output logic     [AXI_ADDR_W-1:0]         araddr_o,
-  output logic     [7:0]                    arlen_o,
-  input  logic                              arready_i,
-  input  logic     [AXI_DATA_W-1:0]         rdata_i,
-  input  logic     [1:0]                    rresp_i,
-  input  logic                              rlast_i,
-  input  logic                              rvalid_i,
-  output logic                              rready_o,
+  output logic                  arvalid_o,
+  output logic [AXI_ADDR_W-1:0] araddr_o,
+  output logic [           7:0] arlen_o,
+  input  logic                  arready_i,
+  input  logic [AXI_DATA_W-1:0] rdata_i,
+  input  logic [           1:0] rresp_i,
+  input  logic                  rlast_i,
+  input  logic                  rvalid_i,
+  output logic                  rready_o,
 
-  output logic     [DMA_GRANULES-1:0]       spad_valid_o,
-  output gaddr_t   [DMA_GRANULES-1:0]       spad_addr_o,
-  output granule_t [DMA_GRANULES-1:0]       spad_wdata_o,
-  input  logic     [DMA_GRANULES-1:0]       spad_gnt_i,
+  output logic     [DMA_GRANULES-1:0] spad_valid_o,
+  output gaddr_t   [DMA_GRANULES-1:0] spad_addr_o,
+  output granule_t [DMA_GRANULES-1:0] spad_wdata_o,
+  input  logic     [DMA_GRANULES-1:0] spad_gnt_i,
 
-  output dma_cmd_evt_t                      done_o,
-  output dma_fail_t                         fail_o
+  output dma_cmd_evt_t done_o,
+  output dma_fail_t    fail_o
 );
 
   localparam int unsigned PTR_W = DMA_RING_IDX_W + 1;
@@ -38,10 +38,10 @@ module mxu_dma_rd
   localparam int unsigned BUF_PTR_W = BUF_IDX_W + 1;
 
   // bursts from the split to the last r beat
-  dma_burst_t       ring_q [DMA_RING_DEPTH];
-  logic [PTR_W-1:0] push_ptr_q;
-  logic [PTR_W-1:0] ar_ptr_q;
-  logic [PTR_W-1:0] r_ptr_q;
+  dma_burst_t             ring_q     [DMA_RING_DEPTH];
+  logic       [PTR_W-1:0] push_ptr_q;
+  logic       [PTR_W-1:0] ar_ptr_q;
+  logic       [PTR_W-1:0] r_ptr_q;
 
   assign empty_o = (push_ptr_q == r_ptr_q);
   assign full_o  = (push_ptr_q == {~r_ptr_q[PTR_W-1], r_ptr_q[PTR_W-2:0]});
@@ -56,11 +56,11 @@ module mxu_dma_rd
   logic                       ar_load;
   logic                       arvalid_q;
   logic [DMA_BEAT_ADDR_W-1:0] ar_beat_addr_q;
-  logic [DMA_LEN_W-1:0]       ar_len_q;
-  logic [DMA_RING_IDX_W-1:0]  ar_idx;
+  logic [      DMA_LEN_W-1:0] ar_len_q;
+  logic [ DMA_RING_IDX_W-1:0] ar_idx;
 
-  assign ar_idx   = ar_ptr_q[PTR_W-2:0];
-  assign ar_load  = (!arvalid_q || arready_i) && (ar_ptr_q != push_ptr_q);
+  assign ar_idx  = ar_ptr_q[PTR_W-2:0];
+  assign ar_load = (!arvalid_q || arready_i) && (ar_ptr_q != push_ptr_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,13 +81,13 @@ module mxu_dma_rd
   assign arlen_o   = 8'(ar_len_q);
 
   // r beats
-  dma_burst_t           r_burst;
-  logic                 r_accept;
-  logic [DMA_LEN_W-1:0] r_beat_q;
-  logic                 r_first;
-  logic                 r_last;
-  logic                 rready_q;
-  dma_beat_t            r_beat;
+  dma_burst_t                 r_burst;
+  logic                       r_accept;
+  logic       [DMA_LEN_W-1:0] r_beat_q;
+  logic                       r_first;
+  logic                       r_last;
+  logic                       rready_q;
+  dma_beat_t                  r_beat;
 
   assign r_burst  = ring_q[r_ptr_q[PTR_W-2:0]];
   assign r_accept = rvalid_i && rready_q;
@@ -136,13 +136,13 @@ module mxu_dma_rd
   end
 
   // beat buffer between r and the scratchpad
-  dma_beat_t                   buf_beat_q     [BUF_DEPTH];
-  granule_t [DMA_GRANULES-1:0] buf_data_q     [BUF_DEPTH];
-  logic     [BUF_PTR_W-1:0]    buf_wr_ptr_q;
-  logic     [BUF_PTR_W-1:0]    buf_rd_ptr_q;
-  logic     [BUF_PTR_W-1:0]    buf_count;
-  logic     [BUF_PTR_W-1:0]    buf_count_next;
-  logic                        buf_pop;
+  dma_beat_t                    buf_beat_q     [BUF_DEPTH];
+  granule_t  [DMA_GRANULES-1:0] buf_data_q     [BUF_DEPTH];
+  logic      [   BUF_PTR_W-1:0] buf_wr_ptr_q;
+  logic      [   BUF_PTR_W-1:0] buf_rd_ptr_q;
+  logic      [   BUF_PTR_W-1:0] buf_count;
+  logic      [   BUF_PTR_W-1:0] buf_count_next;
+  logic                         buf_pop;
 
   assign buf_count      = buf_wr_ptr_q - buf_rd_ptr_q;
   assign buf_count_next = buf_count + BUF_PTR_W'(r_accept) - BUF_PTR_W'(buf_pop);
@@ -176,14 +176,14 @@ module mxu_dma_rd
   assign rready_o = rready_q;
 
   // scratchpad write stage, ungranted halves retried
-  logic     [DMA_GRANULES-1:0] st_pending_q;
-  gaddr_t                      st_gaddr_lo_q;
-  gaddr_t                      st_gaddr_hi_q;
-  granule_t [DMA_GRANULES-1:0] st_data_q;
-  dma_cmd_idx_t                st_cmd_q;
-  logic                        st_last_q;
-  logic                        st_clear;
-  dma_beat_t                   buf_head;
+  logic         [DMA_GRANULES-1:0] st_pending_q;
+  gaddr_t                          st_gaddr_lo_q;
+  gaddr_t                          st_gaddr_hi_q;
+  granule_t     [DMA_GRANULES-1:0] st_data_q;
+  dma_cmd_idx_t                    st_cmd_q;
+  logic                            st_last_q;
+  logic                            st_clear;
+  dma_beat_t                       buf_head;
 
   assign buf_head = buf_beat_q[buf_rd_ptr_q[BUF_IDX_W-1:0]];
   assign st_clear = ((st_pending_q & ~spad_gnt_i) == '0);
@@ -219,7 +219,7 @@ module mxu_dma_rd
   assign done_o.valid = (st_pending_q != '0) && st_clear && st_last_q;
   assign done_o.cmd   = st_cmd_q;
 
-  assign idle_o = empty_o && (buf_count == '0) && (st_pending_q == '0);
+  assign idle_o       = empty_o && (buf_count == '0) && (st_pending_q == '0);
 
   // ring and beat rules
   logic [PTR_W-1:0] issued;
@@ -231,9 +231,9 @@ module mxu_dma_rd
   `MXU_ASSERT(dma_rd_rlast, r_accept |-> (rlast_i == r_last))
   `MXU_ASSERT(dma_rd_buf_room, r_accept |-> (buf_count < BUF_PTR_W'(BUF_DEPTH)))
   `MXU_ASSERT(dma_rd_beat_moves, r_accept |-> (r_beat.need != '0))
-  `MXU_ASSERT(dma_rd_ptr_order,
-              ((push_ptr_q - ar_ptr_q) <= (push_ptr_q - r_ptr_q))
-              && ((push_ptr_q - r_ptr_q) <= PTR_W'(DMA_RING_DEPTH)))
+  `MXU_ASSERT(
+      dma_rd_ptr_order,
+      ((push_ptr_q - ar_ptr_q) <= (push_ptr_q - r_ptr_q)) && ((push_ptr_q - r_ptr_q) <= PTR_W'(DMA_RING_DEPTH)))
   `MXU_ASSERT_KNOWN(dma_rd_r_known, rvalid_i)
   `MXU_ASSERT(dma_rd_rresp_known, rvalid_i |-> !$isunknown({rresp_i, rlast_i}))
 

@@ -4,8 +4,8 @@ module mxu_dma_split
   import mxu_pkg::*;
   import mxu_dma_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // the head and the reserved words are kept by the tracker or ignored
   // verilator lint_off UNUSEDSIGNAL
@@ -15,13 +15,13 @@ module mxu_dma_split
   input  dma_cmd_idx_t cmd_idx_i,
   output logic         idle_o,
 
-  input  logic         rd_idle_i,
-  input  logic         rd_full_i,
-  input  logic         wr_idle_i,
-  input  logic         wr_full_i,
-  output logic         rd_push_o,
-  output logic         wr_push_o,
-  output dma_burst_t   burst_o
+  input  logic       rd_idle_i,
+  input  logic       rd_full_i,
+  input  logic       wr_idle_i,
+  input  logic       wr_full_i,
+  output logic       rd_push_o,
+  output logic       wr_push_o,
+  output dma_burst_t burst_o
 );
 
   // verilator lint_off UNUSEDSIGNAL
@@ -31,28 +31,28 @@ module mxu_dma_split
   assign spec = dma_spec_t'(cmd_i.head.spec);
 
   // command state
-  logic                        active_d, active_q;
-  logic                        primed_d, primed_q;
-  logic                        store_q;
-  dma_cmd_idx_t                cmd_idx_q;
-  logic [DMA_ROWS_W-1:0]       rows_d, rows_q;
-  logic [DMA_ROW_BYTES_W-1:0]  row_bytes_q;
-  logic [DMA_AXI_STRIDE_W-1:0] axi_stride_q;
-  gaddr_t                      spad_stride_q;
+  logic active_d, active_q;
+  logic primed_d, primed_q;
+  logic         store_q;
+  dma_cmd_idx_t cmd_idx_q;
+  logic [DMA_ROWS_W-1:0] rows_d, rows_q;
+  logic   [ DMA_ROW_BYTES_W-1:0] row_bytes_q;
+  logic   [DMA_AXI_STRIDE_W-1:0] axi_stride_q;
+  gaddr_t                        spad_stride_q;
 
   // position in the current row and the start of the next row
-  logic [AXI_ADDR_W-1:0]       addr_d, addr_q;
-  logic [DMA_ROW_BYTES_W-1:0]  left_d, left_q;
-  gaddr_t                      gaddr_d, gaddr_q;
-  logic [AXI_ADDR_W-1:0]       next_addr_d, next_addr_q;
-  gaddr_t                      next_gaddr_d, next_gaddr_q;
+  logic [AXI_ADDR_W-1:0] addr_d, addr_q;
+  logic [DMA_ROW_BYTES_W-1:0] left_d, left_q;
+  gaddr_t gaddr_d, gaddr_q;
+  logic [AXI_ADDR_W-1:0] next_addr_d, next_addr_q;
+  gaddr_t next_gaddr_d, next_gaddr_q;
 
   // burst size: the rest of the row, cut at 16 beats and at the 4 KiB page
   localparam int unsigned BURST_OFFSET_W = DMA_BURST_BYTES_W - 1;
 
   logic                         half;
   logic                         last_burst_of_page;
-  logic [BURST_OFFSET_W-1:0]    burst_offset;
+  logic [   BURST_OFFSET_W-1:0] burst_offset;
   logic [DMA_BURST_BYTES_W-1:0] room;
   logic [DMA_BURST_BYTES_W-1:0] bytes;
   logic [DMA_BURST_BYTES_W-1:0] span;
@@ -61,19 +61,19 @@ module mxu_dma_split
   logic                         emit;
 
   // within the last 512 bytes of a page the page end is nearer than 16 beats
-  assign half               = addr_q[DMA_HALF_BIT];
+  assign half = addr_q[DMA_HALF_BIT];
   assign last_burst_of_page = (addr_q[DMA_PAGE_W-1:BURST_OFFSET_W] == '1);
   assign burst_offset       = last_burst_of_page ? addr_q[BURST_OFFSET_W-1:0]
                                                  : BURST_OFFSET_W'({half, DMA_HALF_BIT'(0)});
-  assign room               = DMA_BURST_BYTES_W'(DMA_BURST_BYTES) - {1'b0, burst_offset};
-  assign row_end            = (left_q <= DMA_ROW_BYTES_W'(room));
-  assign bytes              = row_end ? DMA_BURST_BYTES_W'(left_q) : room;
-  assign span               = bytes + (half ? DMA_BURST_BYTES_W'(GRANULE_BYTES) : '0);
-  assign cmd_end            = row_end && (rows_q == DMA_ROWS_W'(1'b1));
+  assign room = DMA_BURST_BYTES_W'(DMA_BURST_BYTES) - {1'b0, burst_offset};
+  assign row_end = (left_q <= DMA_ROW_BYTES_W'(room));
+  assign bytes = row_end ? DMA_BURST_BYTES_W'(left_q) : room;
+  assign span = bytes + (half ? DMA_BURST_BYTES_W'(GRANULE_BYTES) : '0);
+  assign cmd_end = row_end && (rows_q == DMA_ROWS_W'(1'b1));
 
   // a burst ends at the page boundary at most, so the address advances within the page and
   // the page number is incremented in parallel with the burst size
-  logic [DMA_PAGE_W:0]            page_sum;
+  logic [             DMA_PAGE_W:0] page_sum;
   logic [AXI_ADDR_W-DMA_PAGE_W-1:0] page_next;
 
   assign page_sum  = {1'b0, addr_q[DMA_PAGE_W-1:0]} + (DMA_PAGE_W + 1)'(bytes);
@@ -133,9 +133,11 @@ module mxu_dma_split
         next_addr_d  = next_addr_q + AXI_ADDR_W'(axi_stride_q);
         next_gaddr_d = next_gaddr_q + spad_stride_q;
       end else begin
-        addr_d  = {page_sum[DMA_PAGE_W] ? page_next : addr_q[AXI_ADDR_W-1:DMA_PAGE_W],
-                   page_sum[DMA_PAGE_W-1:0]};
-        left_d  = left_q - DMA_ROW_BYTES_W'(bytes);
+        addr_d = {
+          page_sum[DMA_PAGE_W] ? page_next : addr_q[AXI_ADDR_W-1:DMA_PAGE_W],
+          page_sum[DMA_PAGE_W-1:0]
+        };
+        left_d = left_q - DMA_ROW_BYTES_W'(bytes);
         gaddr_d = gaddr_q + GADDR_W'(bytes[DMA_BURST_BYTES_W-1:DMA_HALF_BIT]);
       end
     end
@@ -177,16 +179,14 @@ module mxu_dma_split
 
   `MXU_ASSERT(dma_split_start_idle, start_i |-> !active_q)
   `MXU_ASSERT(dma_split_primed_active, primed_q |-> active_q)
-  `MXU_ASSERT(dma_split_cmd_sizes,
-              start_i |-> ((cmd_i.rows != '0) && (cmd_i.row_bytes != '0)
-                           && (cmd_i.row_bytes[DMA_HALF_BIT-1:0] == '0)
-                           && (cmd_i.axi_addr[DMA_HALF_BIT-1:0] == '0)
-                           && (cmd_i.axi_stride[DMA_HALF_BIT-1:0] == '0)))
+  `MXU_ASSERT(
+      dma_split_cmd_sizes,
+      start_i |-> ((cmd_i.rows != '0) && (cmd_i.row_bytes != '0) && (cmd_i.row_bytes[DMA_HALF_BIT-1:0] == '0) && (cmd_i.axi_addr[DMA_HALF_BIT-1:0] == '0) && (cmd_i.axi_stride[DMA_HALF_BIT-1:0] == '0)))
   `MXU_ASSERT(dma_split_burst_size,
               primed_q |-> ((bytes != '0) && (bytes <= DMA_BURST_BYTES_W'(DMA_BURST_BYTES))))
-  `MXU_ASSERT(dma_split_in_page,
-              primed_q |-> ((DMA_PAGE_W + 1)'(addr_q[DMA_PAGE_W-1:0]) + (DMA_PAGE_W + 1)'(bytes)
-                            <= (DMA_PAGE_W + 1)'(DMA_PAGE_BYTES)))
+  `MXU_ASSERT(
+      dma_split_in_page,
+      primed_q |-> ((DMA_PAGE_W + 1)'(addr_q[DMA_PAGE_W-1:0]) + (DMA_PAGE_W + 1)'(bytes) <= (DMA_PAGE_W + 1)'(DMA_PAGE_BYTES)))
   `MXU_ASSERT(dma_split_one_push, !(rd_push_o && wr_push_o))
 
 endmodule

@@ -4,8 +4,8 @@ module mxu_dma_track
   import mxu_pkg::*;
   import mxu_dma_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   input  logic         start_i,
   // opcode, wait and spec fields play no part in the completion
@@ -16,29 +16,29 @@ module mxu_dma_track
   output logic         room_o,
   output logic         busy_o,
 
-  input  dma_cmd_evt_t rd_done_i,
-  input  dma_cmd_evt_t wr_done_i,
-  input  dma_fail_t    rd_fail_i,
-  input  dma_fail_t    wr_fail_i,
+  input dma_cmd_evt_t rd_done_i,
+  input dma_cmd_evt_t wr_done_i,
+  input dma_fail_t    rd_fail_i,
+  input dma_fail_t    wr_fail_i,
 
-  output logic         done_valid_o,
-  output done_t        done_o,
-  input  logic         done_ready_i,
-  output dma_err_t     err_o
+  output logic     done_valid_o,
+  output done_t    done_o,
+  input  logic     done_ready_i,
+  output dma_err_t err_o
 );
 
   localparam int unsigned PTR_W = DMA_CMD_IDX_W + 1;
 
   // commands in start order, each until its completion is accepted
-  logic [PTR_W-1:0]      wr_ptr_q;
-  logic [PTR_W-1:0]      rd_ptr_q;
-  logic [PTR_W-1:0]      count;
-  done_t                 ent_done_q     [DMA_CMD_SLOTS];
-  logic                  ent_complete_q [DMA_CMD_SLOTS];
-  axi_resp_e             ent_resp_q     [DMA_CMD_SLOTS];
-  logic [AXI_ADDR_W-1:0] ent_addr_q     [DMA_CMD_SLOTS];
-  dma_cmd_idx_t          head_idx;
-  logic                  pop;
+  logic         [     PTR_W-1:0] wr_ptr_q;
+  logic         [     PTR_W-1:0] rd_ptr_q;
+  logic         [     PTR_W-1:0] count;
+  done_t                         ent_done_q    [DMA_CMD_SLOTS];
+  logic                          ent_complete_q[DMA_CMD_SLOTS];
+  axi_resp_e                     ent_resp_q    [DMA_CMD_SLOTS];
+  logic         [AXI_ADDR_W-1:0] ent_addr_q    [DMA_CMD_SLOTS];
+  dma_cmd_idx_t                  head_idx;
+  logic                          pop;
 
   assign count    = wr_ptr_q - rd_ptr_q;
   assign idx_o    = wr_ptr_q[DMA_CMD_IDX_W-1:0];
@@ -123,25 +123,25 @@ module mxu_dma_track
   // events only name commands in flight
   function automatic logic in_flight(logic [PTR_W-1:0] wr_ptr, logic [PTR_W-1:0] rd_ptr,
                                      dma_cmd_idx_t idx);
-    dma_cmd_idx_t     offset;
-    logic [PTR_W-1:0] live;
+    dma_cmd_idx_t             offset;
+    logic         [PTR_W-1:0] live;
     offset = idx - rd_ptr[DMA_CMD_IDX_W-1:0];
     live   = wr_ptr - rd_ptr;
     return ({1'b0, offset} < live);
   endfunction
 
   `MXU_ASSERT(dma_track_start_room, start_i |-> room_o)
-  `MXU_ASSERT(dma_track_rd_done_live,
-              rd_done_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q, rd_done_i.cmd)
-                                   && !ent_complete_q[rd_done_i.cmd]))
-  `MXU_ASSERT(dma_track_wr_done_live,
-              wr_done_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q, wr_done_i.cmd)
-                                   && !ent_complete_q[wr_done_i.cmd]))
-  `MXU_ASSERT(dma_track_rd_fail_live,
-              rd_fail_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q, rd_fail_i.cmd)
-                                   && !ent_complete_q[rd_fail_i.cmd]))
-  `MXU_ASSERT(dma_track_wr_fail_live,
-              wr_fail_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q, wr_fail_i.cmd)
-                                   && !ent_complete_q[wr_fail_i.cmd]))
+  `MXU_ASSERT(dma_track_rd_done_live, rd_done_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q,
+                                                                     rd_done_i.cmd
+                                      ) && !ent_complete_q[rd_done_i.cmd]))
+  `MXU_ASSERT(dma_track_wr_done_live, wr_done_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q,
+                                                                     wr_done_i.cmd
+                                      ) && !ent_complete_q[wr_done_i.cmd]))
+  `MXU_ASSERT(dma_track_rd_fail_live, rd_fail_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q,
+                                                                     rd_fail_i.cmd
+                                      ) && !ent_complete_q[rd_fail_i.cmd]))
+  `MXU_ASSERT(dma_track_wr_fail_live, wr_fail_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q,
+                                                                     wr_fail_i.cmd
+                                      ) && !ent_complete_q[wr_fail_i.cmd]))
 
 endmodule

@@ -4,35 +4,35 @@ module mxu_dma_wr
   import mxu_pkg::*;
   import mxu_dma_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                              push_i,
-  input  dma_burst_t                        burst_i,
-  output logic                              full_o,
-  output logic                              empty_o,
+  input  logic       push_i,
+  input  dma_burst_t burst_i,
+  output logic       full_o,
+  output logic       empty_o,
 
-  output logic                              awvalid_o,
-  output logic     [AXI_ADDR_W-1:0]         awaddr_o,
-  output logic     [7:0]                    awlen_o,
-  input  logic                              awready_i,
-  output logic     [AXI_DATA_W-1:0]         wdata_o,
-  output logic     [AXI_STRB_W-1:0]         wstrb_o,
-  output logic                              wlast_o,
-  output logic                              wvalid_o,
-  input  logic                              wready_i,
-  input  logic     [1:0]                    bresp_i,
-  input  logic                              bvalid_i,
-  output logic                              bready_o,
+  output logic                  awvalid_o,
+  output logic [AXI_ADDR_W-1:0] awaddr_o,
+  output logic [           7:0] awlen_o,
+  input  logic                  awready_i,
+  output logic [AXI_DATA_W-1:0] wdata_o,
+  output logic [AXI_STRB_W-1:0] wstrb_o,
+  output logic                  wlast_o,
+  output logic                  wvalid_o,
+  input  logic                  wready_i,
+  input  logic [           1:0] bresp_i,
+  input  logic                  bvalid_i,
+  output logic                  bready_o,
 
-  output logic     [DMA_GRANULES-1:0]       spad_valid_o,
-  output gaddr_t   [DMA_GRANULES-1:0]       spad_addr_o,
-  input  logic     [DMA_GRANULES-1:0]       spad_gnt_i,
-  input  logic     [DMA_GRANULES-1:0]       spad_rvalid_i,
-  input  granule_t [DMA_GRANULES-1:0]       spad_rdata_i,
+  output logic     [DMA_GRANULES-1:0] spad_valid_o,
+  output gaddr_t   [DMA_GRANULES-1:0] spad_addr_o,
+  input  logic     [DMA_GRANULES-1:0] spad_gnt_i,
+  input  logic     [DMA_GRANULES-1:0] spad_rvalid_i,
+  input  granule_t [DMA_GRANULES-1:0] spad_rdata_i,
 
-  output dma_cmd_evt_t                      done_o,
-  output dma_fail_t                         fail_o
+  output dma_cmd_evt_t done_o,
+  output dma_fail_t    fail_o
 );
 
   localparam int unsigned PTR_W = DMA_RING_IDX_W + 1;
@@ -42,11 +42,11 @@ module mxu_dma_wr
   localparam int unsigned HALF_STRB_W = AXI_STRB_W / DMA_GRANULES;
 
   // bursts from the split to their b response
-  dma_burst_t       ring_q [DMA_RING_DEPTH];
-  logic [PTR_W-1:0] push_ptr_q;
-  logic [PTR_W-1:0] aw_ptr_q;
-  logic [PTR_W-1:0] walk_ptr_q;
-  logic [PTR_W-1:0] b_ptr_q;
+  dma_burst_t             ring_q     [DMA_RING_DEPTH];
+  logic       [PTR_W-1:0] push_ptr_q;
+  logic       [PTR_W-1:0] aw_ptr_q;
+  logic       [PTR_W-1:0] walk_ptr_q;
+  logic       [PTR_W-1:0] b_ptr_q;
 
   assign empty_o = (push_ptr_q == b_ptr_q);
   assign full_o  = (push_ptr_q == {~b_ptr_q[PTR_W-1], b_ptr_q[PTR_W-2:0]});
@@ -61,11 +61,11 @@ module mxu_dma_wr
   logic                       aw_load;
   logic                       awvalid_q;
   logic [DMA_BEAT_ADDR_W-1:0] aw_beat_addr_q;
-  logic [DMA_LEN_W-1:0]       aw_len_q;
-  logic [DMA_RING_IDX_W-1:0]  aw_idx;
+  logic [      DMA_LEN_W-1:0] aw_len_q;
+  logic [ DMA_RING_IDX_W-1:0] aw_idx;
 
-  assign aw_idx   = aw_ptr_q[PTR_W-2:0];
-  assign aw_load  = (!awvalid_q || awready_i) && (aw_ptr_q != push_ptr_q);
+  assign aw_idx  = aw_ptr_q[PTR_W-2:0];
+  assign aw_load = (!awvalid_q || awready_i) && (aw_ptr_q != push_ptr_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,19 +86,19 @@ module mxu_dma_wr
   assign awlen_o   = 8'(aw_len_q);
 
   // walk the beats of each burst in order
-  logic [DMA_RING_IDX_W-1:0] walk_idx;
-  logic                      walk_valid;
-  logic [DMA_LEN_W-1:0]      walk_beat_q;
-  logic                      walk_first;
-  logic                      walk_last;
-  logic [DMA_GRANULES-1:0]   walk_need;
-  gaddr_t                    walk_gaddr;
-  logic                      walk_take;
+  logic   [DMA_RING_IDX_W-1:0] walk_idx;
+  logic                        walk_valid;
+  logic   [     DMA_LEN_W-1:0] walk_beat_q;
+  logic                        walk_first;
+  logic                        walk_last;
+  logic   [  DMA_GRANULES-1:0] walk_need;
+  gaddr_t                      walk_gaddr;
+  logic                        walk_take;
 
-  assign walk_idx   = walk_ptr_q[PTR_W-2:0];
-  assign walk_valid = (walk_ptr_q != push_ptr_q);
-  assign walk_first = (walk_beat_q == '0);
-  assign walk_last  = (walk_beat_q == ring_q[walk_idx].len);
+  assign walk_idx     = walk_ptr_q[PTR_W-2:0];
+  assign walk_valid   = (walk_ptr_q != push_ptr_q);
+  assign walk_first   = (walk_beat_q == '0);
+  assign walk_last    = (walk_beat_q == ring_q[walk_idx].len);
 
   assign walk_need[0] = !(walk_first && ring_q[walk_idx].skip_lo);
   assign walk_need[1] = !(walk_last && ring_q[walk_idx].skip_hi);
@@ -109,11 +109,11 @@ module mxu_dma_wr
   logic     [DMA_GRANULES-1:0] buf_fill_q      [BUF_DEPTH];
   logic                        buf_last_q      [BUF_DEPTH];
   granule_t [DMA_GRANULES-1:0] buf_data_q      [BUF_DEPTH];
-  logic     [BUF_PTR_W-1:0]    buf_alloc_ptr_q;
-  logic     [BUF_PTR_W-1:0]    buf_head_ptr_q;
-  logic     [BUF_PTR_W-1:0]    buf_count;
-  logic     [BUF_IDX_W-1:0]    buf_alloc_idx;
-  logic     [BUF_IDX_W-1:0]    buf_head_idx;
+  logic     [   BUF_PTR_W-1:0] buf_alloc_ptr_q;
+  logic     [   BUF_PTR_W-1:0] buf_head_ptr_q;
+  logic     [   BUF_PTR_W-1:0] buf_count;
+  logic     [   BUF_IDX_W-1:0] buf_alloc_idx;
+  logic     [   BUF_IDX_W-1:0] buf_head_idx;
   logic                        buf_head_ready;
 
   assign buf_count     = buf_alloc_ptr_q - buf_head_ptr_q;
@@ -121,11 +121,11 @@ module mxu_dma_wr
   assign buf_head_idx  = buf_head_ptr_q[BUF_IDX_W-1:0];
 
   // scratchpad read stage, ungranted halves retried
-  logic [DMA_GRANULES-1:0] st_pending_q;
-  gaddr_t                  st_gaddr_lo_q;
-  gaddr_t                  st_gaddr_hi_q;
-  logic [BUF_IDX_W-1:0]    st_idx_q;
-  logic                    st_clear;
+  logic   [DMA_GRANULES-1:0] st_pending_q;
+  gaddr_t                    st_gaddr_lo_q;
+  gaddr_t                    st_gaddr_hi_q;
+  logic   [   BUF_IDX_W-1:0] st_idx_q;
+  logic                      st_clear;
 
   assign st_clear  = ((st_pending_q & ~spad_gnt_i) == '0);
   assign walk_take = st_clear && walk_valid && (buf_count < BUF_PTR_W'(BUF_DEPTH));
@@ -151,8 +151,8 @@ module mxu_dma_wr
 
   // granted reads, tracked to their data
   logic [SPAD_RD_LATENCY-1:0][DMA_GRANULES-1:0] ret_mask_q;
-  logic [SPAD_RD_LATENCY-1:0][BUF_IDX_W-1:0]    ret_idx_q;
-  logic [BUF_IDX_W-1:0]                         ret_idx;
+  logic [SPAD_RD_LATENCY-1:0][   BUF_IDX_W-1:0] ret_idx_q;
+  logic [      BUF_IDX_W-1:0]                   ret_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +180,7 @@ module mxu_dma_wr
   assign buf_head_ready = (buf_count != '0)
                         && ((buf_fill_q[buf_head_idx] & buf_need_q[buf_head_idx])
                             == buf_need_q[buf_head_idx]);
-  assign w_load         = (!wvalid_q || wready_i) && buf_head_ready;
+  assign w_load = (!wvalid_q || wready_i) && buf_head_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,7 +200,7 @@ module mxu_dma_wr
         end
       end
       if (walk_take) begin
-        buf_alloc_ptr_q               <= buf_alloc_ptr_q + BUF_PTR_W'(1'b1);
+        buf_alloc_ptr_q           <= buf_alloc_ptr_q + BUF_PTR_W'(1'b1);
         buf_need_q[buf_alloc_idx] <= walk_need;
         buf_fill_q[buf_alloc_idx] <= '0;
         buf_last_q[buf_alloc_idx] <= walk_last;
@@ -250,8 +250,8 @@ module mxu_dma_wr
   assign wlast_o  = wlast_q;
 
   // b responses, in burst order
-  logic       bready_q;
-  logic       b_accept;
+  logic                      bready_q;
+  logic                      b_accept;
   logic [DMA_RING_IDX_W-1:0] b_idx;
 
   assign b_idx    = b_ptr_q[PTR_W-2:0];
@@ -301,16 +301,15 @@ module mxu_dma_wr
   `MXU_ASSERT(dma_wr_rvalid_expected, spad_rvalid_i == ret_mask_q[SPAD_RD_LATENCY-1])
   `MXU_ASSERT(dma_wr_beat_moves, walk_take |-> (walk_need != '0))
   `MXU_ASSERT(dma_wr_empty_buffer, empty_o |-> ((buf_count == '0) && (st_pending_q == '0)))
-  `MXU_ASSERT(dma_wr_ptr_order,
-              ((push_ptr_q - aw_ptr_q) <= (push_ptr_q - b_ptr_q))
-              && ((push_ptr_q - walk_ptr_q) <= (push_ptr_q - b_ptr_q))
-              && ((push_ptr_q - b_ptr_q) <= PTR_W'(DMA_RING_DEPTH)))
+  `MXU_ASSERT(
+      dma_wr_ptr_order,
+      ((push_ptr_q - aw_ptr_q) <= (push_ptr_q - b_ptr_q)) && ((push_ptr_q - walk_ptr_q) <= (push_ptr_q - b_ptr_q)) && ((push_ptr_q - b_ptr_q) <= PTR_W'(DMA_RING_DEPTH)))
   `MXU_ASSERT_KNOWN(dma_wr_b_known, bvalid_i)
   `MXU_ASSERT(dma_wr_bresp_known, bvalid_i |-> !$isunknown(bresp_i))
 
 `ifndef SYNTHESIS
   // wlast against the burst lengths in the ring
-  logic [PTR_W-1:0]     chk_w_ptr_q;
+  logic [    PTR_W-1:0] chk_w_ptr_q;
   logic [DMA_LEN_W-1:0] chk_w_beat_q;
   logic                 w_accept;
 

@@ -98,107 +98,107 @@ module mxu_pack
   // command capture
   // verilator lint_off UNUSEDSIGNAL
   // reserved command bits are ignored
-  pack_cmd_t cmd;
-  pack_spec_t spec;
+  pack_cmd_t                                  cmd;
+  pack_spec_t                                 spec;
   // verilator lint_on UNUSEDSIGNAL
-  job_t job_in;
+  job_t                                       job_in;
 
-  job_t [JOBS-1:0] jobs_q;
-  done_t [JOBS-1:0] done_q;
-  logic [JOB_PTR_W-1:0] job_wr_ptr_q;
-  logic [JOB_PTR_W-1:0] reader_ptr_q;
-  logic [JOB_PTR_W-1:0] beat_ptr_q;
-  logic [JOB_PTR_W-1:0] done_ptr_q;
-  logic [JOB_CNT_W-1:0] job_count_q;
-  logic [JOB_CNT_W-1:0] done_count_q;
-  logic done_pop;
-  logic complete;
+  job_t       [       JOBS-1:0]               jobs_q;
+  done_t      [       JOBS-1:0]               done_q;
+  logic       [  JOB_PTR_W-1:0]               job_wr_ptr_q;
+  logic       [  JOB_PTR_W-1:0]               reader_ptr_q;
+  logic       [  JOB_PTR_W-1:0]               beat_ptr_q;
+  logic       [  JOB_PTR_W-1:0]               done_ptr_q;
+  logic       [  JOB_CNT_W-1:0]               job_count_q;
+  logic       [  JOB_CNT_W-1:0]               done_count_q;
+  logic                                       done_pop;
+  logic                                       complete;
 
   // each walker reads only its own fields of the shared command record
   // verilator lint_off UNUSEDSIGNAL
-  job_t rd_job;
-  job_t bg_job;
+  job_t                                       rd_job;
+  job_t                                       bg_job;
   // verilator lint_on UNUSEDSIGNAL
 
   // accumulator reader
-  logic rd_active;
-  logic [COUNT_W-1:0] rd_m_q;
-  logic [COUNT_W-1:0] rd_n_q;
-  logic [ACC_BLOCK_W-1:0] rd_row_off_q;
-  logic [ACC_BLOCK_W-1:0] rd_col_off_q;
-  logic rd_take;
+  logic                                       rd_active;
+  logic       [    COUNT_W-1:0]               rd_m_q;
+  logic       [    COUNT_W-1:0]               rd_n_q;
+  logic       [ACC_BLOCK_W-1:0]               rd_row_off_q;
+  logic       [ACC_BLOCK_W-1:0]               rd_col_off_q;
+  logic                                       rd_take;
 
   // block ring
-  slot_t [RING-1:0][SLOTS-1:0] ring_q;
-  logic [RING_IDX_W-1:0] ring_land_ptr_q;
-  logic [RING_IDX_W-1:0] ring_read_ptr_q;
-  logic [RING_CNT_W-1:0] ring_alloc_q;
-  logic [RING_CNT_W-1:0] ring_landed_q;
-  logic [RING_CNT_W-1:0] ring_consumed;
-  logic [RING_CNT_W-1:0] ring_free;
+  slot_t      [       RING-1:0][   SLOTS-1:0] ring_q;
+  logic       [ RING_IDX_W-1:0]               ring_land_ptr_q;
+  logic       [ RING_IDX_W-1:0]               ring_read_ptr_q;
+  logic       [ RING_CNT_W-1:0]               ring_alloc_q;
+  logic       [ RING_CNT_W-1:0]               ring_landed_q;
+  logic       [ RING_CNT_W-1:0]               ring_consumed;
+  logic       [ RING_CNT_W-1:0]               ring_free;
 
   // beat generator
-  logic bg_active;
-  logic [COUNT_W-1:0] bg_m_q;
-  logic [COUNT_W-1:0] bg_n_q;
-  logic [2:0] bg_beat_q;
-  gaddr_t bg_mrow_off_q;
-  gaddr_t bg_beat_off_q;
-  logic bg_scale_sent_q;
-  logic bg_pair;
-  logic [RING_CNT_W-1:0] bg_blocks;
-  logic [2:0] bg_rows_log;
-  logic [2:0] bg_beat_last;
-  logic bg_beat_last_hit;
-  logic bg_n_last_hit;
-  logic bg_m_last_hit;
-  logic bg_needs_scale;
-  logic bg_emit_read;
-  logic bg_emit_data;
-  logic bg_valid;
-  logic [2:0] bg_rows;
-  stage_t bg_stage;
-  slot_t [LANES-1:0] bg_slot;
-  scale_t [LANES-1:0] bg_scale;
+  logic                                       bg_active;
+  logic       [    COUNT_W-1:0]               bg_m_q;
+  logic       [    COUNT_W-1:0]               bg_n_q;
+  logic       [            2:0]               bg_beat_q;
+  gaddr_t                                     bg_mrow_off_q;
+  gaddr_t                                     bg_beat_off_q;
+  logic                                       bg_scale_sent_q;
+  logic                                       bg_pair;
+  logic       [ RING_CNT_W-1:0]               bg_blocks;
+  logic       [            2:0]               bg_rows_log;
+  logic       [            2:0]               bg_beat_last;
+  logic                                       bg_beat_last_hit;
+  logic                                       bg_n_last_hit;
+  logic                                       bg_m_last_hit;
+  logic                                       bg_needs_scale;
+  logic                                       bg_emit_read;
+  logic                                       bg_emit_data;
+  logic                                       bg_valid;
+  logic       [            2:0]               bg_rows;
+  stage_t                                     bg_stage;
+  slot_t      [      LANES-1:0]               bg_slot;
+  scale_t     [      LANES-1:0]               bg_scale;
 
   // int8 scales
-  scale_t [SCALE_COLS-1:0] scale_q;
-  logic [GRANULES-1:0] scale_need_q;
-  logic [GRANULES-1:0] scale_got_q;
-  logic scale_loaded_q;
+  scale_t     [ SCALE_COLS-1:0]               scale_q;
+  logic       [   GRANULES-1:0]               scale_need_q;
+  logic       [   GRANULES-1:0]               scale_got_q;
+  logic                                       scale_loaded_q;
 
   // conversion pipeline
-  logic pipe_en;
-  logic p0_valid_q;
-  logic p1_valid_q;
-  logic p2_valid_q;
-  logic [2:0] p0_rows_q;
-  stage_t p0_q;
-  stage_t p1_q;
-  stage_t p2_q;
-  acc_fmt_e p0_slot_fmt_q;
-  logic p0_relu_q;
-  slot_t [LANES-1:0] p0_slot_q;
-  scale_t [LANES-1:0] p0_scale_q;
-  logic [LANES-1:0][31:0] lane_result;
-  logic [LANES-1:0] lane_sat;
-  granule_t [GRANULES-1:0] p2_data;
-  logic p2_sat;
+  logic                                       pipe_en;
+  logic                                       p0_valid_q;
+  logic                                       p1_valid_q;
+  logic                                       p2_valid_q;
+  logic       [            2:0]               p0_rows_q;
+  stage_t                                     p0_q;
+  stage_t                                     p1_q;
+  stage_t                                     p2_q;
+  acc_fmt_e                                   p0_slot_fmt_q;
+  logic                                       p0_relu_q;
+  slot_t      [      LANES-1:0]               p0_slot_q;
+  scale_t     [      LANES-1:0]               p0_scale_q;
+  logic       [      LANES-1:0][        31:0] lane_result;
+  logic       [      LANES-1:0]               lane_sat;
+  granule_t   [   GRANULES-1:0]               p2_data;
+  logic                                       p2_sat;
 
   // scratchpad writer
-  beat_t [WRITE_DEPTH-1:0] wq_beat_q;
-  granule_t [WRITE_DEPTH-1:0][GRANULES-1:0] wq_data_q;
-  logic [WRITE_DEPTH-1:0][GRANULES-1:0] wq_pend_q;
-  logic [0:0] wq_wr_ptr_q;
-  logic [0:0] wq_rd_ptr_q;
-  logic [1:0] wq_count_q;
-  logic wq_push;
-  logic wq_pop;
-  beat_t wq_head;
-  logic [GRANULES-1:0] wq_pend;
-  logic [GRANULES-1:0] present;
-  logic [GRANULES-1:0] granted;
-  logic sat_q;
+  beat_t      [WRITE_DEPTH-1:0]               wq_beat_q;
+  granule_t   [WRITE_DEPTH-1:0][GRANULES-1:0] wq_data_q;
+  logic       [WRITE_DEPTH-1:0][GRANULES-1:0] wq_pend_q;
+  logic       [            0:0]               wq_wr_ptr_q;
+  logic       [            0:0]               wq_rd_ptr_q;
+  logic       [            1:0]               wq_count_q;
+  logic                                       wq_push;
+  logic                                       wq_pop;
+  beat_t                                      wq_head;
+  logic       [   GRANULES-1:0]               wq_pend;
+  logic       [   GRANULES-1:0]               present;
+  logic       [   GRANULES-1:0]               granted;
+  logic                                       sat_q;
 
   assign cmd  = pack_cmd_t'(cmd_i);
   assign spec = pack_spec_t'(cmd.head.spec);
@@ -237,11 +237,11 @@ module mxu_pack
     if (cmd_start_i) begin
       jobs_q[job_wr_ptr_q[JOB_IDX_W-1:0]] <= job_in;
       done_q[job_wr_ptr_q[JOB_IDX_W-1:0]] <= '{
-        error: 1'b0,
-        post_en: cmd.head.post_en,
-        post_sem: cmd.head.post_sem,
-        irq: cmd.head.irq,
-        tag: cmd.head.tag
+          error: 1'b0,
+          post_en: cmd.head.post_en,
+          post_sem: cmd.head.post_sem,
+          irq: cmd.head.irq,
+          tag: cmd.head.tag
       };
     end
   end
@@ -327,12 +327,12 @@ module mxu_pack
                         && (ring_landed_q >= bg_blocks);
 
   always_comb begin
-    logic [1:0] block;
-    logic [2:0] row;
-    logic [RING_IDX_W-1:0] entry;
-    logic [1:0] column_block;
-    gaddr_t row_off;
-    gaddr_t col_off;
+    logic   [           1:0] block;
+    logic   [           2:0] row;
+    logic   [RING_IDX_W-1:0] entry;
+    logic   [           1:0] column_block;
+    gaddr_t                  row_off;
+    gaddr_t                  col_off;
 
     bg_stage           = '0;
     bg_valid           = bg_emit_read || bg_emit_data;
@@ -353,7 +353,7 @@ module mxu_pack
       col_off = (GADDR_W'(bg_n_q) + GADDR_W'(block)) << bg_job.out_log;
       for (int unsigned g = 0; g < ROW_GRANULES; g++) begin
         bg_stage.beat.addr[br*ROW_GRANULES+g] = bg_job.spad + bg_beat_off_q + row_off + col_off + GADDR_W'(g);
-        bg_stage.mask[br*ROW_GRANULES+g]      = (br < 32'(bg_rows)) && (g < (1 << bg_job.out_log));
+        bg_stage.mask[br*ROW_GRANULES+g] = (br < 32'(bg_rows)) && (g < (1 << bg_job.out_log));
       end
 
       entry        = ring_read_ptr_q + block;
@@ -436,7 +436,10 @@ module mxu_pack
     for (int unsigned p = 0; p < GRANULES; p++) begin
       if (spad_rvalid_i[p]) begin
         for (int unsigned w = 0; w < 4; w++) begin
-          scale_q[4*p+w] <= '{multiplier: spad_rdata_i[p][32*w+:16], shift: spad_rdata_i[p][32*w+16+:6]};
+          scale_q[4*p+w] <= '{
+              multiplier: spad_rdata_i[p][32*w+:16],
+              shift: spad_rdata_i[p][32*w+16+:6]
+          };
         end
       end
     end

@@ -113,20 +113,20 @@ module mxu_pack_conv
   endfunction
 
   // stage 1: relu, slot reading, alignment, integer magnitude and the int8 product
-  slot_t x;
-  logic [31:0] widened;
-  logic [31:0] f;
-  kind_e kind;
-  stage1_t s1_d;
-  stage1_t s1_q;
-  logic s1_valid_q;
+  slot_t          x;
+  logic    [31:0] widened;
+  logic    [31:0] f;
+  kind_e          kind;
+  stage1_t        s1_d;
+  stage1_t        s1_q;
+  logic           s1_valid_q;
 
   always_comb begin
-    logic [7:0] exp_eff;
-    logic [7:0] under;
-    logic [7:0] shift;
+    logic [      7:0] exp_eff;
+    logic [      7:0] under;
+    logic [      7:0] shift;
     logic [SIG_W-1:0] sig;
-    logic [31:0] magnitude;
+    logic [     31:0] magnitude;
 
     exp_eff   = '0;
     under     = '0;
@@ -179,10 +179,11 @@ module mxu_pack_conv
         if (shift > 8'(SHIFT_LIMIT)) begin
           shift = 8'(SHIFT_LIMIT);
         end
-        s1_d.data.narrow.kept    = KEPT_W'(sig >> shift);
-        s1_d.data.narrow.guard   = (shift > 8'(SIG_W)) ? 1'b0 : sig[5'(shift-8'd1)];
-        s1_d.data.narrow.sticky  = (sig & ~({SIG_W{1'b1}} << (shift - 8'd1))) != '0;
-        s1_d.data.narrow.base    = (exp_eff < min_normal(out_fmt_i)) ? '0 : exp_eff - min_normal(out_fmt_i);
+        s1_d.data.narrow.kept = KEPT_W'(sig >> shift);
+        s1_d.data.narrow.guard = (shift > 8'(SIG_W)) ? 1'b0 : sig[5'(shift-8'd1)];
+        s1_d.data.narrow.sticky = (sig & ~({SIG_W{1'b1}} << (shift - 8'd1))) != '0;
+        s1_d.data.narrow.base = (exp_eff < min_normal(out_fmt_i)) ? '0 :
+            exp_eff - min_normal(out_fmt_i);
         s1_d.data.narrow.payload = f[22:13];
       end
 
@@ -219,19 +220,19 @@ module mxu_pack_conv
   // stage 2: rounding and packing, and the int8 rounding offset
   stage2_t s2_d;
   stage2_t s2_q;
-  logic s2_valid_q;
+  logic    s2_valid_q;
 
   always_comb begin
-    logic [KEPT_W:0] rounded;
-    logic [18:0] magnitude;
-    logic [18:0] overflow;
-    logic [3:0] mbits;
-    logic [31:0] norm;
-    logic [SIG_W:0] sig;
-    logic [7:0] exp;
+    logic [ KEPT_W:0] rounded;
+    logic [     18:0] magnitude;
+    logic [     18:0] overflow;
+    logic [      3:0] mbits;
+    logic [     31:0] norm;
+    logic [  SIG_W:0] sig;
+    logic [      7:0] exp;
     logic [SUM_W-1:0] offset;
-    logic [15:0] half;
-    logic [7:0] byte_out;
+    logic [     15:0] half;
+    logic [      7:0] byte_out;
 
     s2_d = '0;
     s2_d.shift = s1_q.shift;
@@ -269,7 +270,9 @@ module mxu_pack_conv
           OUT_FP16: begin
             // a nan keeps the top of its payload, forced nonzero
             if (s1_q.nan) begin
-              half = {s1_q.sign, 5'h1f, s1_q.data.narrow.payload | 10'(s1_q.data.narrow.payload == '0)};
+              half = {
+                s1_q.sign, 5'h1f, s1_q.data.narrow.payload | 10'(s1_q.data.narrow.payload == '0)
+              };
             end else if (s1_q.infinite || magnitude >= overflow) begin
               half = {s1_q.sign, 15'h7c00};
             end
@@ -363,9 +366,10 @@ module mxu_pack_conv
 
   `MXU_ASSERT_KNOWN(pack_conv_en_known, en_i)
   `MXU_ASSERT(
-    pack_conv_legal_pair,
-    valid_i |-> !(slot_fmt_i == ACC_INT32 && out_fmt_i inside {OUT_BF16, OUT_FP16, OUT_FP8_E4M3, OUT_FP8_E5M2}))
-  `MXU_ASSERT(pack_conv_int_out_from_int, valid_i && out_fmt_i inside {OUT_INT8, OUT_INT32} |-> slot_fmt_i == ACC_INT32)
+      pack_conv_legal_pair,
+      valid_i |-> !(slot_fmt_i == ACC_INT32 && out_fmt_i inside {OUT_BF16, OUT_FP16, OUT_FP8_E4M3, OUT_FP8_E5M2}))
+  `MXU_ASSERT(pack_conv_int_out_from_int,
+              valid_i && out_fmt_i inside {OUT_INT8, OUT_INT32} |-> slot_fmt_i == ACC_INT32)
   `MXU_ASSERT(pack_conv_hold, !en_i |=> $stable(s2_valid_q) && $stable(s1_valid_q))
 
 endmodule

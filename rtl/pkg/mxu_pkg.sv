@@ -274,13 +274,13 @@ package mxu_pkg;
 
   // reason of a refused push, readable in CMD_STATUS
   typedef enum logic [3:0] {
-    REFUSE_NONE       = 4'd0,
-    REFUSE_FULL       = 4'd1,
-    REFUSE_OPCODE     = 4'd2,
-    REFUSE_FORMAT     = 4'd3,
-    REFUSE_COUNT      = 4'd4,
-    REFUSE_ALIGN      = 4'd5,
-    REFUSE_LIST_FULL  = 4'd6
+    REFUSE_NONE      = 4'd0,
+    REFUSE_FULL      = 4'd1,
+    REFUSE_OPCODE    = 4'd2,
+    REFUSE_FORMAT    = 4'd3,
+    REFUSE_COUNT     = 4'd4,
+    REFUSE_ALIGN     = 4'd5,
+    REFUSE_LIST_FULL = 4'd6
   } refuse_e;
 
   // completion handed back by an engine
@@ -309,11 +309,11 @@ package mxu_pkg;
   localparam int unsigned UNPACK_WR_ROWS = 8;
 
   typedef struct packed {
-    logic                  valid;
-    logic                  column;
-    logic [2:0]            slot;
-    logic [3:0]            index;
-    operand_t [COLS-1:0]   data;
+    logic                valid;
+    logic                column;
+    logic [2:0]          slot;
+    logic [3:0]          index;
+    operand_t [COLS-1:0] data;
   } srf_wr_t;
 
   // one instruction as issued by the sequencer
@@ -352,9 +352,9 @@ package mxu_pkg;
   } unpack_evt_t;
 
   typedef struct packed {
-    logic valid;
-    logic [7:0] tag;
-    axi_resp_e resp;
+    logic                  valid;
+    logic [7:0]            tag;
+    axi_resp_e             resp;
     logic [AXI_ADDR_W-1:0] addr;
   } dma_err_t;
 

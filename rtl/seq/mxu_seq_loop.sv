@@ -158,9 +158,9 @@ module mxu_seq_loop
   assign end_cmd   = end_step && wrap_step;
 
   // the A address follows n for MATMUL and m for element-wise operations
-  assign a_wrap = cfg_q.elw ? wrap_m : wrap_n;
+  assign a_wrap    = cfg_q.elw ? wrap_m : wrap_n;
 
-  assign load = next_valid_q && (!valid_q || (advance_i && end_cmd));
+  assign load      = next_valid_q && (!valid_q || (advance_i && end_cmd));
 
   always_comb begin
     valid_d      = valid_q;

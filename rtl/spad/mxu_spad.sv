@@ -6,43 +6,44 @@ module mxu_spad
 #(
   parameter int unsigned ROWS_PER_BANK = SPAD_DEPTH
 ) (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // unpackers, read only
-  input  logic     [1:0][UNPACK_GRANULES-1:0]       up_valid_i,
-  input  gaddr_t   [1:0][UNPACK_GRANULES-1:0]       up_addr_i,
-  output logic     [1:0][UNPACK_GRANULES-1:0]       up_gnt_o,
-  output logic     [1:0][UNPACK_GRANULES-1:0]       up_rvalid_o,
-  output granule_t [1:0][UNPACK_GRANULES-1:0]       up_rdata_o,
+  input  logic     [1:0][UNPACK_GRANULES-1:0] up_valid_i,
+  input  gaddr_t   [1:0][UNPACK_GRANULES-1:0] up_addr_i,
+  output logic     [1:0][UNPACK_GRANULES-1:0] up_gnt_o,
+  output logic     [1:0][UNPACK_GRANULES-1:0] up_rvalid_o,
+  output granule_t [1:0][UNPACK_GRANULES-1:0] up_rdata_o,
 
   // pack
-  input  logic     [PACK_GRANULES-1:0]              pk_valid_i,
-  input  logic                                      pk_we_i,
-  input  gaddr_t   [PACK_GRANULES-1:0]              pk_addr_i,
-  input  granule_t [PACK_GRANULES-1:0]              pk_wdata_i,
-  output logic     [PACK_GRANULES-1:0]              pk_gnt_o,
-  output logic     [PACK_GRANULES-1:0]              pk_rvalid_o,
-  output granule_t [PACK_GRANULES-1:0]              pk_rdata_o,
+  input  logic     [PACK_GRANULES-1:0] pk_valid_i,
+  input  logic                         pk_we_i,
+  input  gaddr_t   [PACK_GRANULES-1:0] pk_addr_i,
+  input  granule_t [PACK_GRANULES-1:0] pk_wdata_i,
+  output logic     [PACK_GRANULES-1:0] pk_gnt_o,
+  output logic     [PACK_GRANULES-1:0] pk_rvalid_o,
+  output granule_t [PACK_GRANULES-1:0] pk_rdata_o,
 
   // dma
-  input  logic     [DMA_GRANULES-1:0]               dma_valid_i,
-  input  logic                                      dma_we_i,
-  input  gaddr_t   [DMA_GRANULES-1:0]               dma_addr_i,
-  input  granule_t [DMA_GRANULES-1:0]               dma_wdata_i,
-  output logic     [DMA_GRANULES-1:0]               dma_gnt_o,
-  output logic     [DMA_GRANULES-1:0]               dma_rvalid_o,
-  output granule_t [DMA_GRANULES-1:0]               dma_rdata_o,
+  input  logic     [DMA_GRANULES-1:0] dma_valid_i,
+  input  logic                        dma_we_i,
+  input  gaddr_t   [DMA_GRANULES-1:0] dma_addr_i,
+  input  granule_t [DMA_GRANULES-1:0] dma_wdata_i,
+  output logic     [DMA_GRANULES-1:0] dma_gnt_o,
+  output logic     [DMA_GRANULES-1:0] dma_rvalid_o,
+  output granule_t [DMA_GRANULES-1:0] dma_rdata_o,
 
-  output logic                                      conflict_o
+  output logic conflict_o
 );
 
   localparam int unsigned ROW_W = $clog2(ROWS_PER_BANK);
 
   if ((ROWS_PER_BANK < 2) || (ROWS_PER_BANK > (1 << (GADDR_W - SPAD_BANK_W)))
       || ((1 << ROW_W) != ROWS_PER_BANK)) begin : g_bad_depth
-    $error("mxu_spad: ROWS_PER_BANK must be a power of two from 2 to %0d",
-           1 << (GADDR_W - SPAD_BANK_W));
+    $error(
+        "mxu_spad: ROWS_PER_BANK must be a power of two from 2 to %0d", 1 << (GADDR_W - SPAD_BANK_W)
+    );
   end
 
   // access register, macro and read data register
@@ -51,12 +52,12 @@ module mxu_spad
   end
 
   // flattened slots
-  logic     [SPAD_SLOTS-1:0]       slot_valid;
-  gaddr_t   [SPAD_SLOTS-1:0]       slot_addr;
+  logic     [      SPAD_SLOTS-1:0] slot_valid;
+  gaddr_t   [      SPAD_SLOTS-1:0] slot_addr;
   granule_t [SPAD_WRITE_SLOTS-1:0] slot_wdata;
-  logic     [SPAD_REQUESTERS-1:0]  req_we;
-  logic     [SPAD_SLOTS-1:0]       slot_gnt;
-  logic     [SPAD_SLOTS-1:0]       slot_rd;
+  logic     [ SPAD_REQUESTERS-1:0] req_we;
+  logic     [      SPAD_SLOTS-1:0] slot_gnt;
+  logic     [      SPAD_SLOTS-1:0] slot_rd;
 
   always_comb begin
     for (int unsigned g = 0; g < UNPACK_GRANULES; g++) begin

@@ -24,9 +24,9 @@ module mxu_spad_arb
       logic [REQ_IDX_W-1:0] idx;
       idx = prio_q + REQ_IDX_W'(k);
       if (!found && req_i[idx]) begin
-        found       = 1'b1;
-        winner      = idx;
-        gnt_o[idx]  = 1'b1;
+        found      = 1'b1;
+        winner     = idx;
+        gnt_o[idx] = 1'b1;
       end
     end
   end

@@ -6,19 +6,19 @@ module mxu_spad_bank
   parameter int unsigned ROWS_PER_BANK = SPAD_DEPTH,
   localparam int unsigned ROW_W = $clog2(ROWS_PER_BANK)
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             req_i,
-  input  logic             we_i,
-  input  logic [ROW_W-1:0] row_i,
-  input  granule_t         wdata_i,
-  output granule_t         rdata_o
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 req_i,
+  input  logic                 we_i,
+  input  logic     [ROW_W-1:0] row_i,
+  input  granule_t             wdata_i,
+  output granule_t             rdata_o
 );
 
-  logic             req_q;
-  logic             we_q;
-  logic [ROW_W-1:0] row_q;
-  granule_t         wdata_q;
+  logic                 req_q;
+  logic                 we_q;
+  logic     [ROW_W-1:0] row_q;
+  granule_t             wdata_q;
 
   // access register in front of the macro
   always_ff @(posedge clk_i or negedge rst_ni) begin

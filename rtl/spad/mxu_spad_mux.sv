@@ -8,10 +8,10 @@ module mxu_spad_mux
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
-  input  logic     [SPAD_SLOTS-1:0]       sel_i,
-  input  gaddr_t   [SPAD_SLOTS-1:0]       slot_addr_i,
+  input  logic     [      SPAD_SLOTS-1:0] sel_i,
+  input  gaddr_t   [      SPAD_SLOTS-1:0] slot_addr_i,
   input  granule_t [SPAD_WRITE_SLOTS-1:0] slot_wdata_i,
-  output logic     [ROW_W-1:0]            row_o,
+  output logic     [           ROW_W-1:0] row_o,
   output granule_t                        wdata_o
 );
 

@@ -6,24 +6,24 @@ module mxu_spad_xbar
 #(
   parameter int unsigned ROW_W = $clog2(SPAD_DEPTH)
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  logic     [SPAD_SLOTS-1:0]            slot_valid_i,
-  input  gaddr_t   [SPAD_SLOTS-1:0]            slot_addr_i,
-  input  granule_t [SPAD_WRITE_SLOTS-1:0]      slot_wdata_i,
-  input  logic     [SPAD_REQUESTERS-1:0]       req_we_i,
-  output logic     [SPAD_SLOTS-1:0]            slot_gnt_o,
-  output logic     [SPAD_BANKS-1:0]            bank_req_o,
-  output logic     [SPAD_BANKS-1:0]            bank_we_o,
-  output logic     [SPAD_BANKS-1:0][ROW_W-1:0] bank_row_o,
-  output granule_t [SPAD_BANKS-1:0]            bank_wdata_o,
-  output logic                                 conflict_o
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  logic     [      SPAD_SLOTS-1:0]            slot_valid_i,
+  input  gaddr_t   [      SPAD_SLOTS-1:0]            slot_addr_i,
+  input  granule_t [SPAD_WRITE_SLOTS-1:0]            slot_wdata_i,
+  input  logic     [ SPAD_REQUESTERS-1:0]            req_we_i,
+  output logic     [      SPAD_SLOTS-1:0]            slot_gnt_o,
+  output logic     [      SPAD_BANKS-1:0]            bank_req_o,
+  output logic     [      SPAD_BANKS-1:0]            bank_we_o,
+  output logic     [      SPAD_BANKS-1:0][ROW_W-1:0] bank_row_o,
+  output granule_t [      SPAD_BANKS-1:0]            bank_wdata_o,
+  output logic                                       conflict_o
 );
 
-  logic [SPAD_SLOTS-1:0][SPAD_BANKS-1:0]      slot_hit;
+  logic [SPAD_SLOTS-1:0][     SPAD_BANKS-1:0] slot_hit;
   logic [SPAD_BANKS-1:0][SPAD_REQUESTERS-1:0] bank_req;
   logic [SPAD_BANKS-1:0][SPAD_REQUESTERS-1:0] bank_gnt;
-  logic [SPAD_BANKS-1:0][SPAD_SLOTS-1:0]      bank_sel;
+  logic [SPAD_BANKS-1:0][     SPAD_SLOTS-1:0] bank_sel;
 
   // bank decode
   always_comb begin
@@ -99,7 +99,7 @@ module mxu_spad_xbar
   // requester rules and grant checks
   logic [SPAD_BANKS-1:0][SPAD_REQUESTERS-1:0] multi_hit;
   logic [SPAD_BANKS-1:0][SPAD_REQUESTERS-1:0] seen_hit;
-  logic [SPAD_BANKS-1:0][SPAD_SLOTS-1:0]      gnt_in_bank;
+  logic [SPAD_BANKS-1:0][     SPAD_SLOTS-1:0] gnt_in_bank;
 
   always_comb begin
     multi_hit = '0;

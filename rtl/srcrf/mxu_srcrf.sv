@@ -110,7 +110,7 @@ module mxu_srcrf
             row_hit = !a_wr_i[p].column && (a_wr_i[p].index == ROW);
             col_hit = a_wr_i[p].column && (a_wr_i[p].index == INDEX_W'(j));
             if (a_wr_i[p].valid && (a_wr_i[p].slot == TILE) && (row_hit || col_hit)) begin
-              a_we[t][k][j]    = 1'b1;
+              a_we[t][k][j] = 1'b1;
               a_wdata[t][k][j] = a_wdata[t][k][j] | (row_hit ? a_wr_i[p].data[j] : a_wr_i[p].data[k]);
             end
           end

@@ -61,7 +61,7 @@ module mxu_unpack
     );
   end
 
-  unpack_cmd_t [1:0] cmd;
+  unpack_cmd_t  [1:0] cmd;
   unpack_spec_t [1:0] spec;
 
   for (genvar u = 0; u < 2; u++) begin : g_spec

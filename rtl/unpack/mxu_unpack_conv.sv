@@ -49,13 +49,13 @@ module mxu_unpack_conv
 
   // tf32 rounding; exponent 255 keeps its truncated mantissa and never carries
   function automatic conv_t convert_fp32(logic [31:0] x);
-    conv_t result;
-    logic [7:0] exp;
-    logic [9:0] kept;
-    logic guard;
-    logic sticky;
-    logic round_up;
-    logic [10:0] rounded;
+    conv_t        result;
+    logic  [ 7:0] exp;
+    logic  [ 9:0] kept;
+    logic         guard;
+    logic         sticky;
+    logic         round_up;
+    logic  [10:0] rounded;
     result   = '0;
     exp      = x[30:23];
     kept     = x[22:FP32_ROUND_LSB];
@@ -74,16 +74,16 @@ module mxu_unpack_conv
 
   // fp8 with an e8m0 scale; subnormal inputs are normalized before scaling
   function automatic conv_t convert_fp8(logic [7:0] x, logic e5m2, logic [7:0] scale);
-    conv_t result;
-    logic sign;
-    logic [4:0] exp;
-    logic [2:0] man;
-    logic [4:0] bias;
-    logic special;
-    logic infinite;
+    conv_t             result;
+    logic              sign;
+    logic        [4:0] exp;
+    logic        [2:0] man;
+    logic        [4:0] bias;
+    logic              special;
+    logic              infinite;
     logic signed [9:0] unbiased;
     logic signed [9:0] scaled;
-    logic [9:0] frac;
+    logic        [9:0] frac;
     result = '0;
     sign   = x[7];
     if (e5m2) begin
@@ -119,7 +119,11 @@ module mxu_unpack_conv
 
     // a nan scale makes every element nan, an e5m2 infinity included
     if (scale == EXP_MAX || special) begin
-      result.operand     = '{sign: sign, man: (infinite && scale != EXP_MAX) ? '0 : MAN_NAN, exp: EXP_MAX};
+      result.operand = '{
+          sign: sign,
+          man: (infinite && scale != EXP_MAX) ? '0 : MAN_NAN,
+          exp: EXP_MAX
+      };
       result.evt.nan_inf = 1'b1;
     end else if (exp == '0 && man == '0) begin
       result.operand = '0;
@@ -135,10 +139,10 @@ module mxu_unpack_conv
     return result;
   endfunction
 
-  conv_t [COLS-1:0] conv;
-  operand_t [COLS-1:0] row_q;
-  unpack_evt_t evt_d;
-  unpack_evt_t evt_q;
+  conv_t       [COLS-1:0] conv;
+  operand_t    [COLS-1:0] row_q;
+  unpack_evt_t            evt_d;
+  unpack_evt_t            evt_q;
 
   always_comb begin
     evt_d = '0;
@@ -178,8 +182,9 @@ module mxu_unpack_conv
   assign evt_o = evt_q;
 
   `MXU_ASSERT_KNOWN(unpack_conv_load_known, load_i)
-  `MXU_ASSERT(unpack_conv_fmt_legal,
-              load_i |-> (fmt_i inside {IN_BF16, IN_FP16, IN_FP32, IN_FP8_E4M3, IN_FP8_E5M2, IN_INT8}))
+  `MXU_ASSERT(
+      unpack_conv_fmt_legal,
+      load_i |-> (fmt_i inside {IN_BF16, IN_FP16, IN_FP32, IN_FP8_E4M3, IN_FP8_E5M2, IN_INT8}))
   `MXU_ASSERT(unpack_conv_evt_needs_load, (evt_q != '0) |-> $past(load_i))
 
 endmodule

@@ -116,11 +116,11 @@ module mxu_unpacker
   // rows per beat: the largest power of two whose rows land in distinct banks; rows d
   // apart start d * stride mod 32 banks apart and each covers granules consecutive banks
   function automatic logic [1:0] beat_rate(in_fmt_e fmt, offset_t [OFFSETS-1:0] row_offset);
-    logic [1:0] rate;
-    logic [2:0] limit;
-    logic [BANK_W:0] granules;
+    logic [       1:0] rate;
+    logic [       2:0] limit;
+    logic [  BANK_W:0] granules;
     logic [BANK_W-1:0] bank;
-    logic fits;
+    logic              fits;
     granules = (BANK_W + 1)'(1'b1) << granule_log(fmt);
     limit    = is_fp8(fmt) ? 3'd2 : 3'(MAX_RATE) - 3'(granule_log(fmt));
     if (limit > 3'(RATE_CAP)) begin
@@ -146,13 +146,13 @@ module mxu_unpacker
   // reserved command bits and the unit field (the list already names the unpacker) are
   // ignored
   // verilator lint_off UNUSEDSIGNAL
-  unpack_cmd_t cmd;
+  unpack_cmd_t  cmd;
   unpack_spec_t spec;
   // verilator lint_on UNUSEDSIGNAL
-  offset_t stride;
-  job_t job_in;
-  logic next_valid_q;
-  job_t next_job_q;
+  offset_t      stride;
+  job_t         job_in;
+  logic         next_valid_q;
+  job_t         next_job_q;
 
   assign cmd    = unpack_cmd_t'(cmd_i);
   assign spec   = unpack_spec_t'(cmd.head.spec);
@@ -182,81 +182,81 @@ module mxu_unpacker
   end
 
   // address generator
-  logic ag_valid_q;
-  walk_t ag_job_q;
-  walk_t load_job;
-  logic [1:0] ag_rate_q;
-  gaddr_t [SLOTS-1:0] ag_slot_offset_q;
-  logic [SLOTS-1:0] ag_need_q;
-  logic [15:0] ag_step_q;
-  logic [3:0] ag_tile_q;
-  logic [3:0] ag_group_q;
-  gaddr_t ag_step_addr_q;
-  gaddr_t ag_tile_addr_q;
-  gaddr_t ag_row_addr_q;
-  offset_t ag_step_pos_q;
-  offset_t ag_tile_pos_q;
-  offset_t ag_row_pos_q;
-  logic ag_load;
-  logic [1:0] load_rate;
-  gaddr_t [SLOTS-1:0] load_slot_offset;
-  logic [SLOTS-1:0] load_need;
+  logic                                              ag_valid_q;
+  walk_t                                             ag_job_q;
+  walk_t                                             load_job;
+  logic        [               1:0]                  ag_rate_q;
+  gaddr_t      [         SLOTS-1:0]                  ag_slot_offset_q;
+  logic        [         SLOTS-1:0]                  ag_need_q;
+  logic        [              15:0]                  ag_step_q;
+  logic        [               3:0]                  ag_tile_q;
+  logic        [               3:0]                  ag_group_q;
+  gaddr_t                                            ag_step_addr_q;
+  gaddr_t                                            ag_tile_addr_q;
+  gaddr_t                                            ag_row_addr_q;
+  offset_t                                           ag_step_pos_q;
+  offset_t                                           ag_tile_pos_q;
+  offset_t                                           ag_row_pos_q;
+  logic                                              ag_load;
+  logic        [               1:0]                  load_rate;
+  gaddr_t      [         SLOTS-1:0]                  load_slot_offset;
+  logic        [         SLOTS-1:0]                  load_need;
 
-  logic [3:0] group_last;
-  logic group_last_hit;
-  logic tile_last_hit;
-  logic step_last_hit;
-  beat_t beat;
-  gaddr_t [SLOTS-1:0] beat_addr;
-  offset_t [FP8_ROWS-1:0] scale_pos;
-  gaddr_t [FP8_ROWS-1:0] scale_gaddr;
-  logic beat_take;
+  logic        [               3:0]                  group_last;
+  logic                                              group_last_hit;
+  logic                                              tile_last_hit;
+  logic                                              step_last_hit;
+  beat_t                                             beat;
+  gaddr_t      [         SLOTS-1:0]                  beat_addr;
+  offset_t     [      FP8_ROWS-1:0]                  scale_pos;
+  gaddr_t      [      FP8_ROWS-1:0]                  scale_gaddr;
+  logic                                              beat_take;
 
   // scratchpad request
-  gaddr_t [SLOTS-1:0] req_addr_q;
-  logic [SLOTS-1:0] req_pend_q;
-  logic [SLOTS-1:0] present;
-  logic [SLOTS-1:0] granted;
-  logic [SLOTS-1:0] req_left;
+  gaddr_t      [         SLOTS-1:0]                  req_addr_q;
+  logic        [         SLOTS-1:0]                  req_pend_q;
+  logic        [         SLOTS-1:0]                  present;
+  logic        [         SLOTS-1:0]                  granted;
+  logic        [         SLOTS-1:0]                  req_left;
 
   // beat buffer
-  granule_t [BUF_BEATS-1:0][SLOTS-1:0] buf_data_q;
-  beat_t [BUF_BEATS-1:0] buf_beat_q;
-  logic [BUF_IDX_W-1:0] alloc_ptr_q;
-  logic [BUF_IDX_W-1:0] fill_ptr_q;
-  logic [BUF_IDX_W-1:0] read_ptr_q;
-  logic [BUF_CNT_W-1:0] alloc_count_q;
-  logic [BUF_CNT_W-1:0] ready_count_q;
-  logic [SLOTS-1:0] got_q;
-  logic [SLOTS-1:0] got_all;
-  logic fill_done;
+  granule_t    [     BUF_BEATS-1:0][      SLOTS-1:0] buf_data_q;
+  beat_t       [     BUF_BEATS-1:0]                  buf_beat_q;
+  logic        [     BUF_IDX_W-1:0]                  alloc_ptr_q;
+  logic        [     BUF_IDX_W-1:0]                  fill_ptr_q;
+  logic        [     BUF_IDX_W-1:0]                  read_ptr_q;
+  logic        [     BUF_CNT_W-1:0]                  alloc_count_q;
+  logic        [     BUF_CNT_W-1:0]                  ready_count_q;
+  logic        [         SLOTS-1:0]                  got_q;
+  logic        [         SLOTS-1:0]                  got_all;
+  logic                                              fill_done;
 
   // operand file write
-  beat_t head;
-  granule_t [SLOTS-1:0] head_data;
-  logic [1:0] head_log;
-  logic armed_q;
-  logic can_write;
-  logic pop;
-  logic step_end;
-  logic [UNPACK_WR_ROWS-1:0] wr_valid_q;
-  logic wr_column_q;
-  logic [2:0] wr_slot_q;
-  logic [3:0] wr_row_q;
-  logic step_done_q;
-  logic complete_q;
-  logic [UNPACK_WR_ROWS-1:0][8*ROW_BYTES-1:0] row_raw;
-  logic [UNPACK_WR_ROWS-1:0][7:0] row_scale;
-  operand_t [UNPACK_WR_ROWS-1:0][COLS-1:0] row_operand;
-  unpack_evt_t [UNPACK_WR_ROWS-1:0] row_evt;
+  beat_t                                             head;
+  granule_t    [         SLOTS-1:0]                  head_data;
+  logic        [               1:0]                  head_log;
+  logic                                              armed_q;
+  logic                                              can_write;
+  logic                                              pop;
+  logic                                              step_end;
+  logic        [UNPACK_WR_ROWS-1:0]                  wr_valid_q;
+  logic                                              wr_column_q;
+  logic        [               2:0]                  wr_slot_q;
+  logic        [               3:0]                  wr_row_q;
+  logic                                              step_done_q;
+  logic                                              complete_q;
+  logic        [UNPACK_WR_ROWS-1:0][8*ROW_BYTES-1:0] row_raw;
+  logic        [UNPACK_WR_ROWS-1:0][            7:0] row_scale;
+  operand_t    [UNPACK_WR_ROWS-1:0][       COLS-1:0] row_operand;
+  unpack_evt_t [UNPACK_WR_ROWS-1:0]                  row_evt;
 
   // completion
-  done_t [DONE_DEPTH-1:0] done_q;
-  logic [DONE_IDX_W-1:0] done_wr_ptr_q;
-  logic [DONE_IDX_W-1:0] done_rd_ptr_q;
-  logic [DONE_CNT_W-1:0] done_count_q;
-  logic [DONE_CNT_W-1:0] done_ready_count_q;
-  logic done_pop;
+  done_t       [    DONE_DEPTH-1:0]                  done_q;
+  logic        [    DONE_IDX_W-1:0]                  done_wr_ptr_q;
+  logic        [    DONE_IDX_W-1:0]                  done_rd_ptr_q;
+  logic        [    DONE_CNT_W-1:0]                  done_count_q;
+  logic        [    DONE_CNT_W-1:0]                  done_ready_count_q;
+  logic                                              done_pop;
 
   function automatic logic [BUF_IDX_W-1:0] buf_next(logic [BUF_IDX_W-1:0] idx);
     return (idx == BUF_IDX_W'(BUF_BEATS - 1)) ? '0 : idx + 1'b1;
@@ -290,25 +290,25 @@ module mxu_unpacker
     gran_log = granule_log(next_job_q.fmt);
     row = '0;
     load_job = '{
-      fmt: next_job_q.fmt,
-      transpose: next_job_q.transpose,
-      release_step: next_job_q.release_step,
-      slot_stride: next_job_q.slot_stride,
-      step_stride: next_job_q.step_stride,
-      count: next_job_q.count,
-      first_slot: next_job_q.first_slot,
-      k_steps: next_job_q.k_steps,
-      group_stride: next_job_q.row_offset[1<<load_rate],
-      scale_offset: next_job_q.row_offset[FP8_ROWS-1:1]
+        fmt: next_job_q.fmt,
+        transpose: next_job_q.transpose,
+        release_step: next_job_q.release_step,
+        slot_stride: next_job_q.slot_stride,
+        step_stride: next_job_q.step_stride,
+        count: next_job_q.count,
+        first_slot: next_job_q.first_slot,
+        k_steps: next_job_q.k_steps,
+        group_stride: next_job_q.row_offset[1<<load_rate],
+        scale_offset: next_job_q.row_offset[FP8_ROWS-1:1]
     };
     for (int unsigned p = 0; p < SLOTS; p++) begin
       if (is_fp8(next_job_q.fmt)) begin
         load_slot_offset[p] = (p < FP8_ROWS) ? next_job_q.row_offset[p][GADDR_W-1:0] : '0;
         load_need[p]        = (p < FP8_ROWS) && (p < (1 << load_rate));
       end else begin
-        row                 = 3'(p >> gran_log);
+        row = 3'(p >> gran_log);
         load_slot_offset[p] = next_job_q.row_offset[row][GADDR_W-1:0] + GADDR_W'(p & ((1 << gran_log) - 1));
-        load_need[p]        = (32'(row) < (1 << load_rate));
+        load_need[p] = (32'(row) < (1 << load_rate));
       end
     end
   end
@@ -592,11 +592,11 @@ module mxu_unpacker
   always_ff @(posedge clk_i) begin
     if (cmd_start_i) begin
       done_q[done_wr_ptr_q] <= '{
-        error: 1'b0,
-        post_en: cmd.head.post_en,
-        post_sem: cmd.head.post_sem,
-        irq: cmd.head.irq,
-        tag: cmd.head.tag
+          error: 1'b0,
+          post_en: cmd.head.post_en,
+          post_sem: cmd.head.post_sem,
+          irq: cmd.head.irq,
+          tag: cmd.head.tag
       };
     end
   end
@@ -635,11 +635,13 @@ module mxu_unpacker
 
   `MXU_ASSERT(unpacker_bank_unique, !bank_clash)
   `MXU_ASSERT(unpacker_start_when_ready, cmd_start_i |-> cmd_ready_o)
-  `MXU_ASSERT(unpacker_rvalid_expected, (spad_rvalid_i & ~(buf_beat_q[fill_ptr_q].need & ~got_q)) == '0)
+  `MXU_ASSERT(unpacker_rvalid_expected,
+              (spad_rvalid_i & ~(buf_beat_q[fill_ptr_q].need & ~got_q)) == '0)
   `MXU_ASSERT(unpacker_rvalid_allocated, (spad_rvalid_i != '0) |-> (alloc_count_q > ready_count_q))
   `MXU_ASSERT(unpacker_buffer_bound, alloc_count_q <= BUF_CNT_W'(BUF_BEATS))
   `MXU_ASSERT(unpacker_region_stays_free, armed_q |-> srf_free_i)
-  `MXU_ASSERT(unpacker_done_stable, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
+  `MXU_ASSERT(unpacker_done_stable, done_valid_o && !done_ready_i |=> done_valid_o && $stable
+                                    (done_o))
   `MXU_ASSERT(unpacker_done_bound, done_ready_count_q <= done_count_q)
   `MXU_ASSERT(unpacker_job_shape, ag_valid_q |-> (ag_job_q.count != '0 && ag_job_q.k_steps != '0))
   `MXU_ASSERT_KNOWN(unpacker_ctrl_known, {spad_valid_o, srf_step_done_o, done_valid_o, cmd_ready_o})

@@ -8,41 +8,41 @@ module mxu_cmd_gls_tb;
   localparam int unsigned CHECK_CYCLES = 16;
   localparam int unsigned SEM_MAX_RESET = 15;
 
-  logic clk;
-  logic rst_n;
+  logic                                             clk;
+  logic                                             rst_n;
 
   // inputs held idle
-  logic                                run;
-  logic                                push_valid;
-  cmd_t                                push_cmd;
-  logic                                sem_req_valid;
-  sem_host_req_t                       sem_req;
-  logic [ENGINES-1:0]                  eng_cmd_ready;
-  logic [ENGINES-1:0]                  eng_done_valid;
-  done_t [ENGINES-1:0]                 eng_done;
+  logic                                             run;
+  logic                                             push_valid;
+  cmd_t                                             push_cmd;
+  logic                                             sem_req_valid;
+  sem_host_req_t                                    sem_req;
+  logic          [    ENGINES-1:0]                  eng_cmd_ready;
+  logic          [    ENGINES-1:0]                  eng_done_valid;
+  done_t         [    ENGINES-1:0]                  eng_done;
 
   // control outputs
-  logic                                push_ack;
-  logic                                push_refused;
-  refuse_e                             push_reason;
-  logic                                sem_ack;
-  logic                                sem_refused;
-  logic [SEM_COUNT-1:0][SEM_W-1:0]     sem_value;
-  logic [SEM_COUNT-1:0][SEM_W-1:0]     sem_max;
-  logic [ENGINES-1:0][CMD_COUNT_W-1:0] queue_count;
-  logic [ENGINES-1:0][CMD_COUNT_W-1:0] queue_room;
-  logic [CMD_COUNT_W-1:0]              pool_free;
-  logic                                queues_empty;
-  logic [ENGINES-1:0]                  eng_cmd_valid;
-  logic [ENGINES-1:0]                  eng_cmd_start;
-  logic [ENGINES-1:0]                  eng_sem_wait;
-  logic [ENGINES-1:0]                  eng_done_ready;
-  logic [ENGINES-1:0]                  done_valid;
-  done_t [ENGINES-1:0]                 done;
+  logic                                             push_ack;
+  logic                                             push_refused;
+  refuse_e                                          push_reason;
+  logic                                             sem_ack;
+  logic                                             sem_refused;
+  logic          [  SEM_COUNT-1:0][      SEM_W-1:0] sem_value;
+  logic          [  SEM_COUNT-1:0][      SEM_W-1:0] sem_max;
+  logic          [    ENGINES-1:0][CMD_COUNT_W-1:0] queue_count;
+  logic          [    ENGINES-1:0][CMD_COUNT_W-1:0] queue_room;
+  logic          [CMD_COUNT_W-1:0]                  pool_free;
+  logic                                             queues_empty;
+  logic          [    ENGINES-1:0]                  eng_cmd_valid;
+  logic          [    ENGINES-1:0]                  eng_cmd_start;
+  logic          [    ENGINES-1:0]                  eng_sem_wait;
+  logic          [    ENGINES-1:0]                  eng_done_ready;
+  logic          [    ENGINES-1:0]                  done_valid;
+  done_t         [    ENGINES-1:0]                  done;
 
   // command payload read from the pool RAM, undefined until written, so not checked
   // verilator lint_off UNUSEDSIGNAL
-  cmd_t [ENGINES-1:0]                  eng_cmd;
+  cmd_t          [    ENGINES-1:0]                  eng_cmd;
   // verilator lint_on UNUSEDSIGNAL
 
   mxu_cmd u_dut (
