@@ -315,6 +315,7 @@ def _convert_fp8(values, in_fmt, scales):
 # pack conversions: slot words to output words plus a saturation mask
 
 FP8_LIMITS = {OUT_E4M3: (ml_dtypes.float8_e4m3fn, 0x7E, 0x7F), OUT_E5M2: (ml_dtypes.float8_e5m2, 0x7B, 0x7E)}
+FP16_NAN = 0x7E00
 
 
 def slot_as_float32(slots, slot_fmt):
@@ -366,11 +367,13 @@ def convert_output(slots, slot_fmt, out_fmt, relu=False, scales=None):
     with np.errstate(all="ignore"):
         if out_fmt == OUT_BF16:
             return value.astype(ml_dtypes.bfloat16).view(np.uint16).astype(np.int64), none
-        if out_fmt == OUT_FP16:
-            return value.astype(np.float16).view(np.uint16).astype(np.int64), none
-        dtype, largest, nan_code = FP8_LIMITS[out_fmt]
         sign = (value.view(np.uint32) >> 31).astype(np.int64)
         nan = np.isnan(value)
+        if out_fmt == OUT_FP16:
+            # numpy keeps the payload of a nan, the pack gives one fixed quiet nan
+            result = value.astype(np.float16).view(np.uint16).astype(np.int64)
+            return np.where(nan, FP16_NAN | (sign << 15), result), none
+        dtype, largest, nan_code = FP8_LIMITS[out_fmt]
         sat = ~nan & (np.abs(value.astype(np.float64)) > float(ml_dtypes.finfo(dtype).max))
         result = value.astype(dtype).view(np.uint8).astype(np.int64)
         result = np.where(sat, largest | (sign << 7), result)
