@@ -30,6 +30,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top
      - mxu_top in mxu_tb_top
      - End-to-end GEMM and element-wise streams, the utilization target, unpack ordering, resets in mid-traffic and after drain, DMA errors, the register map and the format conversions.
+   * - dv/tests/top (test_datamove.py)
+     - mxu_top in mxu_tb_top
+     - DMA round trips of random 2-D shapes and strides with random stalls on every AXI channel, the burst split of every request (INCR, 32-byte beats, at most 16 beats, 4 KiB splits, WSTRB and WLAST) checked by a monitor at the ports, exactly 16 bursts outstanding per direction with responses held, loads and stores in flight together, errors on concurrent loads and stores up to a log overflow, and pack outcomes at the format edges (NaN, infinity, FP16 exponent 31, a BF16 slot with a nonzero low half) against ml-dtypes.
 
 Formal proofs
 -------------
