@@ -760,7 +760,7 @@ PACK
 
 A PACK command converts m_count x n_count blocks of the accumulator half selected by its half field. Block (m, n) is accumulator block (acc_base + m * m_stride + n * n_stride) mod 32. Its slot (i, j) becomes output row r = m * ROWS + i and column c = n * 16 + j, written at scratchpad address spad_addr + r * row_stride + c * w, where w is 4 for FP32 and INT32, 2 for BF16 and FP16, and 1 for FP8 and INT8 outputs. Values are little-endian.
 
-With relu set, a slot whose bit 31 is 1 is replaced by +0 before conversion. Slots are read in slot_fmt, whose bit layout is defined in the Numerics chapter.
+With relu set, a slot whose bit 31 is 1 is replaced by +0 before conversion. Slots are read in slot_fmt, whose bit layout is defined in the Numerics chapter. A slot read as BF16 or FP16 is bits 31:16 only, and its bits 15:0 are ignored for every output, also when an FP32 write left them nonzero.
 
 .. list-table:: Pack conversions
    :header-rows: 1
@@ -771,13 +771,38 @@ With relu set, a slot whose bit 31 is 1 is replaced by +0 before conversion. Slo
    * - FP32
      - FP32 copies the slot. BF16, FP16, E4M3 and E5M2 round the slot's IEEE FP32 value.
    * - BF16
-     - BF16 copies bits 31:16. FP32 copies the slot, whose low half is 0. FP16, E4M3 and E5M2 round the slot's IEEE FP32 value.
+     - BF16 copies bits 31:16. FP32 is bits 31:16 followed by 16 zero bits, an exact widening. FP16, E4M3 and E5M2 round that FP32 value.
    * - FP16
      - FP16 copies bits 31:16. FP32 is exact, with the exponent e rebiased to e - 15 + 127, e = 0 giving +0 and e = 31 an ordinary value (2^16 x 1.m). BF16, E4M3 and E5M2 round that FP32 value.
    * - INT32
      - INT32 copies the slot. FP32 rounds to nearest, ties to even. INT8 is scaled per column.
 
-Rounding to BF16 and FP16 is to nearest, ties to even, exactly as ml_dtypes' astype does it, with overflow to infinity, subnormal results, and NaN kept NaN. Rounding to E4M3 and E5M2 is the same, except that a magnitude above the format's largest finite value (448 for E4M3, 57344 for E5M2), infinity included, gives the largest finite value of the input's sign and raises pack_sat. A NaN gives 0x7F (E4M3) or 0x7E (E5M2) with the sign kept, and no event.
+Rounding to BF16 and FP16 is to nearest, ties to even, exactly as ml_dtypes' astype does it, with overflow to infinity and subnormal results. Rounding to E4M3 and E5M2 is the same, except that a magnitude above the format's largest finite value (448 for E4M3, 57344 for E5M2), infinity included, gives the largest finite value of the input's sign and raises pack_sat.
+
+Unlike math, pack reads the FP32 value of an FP32 or BF16 slot as IEEE 754 does. Exponent 255 with a zero mantissa is an infinity, and with a nonzero mantissa a NaN. An FP16 slot holds neither, because its exponent 31 widens to an ordinary FP32 value (2^16 x 1.m), which BF16 keeps and E4M3 and E5M2 saturate. A NaN becomes a fixed quiet NaN with the sign kept and raises no event. The FP32 output keeps the slot's bits, payload included, because it is a copy or an exact widening.
+
+.. list-table:: NaN outputs, sign 0 and sign 1
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - out_fmt
+     - Result
+     - Reference
+   * - FP32
+     - The FP32 value's bits.
+     - Copy or widening.
+   * - BF16
+     - 0x7FC0, 0xFFC0
+     - ml_dtypes' astype.
+   * - FP16
+     - 0x7E00, 0xFE00
+     - Fixed pattern. NumPy's astype keeps the top ten payload bits instead.
+   * - E4M3
+     - 0x7F, 0xFF
+     - ml_dtypes' astype to float8_e4m3fn.
+   * - E5M2
+     - 0x7E, 0xFE
+     - ml_dtypes' astype to float8_e5m2.
 
 For INT8 output, the 32-bit scale word of column c is read from scale_addr + 4c when the command starts. Its bits [15:0] are a signed multiplier and bits [21:16] a shift. The slot x gives y = x * multiplier, exact in 48 bits. When the shift is above 0, y becomes (y + 2^(shift - 1)) >> shift, arithmetic. y is then saturated to -128 to 127, and a saturation raises pack_sat.
 
