@@ -779,18 +779,15 @@ With relu set, a slot whose bit 31 is 1 is replaced by +0 before conversion. Slo
 
 Rounding to BF16 and FP16 is to nearest, ties to even, exactly as ml_dtypes' astype does it, with overflow to infinity and subnormal results. Rounding to E4M3 and E5M2 is the same, except that a magnitude above the format's largest finite value (448 for E4M3, 57344 for E5M2), infinity included, gives the largest finite value of the input's sign and raises pack_sat.
 
-Unlike math, pack reads the FP32 value of an FP32 or BF16 slot as IEEE 754 does. Exponent 255 with a zero mantissa is an infinity, and with a nonzero mantissa a NaN. An FP16 slot holds neither, because its exponent 31 widens to an ordinary FP32 value (2^16 x 1.m), which BF16 keeps and E4M3 and E5M2 saturate. A NaN becomes a fixed quiet NaN with the sign kept and raises no event. The FP32 output keeps the slot's bits, payload included, because it is a copy or an exact widening.
+Unlike math, pack reads the FP32 value of an FP32 or BF16 slot as IEEE 754 does. Exponent 255 with a zero mantissa is an infinity, and with a nonzero mantissa a NaN. An FP16 slot holds neither, because its exponent 31 widens to an ordinary FP32 value (2^16 x 1.m), which BF16 keeps and E4M3 and E5M2 saturate. A NaN that is rounded becomes a fixed quiet NaN with the sign kept and raises no event. A copy and an exact widening keep the bits of the value read, payload included.
 
-.. list-table:: NaN outputs, sign 0 and sign 1
+.. list-table:: NaN outputs of rounding, sign 0 and sign 1
    :header-rows: 1
    :widths: 20 30 50
 
    * - out_fmt
      - Result
      - Reference
-   * - FP32
-     - The FP32 value's bits.
-     - Copy or widening.
    * - BF16
      - 0x7FC0, 0xFFC0
      - ml_dtypes' astype.
