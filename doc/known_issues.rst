@@ -33,7 +33,3 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - ``make synth`` (the whole engine at ROWS = 8) and ``make pnr`` (unit layouts at ROWS = 2) have not produced a complete result. The runs that exist are in the Physical design chapter.
    * - Whole-engine timing of the control path
      - A generic gate-level synthesis of mxu_cmd found a path of 54 gate levels from the host semaphore request through the wait grant, the engine start and the refill arbiter to a list's head pointer. It has not been timed on ASAP7.
-   * - BF16 slot with a nonzero low half, packed to FP32
-     - A slot written in FP32 format and packed with slot_fmt BF16 has a nonzero low half. mxu_pack copies the whole slot to an FP32 output, while the model clears the low half. No test produces the case, and the specification has to settle it.
-   * - NaN packed to FP16
-     - The model converts with NumPy, which keeps the NaN payload (0x7F800001 gives 0x7C01), and mxu_pack does the same. No test produces the case.

@@ -41,8 +41,7 @@ module mxu_pack_conv
   } copy_t;
 
   typedef struct packed {
-    logic [16:0]       unused;
-    logic [9:0]        payload;
+    logic [26:0]       unused;
     logic [7:0]        base;
     logic              sticky;
     logic              guard;
@@ -115,6 +114,7 @@ module mxu_pack_conv
   // stage 1: relu, slot reading, alignment, integer magnitude and the int8 product
   slot_t          x;
   logic    [31:0] widened;
+  logic    [31:0] high_half;
   logic    [31:0] f;
   kind_e          kind;
   stage1_t        s1_d;
@@ -135,7 +135,8 @@ module mxu_pack_conv
     magnitude = '0;
     x         = (relu_i && slot_i[31]) ? '0 : slot_i;
     widened   = (x[30:26] == '0) ? '0 : {x[31], 8'(x[30:26]) + 8'd112, x[25:16], 13'd0};
-    f         = (slot_fmt_i == ACC_FP16) ? widened : x;
+    high_half = {x[31:16], 16'd0};
+    f         = (slot_fmt_i == ACC_FP16) ? widened : (slot_fmt_i == ACC_BF16) ? high_half : x;
 
     case (out_fmt_i)
       OUT_FP32:                   kind = (slot_fmt_i == ACC_INT32) ? KIND_ITOF : KIND_COPY;
@@ -157,7 +158,7 @@ module mxu_pack_conv
         if (out_fmt_i inside {OUT_BF16, OUT_FP16}) begin
           s1_d.data.copy.bits = {16'd0, x[31:16]};
         end else begin
-          s1_d.data.copy.bits = (slot_fmt_i == ACC_FP16) ? widened : x;
+          s1_d.data.copy.bits = f;
         end
       end
 
@@ -184,7 +185,6 @@ module mxu_pack_conv
         s1_d.data.narrow.sticky = (sig & ~({SIG_W{1'b1}} << (shift - 8'd1))) != '0;
         s1_d.data.narrow.base = (exp_eff < min_normal(out_fmt_i)) ? '0 :
             exp_eff - min_normal(out_fmt_i);
-        s1_d.data.narrow.payload = f[22:13];
       end
 
       KIND_ITOF: begin
@@ -268,11 +268,8 @@ module mxu_pack_conv
             s2_d.value = SUM_W'(half);
           end
           OUT_FP16: begin
-            // a nan keeps the top of its payload, forced nonzero
             if (s1_q.nan) begin
-              half = {
-                s1_q.sign, 5'h1f, s1_q.data.narrow.payload | 10'(s1_q.data.narrow.payload == '0)
-              };
+              half = {s1_q.sign, 15'h7e00};
             end else if (s1_q.infinite || magnitude >= overflow) begin
               half = {s1_q.sign, 15'h7c00};
             end
