@@ -184,10 +184,16 @@ class AxiMonitor:
             if self.highest[channel] > MAX_OUTSTANDING:
                 self._error(f"{self.highest[channel]} {channel} bursts outstanding, at most {MAX_OUTSTANDING} allowed")
         self.task.cancel()
-        for message in self.errors[:40]:
-            self.env.errors.append(f"AXI monitor: {message}")
-        if len(self.errors) > 40:
-            self.env.errors.append(f"AXI monitor: {len(self.errors) - 40} more problems")
+        if self.errors:
+            path = write_report(f"axi_{self.env.name}.txt", self.errors)
+            self.env.fail(f"AXI monitor: {len(self.errors)} problems (all listed in {path}), first: {self.errors[0]}")
+
+
+def write_report(name, lines):
+    env_module.REPORTS.mkdir(parents=True, exist_ok=True)
+    path = env_module.REPORTS / name
+    path.write_text("\n".join(lines) + "\n")
+    return path.resolve()
 
 
 def set_channel_pauses(env, probabilities):
@@ -209,17 +215,18 @@ def release_channel(channel):
 def compare_rows(env, label, src, src_stride, dst, dst_stride, rows, row_bytes):
     """Rows copied in AXI memory, checked against the source rows with NumPy, every wrong byte listed."""
     image = env.axi.image()
-    wrong = 0
+    wrong = []
     for r in range(rows):
         expected = image[src + r * src_stride:src + r * src_stride + row_bytes]
         observed = image[dst + r * dst_stride:dst + r * dst_stride + row_bytes]
         for offset in np.flatnonzero(expected != observed):
-            if wrong < 40:
-                env.log.error("%s: row %d byte %d at %#x: expected %02x observed %02x", label, r, offset,
-                              dst + r * dst_stride + offset, expected[offset], observed[offset])
-            wrong += 1
+            wrong.append(f"row {r} byte {offset} at {dst + r * dst_stride + offset:#x}: expected "
+                         f"{expected[offset]:02x} observed {observed[offset]:02x}")
+    for line in wrong[:40]:
+        env.log.error("%s: %s", label, line)
     if wrong:
-        env.fail(f"{label}: {wrong} bytes of {rows} rows differ from their source")
+        path = write_report(f"rows_{label.replace(' ', '_')}.txt", wrong)
+        env.fail(f"{label}: {len(wrong)} bytes of {rows} rows differ from their source (all listed in {path})")
 
 
 def random_transfer(rng, axi_base, spad_base):
@@ -472,6 +479,7 @@ def fp16_specials(rng, count):
     sign = rng.integers(0, 2, count) << 15
     mantissa = rng.integers(0, 1024, count)
     mantissa[:8] = [0, 0x3FF, 0x380, 0x381, 0x3C0, 0x200, 0x1, 0x37F]
+    mantissa[8::13] = 0x380
     codes = sign | (31 << 10) | mantissa
     ordinary = rng.random(count) < 0.2
     return np.where(ordinary, sign | (rng.integers(1, 31, count) << 10) | mantissa, codes)
@@ -555,8 +563,21 @@ async def pack_outcomes(dut):
     await env.dma_copy(0x300000, 0x10000, spad - 0x10000, store=True)
     await env.wait_idle()
 
+    # the case must hold every edge it is written for
+    fp16_slots = env.model.acc[0, :8] & 0xFFFFFFFF
+    exponent = fp16_slots >> 23 & 0xFF
+    edges = {"NaN": np.count_nonzero((exponent == 255) & (fp16_slots & 0x7F0000 != 0)),
+             "infinity": np.count_nonzero((exponent == 255) & (fp16_slots & 0x7FFFFF == 0)),
+             "FP16 exponent 31": np.count_nonzero(fp16_slots >> 26 & 0x1F == 31),
+             "BF16 slot with a nonzero low half": np.count_nonzero(env.model.acc[1, :8] & 0xFFFF)}
+    env.log.info("edge slots: %s", {name: int(count) for name, count in edges.items()})
+    for name, count in edges.items():
+        if count == 0:
+            env.fail(f"the accumulator holds no {name} slot, the case does not reach it")
+
     # the outputs against ml-dtypes, from the model's slots
     image = env.axi.image()
+    mismatches = []
     slot_names = {mm.ACC_FP32: "FP32", mm.ACC_BF16: "BF16", mm.ACC_FP16: "FP16"}
     out_names = {mm.OUT_FP32: "FP32", mm.OUT_BF16: "BF16", mm.OUT_FP16: "FP16", mm.OUT_E4M3: "E4M3",
                  mm.OUT_E5M2: "E5M2"}
@@ -569,13 +590,17 @@ async def pack_outcomes(dut):
         observed = rows.copy().view({1: np.uint8, 2: np.uint16, 4: np.uint32}[width]).astype(np.int64)
         wrong = np.argwhere(observed != expected)
         label = f"half {half} slot {slot_names[slot_fmt]} to {out_names[out_fmt]}"
-        for r, c in wrong[:12]:
-            env.log.error("%s: slot %08x at (%d, %d): expected %0*x observed %0*x", label, slots[r, c], r, c,
-                          2 * width, expected[r, c], 2 * width, observed[r, c])
+        lines = [f"{label}: slot {slots[r, c]:08x} at ({r}, {c}): expected {expected[r, c]:0{2 * width}x} "
+                 f"observed {observed[r, c]:0{2 * width}x}" for r, c in wrong]
+        for line in lines[:12]:
+            env.log.error("%s", line)
+        mismatches += lines
         if len(wrong):
             env.fail(f"{label}: {len(wrong)} of {expected.size} outputs differ from ml-dtypes")
         else:
             env.log.info("%s: %d outputs match ml-dtypes", label, expected.size)
+    if mismatches:
+        env.log.error("every mismatch is listed in %s", write_report("pack_outcomes.txt", mismatches))
     await env.check("pack_outcomes", final=True)
     env.finish()
 
