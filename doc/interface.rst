@@ -676,6 +676,8 @@ DMA
 
 For each row r from 0 to rows - 1, a DMA command moves row_bytes bytes between AXI address axi_addr + r * axi_stride (modulo 2^48) and scratchpad address spad_addr + r * spad_stride. A load copies from AXI to the scratchpad, and a store the other way. The AXI side is defined in the AXI manager section.
 
+Loads and stores are two independent directions. Each has its own burst split, its own 16 outstanding bursts and its own AXI channels, so a load starts while an earlier store is still moving data and the other way round. Commands start in queue order, and a command's bursts are issued while bursts of the previous command of its direction are still outstanding. Both directions share the DMA's scratchpad requester, and when the load has granules to write and the store granules to read in the same cycle, the requester serves them in alternate cycles.
+
 UNPACK
 ~~~~~~
 
@@ -827,6 +829,8 @@ A command is complete when all its effects can be observed by every engine.
 
 Engines complete their commands in start order. At completion the post, if any, is granted, LAST_TAG[L] takes the tag with its valid bit, and a command with irq sets IRQ_STATUS.done[L]. A DMA command with an error response still completes and posts.
 
+DMA commands complete in queue order too, although a load and a store run at the same time. When a command finishes its transfers before an earlier command of the other direction, its completion is held until that earlier command has completed. Its post, LAST_TAG[0], IRQ_STATUS.done[0] and its DMA error record then follow, at most one command per cycle. A semaphore that a held command posts is therefore incremented after the earlier command's post.
+
 Ordering
 --------
 
@@ -854,8 +858,10 @@ Ordering
      - Excluded. An unpacker writes only a region that is not valid, math reads only a bank whose two regions are valid, and only math's release makes them not valid again.
    * - Command pool, a push and entries freed in one cycle
      - Pushes come one at a time from the host. An entry freed in the cycle of a push may or may not count for that push.
+   * - Scratchpad granules, a DMA load and a DMA store in flight together
+     - The order is free. The load's granule writes and the store's granule reads interleave, so for each granule that both touch the store sends either the old or the new value to memory. Software orders them with a semaphore.
    * - AXI memory, a load and a store on overlapping addresses
-     - The order is free, because AXI orders nothing between its read and write channels. A store posts only after all its B responses, so a load that waits on that post reads the stored data.
+     - The order is free, because the DMA issues loads and stores independently and AXI orders nothing between its read and write channels. A store posts only after all its B responses, so a load that waits on that post reads the stored data.
    * - A register bit set by hardware and cleared by the host in one cycle
      - The bit stays set.
 
@@ -866,7 +872,7 @@ The DMA engine is an AXI4 manager with 256-bit data. It uses these constant fiel
 
 Each row is split into bursts on its own, in ascending address order. A burst ends at the end of the row, at a 4 KiB boundary, or after 16 beats, whichever comes first. AxADDR is the burst's first byte address, which is 16-byte aligned. When it is not 32-byte aligned, the first beat carries only its upper 16 bytes, and when the burst ends on an address that is not 32-byte aligned, the last beat carries only its lower 16 bytes. A store drives WSTRB low for the unused half of such a beat and all ones otherwise. A load discards the unused half. AxLEN is the number of beats minus 1, and WLAST marks the last beat of each burst. W beats follow the order of the AW handshakes.
 
-A burst is outstanding from its address handshake until its last R beat or its B response. At most 16 bursts are outstanding per direction, and they may belong to two consecutive commands. Stalls on any channel are absorbed without loss. Commands of one direction run ahead of each other. A load that follows a store, or a store that follows a load, starts its bursts only after the earlier command's last transfer, so a load never passes a store to the same memory. The DMA engine expects RID and BID to be 0.
+A burst is outstanding from its address handshake until its last R beat or its B response. At most 16 bursts are outstanding per direction, and they may belong to several consecutive commands of that direction. Stalls on any channel are absorbed without loss. The read channels and the write channels progress independently, so bursts of a load and of a store are in flight together and AXI may serve them in any order. The DMA engine expects RID and BID to be 0.
 
 A response of SLVERR (2) or DECERR (3) on any R beat or B response is an error. OKAY and EXOKAY are success. A DMA command with one or more errors completes with its error flag set. It enters one record into the DMA error log, holding its tag, the first error response and the AxADDR of the first burst, in issue order, that had an error. The record sets STICKY.dma_error and IRQ_STATUS.dma_error. The scratchpad bytes a failed load was to write are undefined.
 

@@ -17,10 +17,8 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - syn/mxu.sdc declares a false path from rst_ni, which covers the synchronizer input in mxu_top. Recovery and removal of the synchronized reset at the unit flops are not checked.
    * - Pack rate
      - Pack takes two cycles per block for every output format. BF16 and FP16 outputs could run at one block per cycle with more conversion lanes.
-   * - DMA direction changes drain
-     - A load that follows a store (or a store that follows a load) starts its bursts only after the earlier command's last transfer. Commands of one direction overlap up to 16 bursts.
    * - Unpack step gap
-     - Each unpacker spends one idle cycle per K step, because the free flag of its next region is one cycle stale after a step_done pulse.
+     - Each unpacker spends one idle cycle per K step, because the free flag of its next region is one cycle stale after a step_done pulse. A BF16 step of 16 write cycles therefore takes 17, about 6% of the unpack rate. The benchmark is not affected, because a K step there has 32 math cycles. Nothing else delays the step's first write, but the fix needs the free flag of the next bank from mxu_srcrf, which it does not provide yet.
    * - CI run time
      - ``make elab`` takes about five minutes, because read_slang elaborates the engine flattened, and the ROWS = 8 Verilator builds of mxu_math_array and mxu_top take several minutes each. CI runs lint, elab, formal and the coverage run of the tests side by side, then the mutants, and exceeds the ten and thirty minute aims.
    * - Negative strides

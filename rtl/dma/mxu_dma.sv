@@ -80,17 +80,23 @@ module mxu_dma
     $error("mxu_dma: an axi beat must be the two granules of the dma requester port");
   end
 
-  // command tracking and burst split
+  // command tracking, one burst split per direction
   dma_cmd_t     cmd;
+  // verilator lint_off UNUSEDSIGNAL
+  dma_spec_t    spec;  // reserved bits ignored
+  // verilator lint_on UNUSEDSIGNAL
   dma_cmd_idx_t cmd_idx;
   logic         track_room;
-  logic         split_idle;
+  logic         rd_split_idle;
+  logic         wr_split_idle;
+  logic         rd_start;
+  logic         wr_start;
   logic         rd_push;
   logic         wr_push;
-  dma_burst_t   burst;
+  dma_burst_t   rd_burst;
+  dma_burst_t   wr_burst;
   logic         rd_full;
   logic         rd_empty;
-  logic         rd_idle;
   logic         wr_full;
   logic         wr_empty;
   dma_cmd_evt_t rd_done;
@@ -99,7 +105,10 @@ module mxu_dma
   dma_fail_t    wr_fail;
 
   assign cmd         = dma_cmd_t'(cmd_i);
-  assign cmd_ready_o = split_idle && track_room;
+  assign spec        = dma_spec_t'(cmd.head.spec);
+  assign rd_start    = cmd_start_i && !spec.dir_store;
+  assign wr_start    = cmd_start_i && spec.dir_store;
+  assign cmd_ready_o = track_room && (spec.dir_store ? wr_split_idle : rd_split_idle);
 
   mxu_dma_track u_track (
     .clk_i       (clk_i),
@@ -119,38 +128,76 @@ module mxu_dma
     .err_o       (err_o)
   );
 
-  mxu_dma_split u_split (
+  mxu_dma_split u_rd_split (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .cmd_i    (cmd),
-    .start_i  (cmd_start_i),
+    .start_i  (rd_start),
     .cmd_idx_i(cmd_idx),
-    .idle_o   (split_idle),
-    .rd_idle_i(rd_idle),
-    .rd_full_i(rd_full),
-    .wr_idle_i(wr_empty),
-    .wr_full_i(wr_full),
-    .rd_push_o(rd_push),
-    .wr_push_o(wr_push),
-    .burst_o  (burst)
+    .idle_o   (rd_split_idle),
+    .full_i   (rd_full),
+    .push_o   (rd_push),
+    .burst_o  (rd_burst)
   );
 
-  // loads
+  mxu_dma_split u_wr_split (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .cmd_i    (cmd),
+    .start_i  (wr_start),
+    .cmd_idx_i(cmd_idx),
+    .idle_o   (wr_split_idle),
+    .full_i   (wr_full),
+    .push_o   (wr_push),
+    .burst_o  (wr_burst)
+  );
+
+  // scratchpad port, shared by the write stage of loads and the read stage of stores
   logic   [DMA_GRANULES-1:0] rd_spad_valid;
   gaddr_t [DMA_GRANULES-1:0] rd_spad_addr;
-  logic   [  AXI_ADDR_W-1:0] araddr;
-  logic   [             7:0] arlen;
-  logic                      arvalid;
-  logic                      rready;
+  logic   [DMA_GRANULES-1:0] rd_spad_gnt;
+  logic   [DMA_GRANULES-1:0] wr_spad_valid;
+  gaddr_t [DMA_GRANULES-1:0] wr_spad_addr;
+  logic   [DMA_GRANULES-1:0] wr_spad_gnt;
+  logic                      rd_port_req;
+  logic                      wr_port_req;
+  logic                      rd_port_sel;
+  logic                      wr_port_sel;
+  logic                      rd_turn_q;
+
+  // both presenting: the turn alternates, and a path that is not selected holds its granules
+  assign rd_port_req  = (rd_spad_valid != '0);
+  assign wr_port_req  = (wr_spad_valid != '0);
+  assign rd_port_sel  = rd_port_req && (!wr_port_req || rd_turn_q);
+  assign wr_port_sel  = wr_port_req && !rd_port_sel;
+
+  assign spad_valid_o = rd_port_sel ? rd_spad_valid : (wr_port_sel ? wr_spad_valid : '0);
+  assign spad_we_o    = rd_port_sel;
+  assign spad_addr_o  = rd_port_sel ? rd_spad_addr : wr_spad_addr;
+  assign rd_spad_gnt  = rd_port_sel ? spad_gnt_i : '0;
+  assign wr_spad_gnt  = wr_port_sel ? spad_gnt_i : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_turn_q <= 1'b0;
+    end else if (rd_port_req && wr_port_req) begin
+      rd_turn_q <= !rd_turn_q;
+    end
+  end
+
+  // loads
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [           7:0] arlen;
+  logic                  arvalid;
+  logic                  rready;
 
   mxu_dma_rd u_rd (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_i      (rd_push),
-    .burst_i     (burst),
+    .burst_i     (rd_burst),
     .full_o      (rd_full),
     .empty_o     (rd_empty),
-    .idle_o      (rd_idle),
     .arvalid_o   (arvalid),
     .araddr_o    (araddr),
     .arlen_o     (arlen),
@@ -163,26 +210,24 @@ module mxu_dma
     .spad_valid_o(rd_spad_valid),
     .spad_addr_o (rd_spad_addr),
     .spad_wdata_o(spad_wdata_o),
-    .spad_gnt_i  (spad_gnt_i),
+    .spad_gnt_i  (rd_spad_gnt),
     .done_o      (rd_done),
     .fail_o      (rd_fail)
   );
 
   // stores
-  logic   [DMA_GRANULES-1:0] wr_spad_valid;
-  gaddr_t [DMA_GRANULES-1:0] wr_spad_addr;
-  logic   [  AXI_ADDR_W-1:0] awaddr;
-  logic   [             7:0] awlen;
-  logic                      awvalid;
-  logic                      wvalid;
-  logic                      wlast;
-  logic                      bready;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [           7:0] awlen;
+  logic                  awvalid;
+  logic                  wvalid;
+  logic                  wlast;
+  logic                  bready;
 
   mxu_dma_wr u_wr (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .push_i       (wr_push),
-    .burst_i      (burst),
+    .burst_i      (wr_burst),
     .full_o       (wr_full),
     .empty_o      (wr_empty),
     .awvalid_o    (awvalid),
@@ -199,17 +244,12 @@ module mxu_dma
     .bready_o     (bready),
     .spad_valid_o (wr_spad_valid),
     .spad_addr_o  (wr_spad_addr),
-    .spad_gnt_i   (spad_gnt_i),
+    .spad_gnt_i   (wr_spad_gnt),
     .spad_rvalid_i(spad_rvalid_i),
     .spad_rdata_i (spad_rdata_i),
     .done_o       (wr_done),
     .fail_o       (wr_fail)
   );
-
-  // scratchpad port, loads write and stores read, never in the same cycle
-  assign spad_valid_o  = rd_spad_valid | wr_spad_valid;
-  assign spad_we_o     = (rd_spad_valid != '0);
-  assign spad_addr_o   = (rd_spad_valid != '0) ? rd_spad_addr : wr_spad_addr;
 
   // axi
   assign axi_arid_o    = '0;
@@ -239,16 +279,26 @@ module mxu_dma
   assign axi_bready_o  = bready;
 
   // status
-  assign axi_idle_o    = split_idle && rd_empty && wr_empty;
+  assign axi_idle_o    = rd_split_idle && wr_split_idle && rd_empty && wr_empty;
   assign beat_o[0]     = axi_rvalid_i && rready;
   assign beat_o[1]     = wvalid && axi_wready_i;
 
   // requester rules
-  `MXU_ASSERT(dma_spad_one_direction, !((rd_spad_valid != '0) && (wr_spad_valid != '0)))
   `MXU_ASSERT(
       dma_spad_two_banks,
       (spad_valid_o == '1) |-> (spad_addr_o[0][SPAD_BANK_W-1:0] != spad_addr_o[1][SPAD_BANK_W-1:0]))
+  `MXU_ASSERT(dma_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
   `MXU_ASSERT(dma_start_ready, cmd_start_i |-> cmd_ready_o)
+  `MXU_ASSERT(dma_start_load_idle, rd_start |-> rd_split_idle)
+  `MXU_ASSERT(dma_start_store_idle, wr_start |-> wr_split_idle)
+
+  // port sharing: an unserved path holds its request and is served in the next cycle
+  `MXU_ASSERT(dma_port_rd_held, (rd_port_req && !rd_port_sel) |=> (rd_port_sel && $stable
+                                ({rd_spad_valid, rd_spad_addr, spad_wdata_o})))
+  `MXU_ASSERT(dma_port_wr_held, (wr_port_req && !wr_port_sel) |=> (wr_port_sel && $stable
+                                ({wr_spad_valid, wr_spad_addr})))
+  `MXU_ASSERT(dma_done_two_commands,
+              (rd_done.valid && wr_done.valid) |-> (rd_done.cmd != wr_done.cmd))
 
 `ifndef SYNTHESIS
   // axi rules, checked on the ports only

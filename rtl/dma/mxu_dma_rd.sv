@@ -11,7 +11,6 @@ module mxu_dma_rd
   input  dma_burst_t burst_i,
   output logic       full_o,
   output logic       empty_o,
-  output logic       idle_o,
 
   output logic                  arvalid_o,
   output logic [AXI_ADDR_W-1:0] araddr_o,
@@ -56,6 +55,7 @@ module mxu_dma_rd
   logic                       ar_load;
   logic                       arvalid_q;
   logic [DMA_BEAT_ADDR_W-1:0] ar_beat_addr_q;
+  logic                       ar_skip_lo_q;
   logic [      DMA_LEN_W-1:0] ar_len_q;
   logic [ DMA_RING_IDX_W-1:0] ar_idx;
 
@@ -66,10 +66,12 @@ module mxu_dma_rd
     if (!rst_ni) begin
       arvalid_q      <= 1'b0;
       ar_beat_addr_q <= '0;
+      ar_skip_lo_q   <= 1'b0;
       ar_len_q       <= '0;
     end else if (ar_load) begin
       arvalid_q      <= 1'b1;
       ar_beat_addr_q <= ring_q[ar_idx].beat_addr;
+      ar_skip_lo_q   <= ring_q[ar_idx].skip_lo;
       ar_len_q       <= ring_q[ar_idx].len;
     end else if (arready_i) begin
       arvalid_q <= 1'b0;
@@ -77,7 +79,7 @@ module mxu_dma_rd
   end
 
   assign arvalid_o = arvalid_q;
-  assign araddr_o  = {ar_beat_addr_q, DMA_BEAT_OFFSET_W'(0)};
+  assign araddr_o  = {ar_beat_addr_q, ar_skip_lo_q, DMA_HALF_BIT'(0)};
   assign arlen_o   = 8'(ar_len_q);
 
   // r beats
@@ -108,7 +110,7 @@ module mxu_dma_rd
     fail_o.valid = r_accept && rresp_i[1];
     fail_o.cmd   = r_burst.cmd;
     fail_o.resp  = axi_resp_e'(rresp_i);
-    fail_o.addr  = {r_burst.beat_addr, DMA_BEAT_OFFSET_W'(0)};
+    fail_o.addr  = {r_burst.beat_addr, r_burst.skip_lo, DMA_HALF_BIT'(0)};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,8 +220,6 @@ module mxu_dma_rd
   // a load completes when the last granule of its last beat is granted
   assign done_o.valid = (st_pending_q != '0) && st_clear && st_last_q;
   assign done_o.cmd   = st_cmd_q;
-
-  assign idle_o       = empty_o && (buf_count == '0) && (st_pending_q == '0);
 
   // ring and beat rules
   logic [PTR_W-1:0] issued;

@@ -15,25 +15,14 @@ module mxu_dma_split
   input  dma_cmd_idx_t cmd_idx_i,
   output logic         idle_o,
 
-  input  logic       rd_idle_i,
-  input  logic       rd_full_i,
-  input  logic       wr_idle_i,
-  input  logic       wr_full_i,
-  output logic       rd_push_o,
-  output logic       wr_push_o,
+  input  logic       full_i,
+  output logic       push_o,
   output dma_burst_t burst_o
 );
-
-  // verilator lint_off UNUSEDSIGNAL
-  dma_spec_t spec;  // reserved bits ignored
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign spec = dma_spec_t'(cmd_i.head.spec);
 
   // command state
   logic active_d, active_q;
   logic primed_d, primed_q;
-  logic         store_q;
   dma_cmd_idx_t cmd_idx_q;
   logic [DMA_ROWS_W-1:0] rows_d, rows_q;
   logic   [ DMA_ROW_BYTES_W-1:0] row_bytes_q;
@@ -90,12 +79,9 @@ module mxu_dma_split
     burst_o.cmd_last  = cmd_end;
   end
 
-  // a load waits for every store in flight and a store for every load, so that the
-  // scratchpad and the memory see one direction at a time in command order
-  assign emit      = primed_q && (store_q ? (rd_idle_i && !wr_full_i) : (wr_idle_i && !rd_full_i));
-  assign rd_push_o = emit && !store_q;
-  assign wr_push_o = emit && store_q;
-  assign idle_o    = !active_q;
+  assign emit   = primed_q && !full_i;
+  assign push_o = emit;
+  assign idle_o = !active_q;
 
   // next burst, next row or next command
   always_comb begin
@@ -147,7 +133,6 @@ module mxu_dma_split
     if (!rst_ni) begin
       active_q      <= 1'b0;
       primed_q      <= 1'b0;
-      store_q       <= 1'b0;
       cmd_idx_q     <= '0;
       row_bytes_q   <= '0;
       axi_stride_q  <= '0;
@@ -160,7 +145,6 @@ module mxu_dma_split
       next_gaddr_q  <= '0;
     end else begin
       if (start_i) begin
-        store_q       <= spec.dir_store;
         cmd_idx_q     <= cmd_idx_i;
         row_bytes_q   <= cmd_i.row_bytes;
         axi_stride_q  <= cmd_i.axi_stride;
@@ -187,6 +171,5 @@ module mxu_dma_split
   `MXU_ASSERT(
       dma_split_in_page,
       primed_q |-> ((DMA_PAGE_W + 1)'(addr_q[DMA_PAGE_W-1:0]) + (DMA_PAGE_W + 1)'(bytes) <= (DMA_PAGE_W + 1)'(DMA_PAGE_BYTES)))
-  `MXU_ASSERT(dma_split_one_push, !(rd_push_o && wr_push_o))
 
 endmodule

@@ -130,6 +130,27 @@ module mxu_dma_track
     return ({1'b0, offset} < live);
   endfunction
 
+`ifndef SYNTHESIS
+  // each path reports only commands of its own direction
+  // verilator lint_off UNUSEDSIGNAL
+  dma_spec_t head_spec;  // reserved bits ignored
+  // verilator lint_on UNUSEDSIGNAL
+  logic      ent_store_q                         [DMA_CMD_SLOTS];
+
+  assign head_spec = dma_spec_t'(head_i.spec);
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      ent_store_q[idx_o] <= head_spec.dir_store;
+    end
+  end
+
+  `MXU_ASSERT(dma_track_rd_done_load, rd_done_i.valid |-> !ent_store_q[rd_done_i.cmd])
+  `MXU_ASSERT(dma_track_rd_fail_load, rd_fail_i.valid |-> !ent_store_q[rd_fail_i.cmd])
+  `MXU_ASSERT(dma_track_wr_done_store, wr_done_i.valid |-> ent_store_q[wr_done_i.cmd])
+  `MXU_ASSERT(dma_track_wr_fail_store, wr_fail_i.valid |-> ent_store_q[wr_fail_i.cmd])
+`endif
+
   `MXU_ASSERT(dma_track_start_room, start_i |-> room_o)
   `MXU_ASSERT(dma_track_rd_done_live, rd_done_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q,
                                                                      rd_done_i.cmd

@@ -61,6 +61,7 @@ module mxu_dma_wr
   logic                       aw_load;
   logic                       awvalid_q;
   logic [DMA_BEAT_ADDR_W-1:0] aw_beat_addr_q;
+  logic                       aw_skip_lo_q;
   logic [      DMA_LEN_W-1:0] aw_len_q;
   logic [ DMA_RING_IDX_W-1:0] aw_idx;
 
@@ -71,10 +72,12 @@ module mxu_dma_wr
     if (!rst_ni) begin
       awvalid_q      <= 1'b0;
       aw_beat_addr_q <= '0;
+      aw_skip_lo_q   <= 1'b0;
       aw_len_q       <= '0;
     end else if (aw_load) begin
       awvalid_q      <= 1'b1;
       aw_beat_addr_q <= ring_q[aw_idx].beat_addr;
+      aw_skip_lo_q   <= ring_q[aw_idx].skip_lo;
       aw_len_q       <= ring_q[aw_idx].len;
     end else if (awready_i) begin
       awvalid_q <= 1'b0;
@@ -82,7 +85,7 @@ module mxu_dma_wr
   end
 
   assign awvalid_o = awvalid_q;
-  assign awaddr_o  = {aw_beat_addr_q, DMA_BEAT_OFFSET_W'(0)};
+  assign awaddr_o  = {aw_beat_addr_q, aw_skip_lo_q, DMA_HALF_BIT'(0)};
   assign awlen_o   = 8'(aw_len_q);
 
   // walk the beats of each burst in order
@@ -287,7 +290,7 @@ module mxu_dma_wr
     fail_o.valid = b_accept && bresp_i[1];
     fail_o.cmd   = ring_q[b_idx].cmd;
     fail_o.resp  = axi_resp_e'(bresp_i);
-    fail_o.addr  = {ring_q[b_idx].beat_addr, DMA_BEAT_OFFSET_W'(0)};
+    fail_o.addr  = {ring_q[b_idx].beat_addr, ring_q[b_idx].skip_lo, DMA_HALF_BIT'(0)};
   end
 
   // ring, buffer and response rules
