@@ -63,6 +63,7 @@ class AxiMonitor:
         self.peak = {"AR": 0, "AW": 0}
         self.peak_bursts = {"AR": [], "AW": []}
         self.highest = {"AR": 0, "AW": 0}
+        self.both_cycles = 0
         self.w_expected = deque()
         self.w_seen = deque()
         self.errors = []
@@ -152,6 +153,8 @@ class AxiMonitor:
             if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
                 self.w_seen.append((int(dut.m_axi_wstrb.value), bool(int(dut.m_axi_wlast.value))))
                 self._match_w()
+            if self.outstanding["AR"] and self.outstanding["AW"]:
+                self.both_cycles += 1
             for channel in ("AR", "AW"):
                 level = len(self.outstanding[channel])
                 self.highest[channel] = max(self.highest[channel], level)
@@ -160,7 +163,7 @@ class AxiMonitor:
                     self.peak_bursts[channel] = list(self.outstanding[channel])
 
     def mark(self):
-        return {channel: len(requests) for channel, requests in self.requests.items()}
+        return {channel: len(requests) for channel, requests in self.requests.items()} | {"both": self.both_cycles}
 
     def since(self, mark, channel):
         return self.requests[channel][mark[channel]:]
@@ -393,12 +396,14 @@ async def dma_load_store_overlap(dut):
             env.fail(f"round {round_index}: {len(reads)} AR and {len(writes)} AW requests")
             continue
         interleaved = sum(1 for cycle in writes if reads[0] < cycle < reads[-1])
-        env.log.info("round %d (%s first): %d cycles, AR cycles %d..%d, AW cycles %d..%d, %d AW inside the AR span",
-                     round_index, "store" if first_store else "load", cycles, reads[0], reads[-1], writes[0],
-                     writes[-1], interleaved)
-        if max(reads[0], writes[0]) >= min(reads[-1], writes[-1]):
+        both = monitor.both_cycles - mark["both"]
+        env.log.info("round %d (%s first): %d cycles, AR cycles %d..%d, AW cycles %d..%d, %d AW inside the AR span, "
+                     "%d cycles with reads and writes outstanding", round_index, "store" if first_store else "load",
+                     cycles, reads[0], reads[-1], writes[0], writes[-1], interleaved, both)
+        if max(reads[0], writes[0]) >= min(reads[-1], writes[-1]) or both == 0:
             env.fail(f"round {round_index}: AR requests in cycles {reads[0]}..{reads[-1]} and AW requests in "
-                     f"{writes[0]}..{writes[-1]} do not overlap in time")
+                     f"{writes[0]}..{writes[-1]}, {both} cycles with both directions outstanding, "
+                     f"the load and the store did not overlap")
         await env.check(f"dma_load_store_overlap_round{round_index}")
     await env.check("dma_load_store_overlap", final=True)
     monitor.finish()
@@ -430,9 +435,10 @@ async def dma_errors_concurrent(dut):
     mark = monitor.mark()
     await env.run_stream(commands)
     monitor.check_idle("dma_errors_concurrent")
-    reads = [cycle for cycle, _, _ in monitor.since(mark, "AR")]
-    writes = [cycle for cycle, _, _ in monitor.since(mark, "AW")]
-    env.log.info("AR cycles %d..%d, AW cycles %d..%d", reads[0], reads[-1], writes[0], writes[-1])
+    both = monitor.both_cycles - mark["both"]
+    env.log.info("%d cycles with reads and writes outstanding together", both)
+    if both == 0:
+        env.fail("the loads and stores never had bursts outstanding together")
     expected = env.model.status.dma_errors
     env.log.info("%d of %d DMA commands fail", len(expected), len(commands))
     if len(expected) <= 8:
