@@ -18,6 +18,8 @@ module mxu_srcrf
   input  logic                         b_step_done_i,
   output logic                         a_free_o,
   output logic                         b_free_o,
+  output logic                         a_free_next_o,
+  output logic                         b_free_next_o,
 
   // math read and release
   input  logic                             rd_en_i,
@@ -87,9 +89,13 @@ module mxu_srcrf
     end
   end
 
-  assign a_free_o   = !a_valid_q[a_wr_bank_q];
-  assign b_free_o   = !b_valid_q[b_wr_bank_q];
-  assign rd_ready_o = a_valid_q[rd_bank_q] && b_valid_q[rd_bank_q];
+  assign a_free_o      = !a_valid_q[a_wr_bank_q];
+  assign b_free_o      = !b_valid_q[b_wr_bank_q];
+
+  // the region an unpacker moves to at its step_done pulse, read in the pulse's cycle
+  assign a_free_next_o = !a_valid_q[a_wr_bank_q+1'b1];
+  assign b_free_next_o = !b_valid_q[b_wr_bank_q+1'b1];
+  assign rd_ready_o    = a_valid_q[rd_bank_q] && b_valid_q[rd_bank_q];
 
   // A write decode, rows or columns of a tile
   logic     [A_TILES-1:0][KDIM-1:0][COLS-1:0] a_we;

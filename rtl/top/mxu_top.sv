@@ -133,6 +133,7 @@ module mxu_top
   srf_wr_t       [              1:0][ UNPACK_WR_ROWS-1:0] srf_wr;
   logic          [              1:0]                      srf_step_done;
   logic          [              1:0]                      srf_free;
+  logic          [              1:0]                      srf_free_next;
   logic                                                   srf_rd_en;
   logic          [              1:0]                      srf_rd_a_tile;
   logic          [              2:0]                      srf_rd_b_block;
@@ -354,6 +355,7 @@ module mxu_top
     .srf_wr_o       (srf_wr),
     .srf_step_done_o(srf_step_done),
     .srf_free_i     (srf_free),
+    .srf_free_next_i(srf_free_next),
     .evt_o          (unpack_evt)
   );
 
@@ -368,6 +370,8 @@ module mxu_top
     .b_step_done_i(srf_step_done[1]),
     .a_free_o     (srf_free[0]),
     .b_free_o     (srf_free[1]),
+    .a_free_next_o(srf_free_next[0]),
+    .b_free_next_o(srf_free_next[1]),
     .rd_en_i      (srf_rd_en),
     .rd_a_tile_i  (srf_rd_a_tile),
     .rd_b_block_i (srf_rd_b_block),

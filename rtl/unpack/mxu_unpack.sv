@@ -31,6 +31,7 @@ module mxu_unpack
   output srf_wr_t [1:0][UNPACK_WR_ROWS-1:0] srf_wr_o,
   output logic    [1:0]                     srf_step_done_o,
   input  logic    [1:0]                     srf_free_i,
+  input  logic    [1:0]                     srf_free_next_i,
 
   output unpack_evt_t [1:0] evt_o
 );
@@ -57,6 +58,7 @@ module mxu_unpack
       .srf_wr_o       (srf_wr_o[u]),
       .srf_step_done_o(srf_step_done_o[u]),
       .srf_free_i     (srf_free_i[u]),
+      .srf_free_next_i(srf_free_next_i[u]),
       .evt_o          (evt_o[u])
     );
   end

@@ -32,6 +32,7 @@ module mxu_unpacker
   output srf_wr_t [UNPACK_WR_ROWS-1:0] srf_wr_o,
   output logic                         srf_step_done_o,
   input  logic                         srf_free_i,
+  input  logic                         srf_free_next_i,
 
   output unpack_evt_t evt_o
 );
@@ -494,12 +495,12 @@ module mxu_unpacker
     end
   end
 
-  // operand file write; free is stale in the cycle of a step_done pulse, so a step is
-  // armed only by a free flag seen after the previous step's pulse
+  // operand file write; in the cycle of a step_done pulse the free flag still names the
+  // region just filled, so the next region's flag is used in that cycle
   assign head      = buf_beat_q[read_ptr_q];
   assign head_data = buf_data_q[read_ptr_q];
   assign head_log  = granule_log(head.fmt);
-  assign can_write = armed_q || (srf_free_i && !step_done_q);
+  assign can_write = armed_q || (step_done_q ? srf_free_next_i : srf_free_i);
   assign pop       = (ready_count_q != '0) && can_write;
   assign step_end  = pop && head.step_last && head.release_step;
 
