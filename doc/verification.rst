@@ -31,6 +31,28 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - mxu_top in mxu_tb_top
      - End-to-end GEMM and element-wise streams, the utilization target, unpack ordering, resets in mid-traffic and after drain, DMA errors, the register map and the format conversions.
 
+Testbench probes
+----------------
+
+mxu_tb_top brings three internal signals of mxu_top out as output ports, so that top-level tests can observe forwarding and the accumulator's read-port sharing without reaching into the hierarchy. Each is sampled on the rising clock edge like any other output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Port
+     - Width
+     - Meaning
+   * - probe_dst_valid
+     - 1
+     - The instruction in stage A of the math pipeline (seven cycles after its issue) uses a Dst operand, that is, it is not the cleared first contribution to its block.
+   * - probe_dst_dist
+     - 3
+     - Source of that Dst operand: 0 for the accumulator RAM, or the distance d (1 to 4) in issue cycles to the older instruction into the same block whose result is forwarded. Distance 1 is the combiner's own stage A result, 2 the result in the write stage, 3 and 4 the results written one and two cycles earlier. It is 0 whenever probe_dst_valid is 0.
+   * - probe_pack_hold
+     - 1
+     - A pack read request is presented and not granted in this cycle. mxu_acc holds it when math reads the same half in that cycle (any block), or when math writes the very block that pack requests (the same-row hold of DR17). The request stays presented and is granted in a later cycle.
+
 Formal proofs
 -------------
 

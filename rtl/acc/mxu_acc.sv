@@ -39,6 +39,13 @@ module mxu_acc
                            && (math_wr_i.block == pack_rd_i.block);
   assign pack_rd_gnt_o = pack_rd_i.valid && !pack_math_rd_clash && !pack_math_wr_clash;
 
+  // pack request held this cycle, read by the testbench probes only
+  // verilator lint_off UNUSEDSIGNAL
+  logic pack_hold;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign pack_hold = pack_rd_i.valid && !pack_rd_gnt_o;
+
   // halves
   logic [ACC_HALVES-1:0]                  rd_en;
   logic [ACC_HALVES-1:0][ACC_BLOCK_W-1:0] rd_addr;

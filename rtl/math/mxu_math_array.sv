@@ -30,6 +30,7 @@ module mxu_math_array
   localparam int unsigned STAGE_A = STAGE_RD + ACC_RD_LATENCY;
   localparam int unsigned STAGE_F = STAGE_A + 1;
   localparam int unsigned STAGE_W = MATH_LATENCY;
+  localparam int unsigned DIST_W = 3;
 
   // control pipeline, stage s holds the instruction issued s cycles ago
   logic        [STAGE_W:1] stage_valid_q;
@@ -139,6 +140,28 @@ module mxu_math_array
 
   assign fwd_self = fwd_self_q[STAGE_A];
   assign dst_src  = dst_src_q[STAGE_A];
+
+  // dst source at stage A, 0 for the RAM; read by the testbench probes only
+  // verilator lint_off UNUSEDSIGNAL
+  logic              dst_read;
+  logic [DIST_W-1:0] dst_dist;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign dst_read = stage_valid_q[STAGE_A] && !stage_q[STAGE_A].clear;
+
+  always_comb begin
+    if (fwd_self) begin
+      dst_dist = DIST_W'(1);
+    end else begin
+      case (dst_src)
+        DST_WRITE:   dst_dist = DIST_W'(2);
+        DST_WRITTEN: dst_dist = DIST_W'(3);
+        DST_OLDER:   dst_dist = DIST_W'(4);
+        DST_READ:    dst_dist = '0;
+        default:     dst_dist = '0;
+      endcase
+    end
+  end
 
   // the two blocks written before the one in the write register
   logic              written_valid_q;

@@ -60,7 +60,12 @@ module mxu_tb_top
   input  logic                  m_axi_rvalid,
   output logic                  m_axi_rready,
 
-  output logic irq
+  output logic irq,
+
+  // design probes
+  output logic       probe_dst_valid,
+  output logic [2:0] probe_dst_dist,
+  output logic       probe_pack_hold
 );
 
   mxu_top #(
@@ -118,5 +123,10 @@ module mxu_tb_top
     .m_axi_rready_o (m_axi_rready),
     .irq_o          (irq)
   );
+
+  // design probes
+  assign probe_dst_valid = u_top.u_math_array.dst_read;
+  assign probe_dst_dist  = u_top.u_math_array.dst_dist;
+  assign probe_pack_hold = u_top.u_acc.pack_hold;
 
 endmodule
