@@ -1,21 +1,34 @@
 module mxu_seq_hazard_fv
   import mxu_pkg::*;
+  import mxu_math_pkg::*;
 #(
   parameter int unsigned ROWS = 1,
-  parameter int unsigned INFLIGHT_W = 2,
-  parameter int unsigned PIPE_DEPTH = 4
+  parameter int unsigned INFLIGHT_W = 4,
+  parameter int unsigned TAG_W = 4
 ) (
-  input logic     clk_i,
-  input logic     rst_ni,
-  input cmd_t     cmd_i,
-  input logic     cmd_start_i,
-  input logic     srf_rd_ready_i,
-  input logic     done_ready_i,
-  input logic     land_i,
-  input acc_fmt_e land_fmt_i
+  input logic                   clk_i,
+  input logic                   rst_ni,
+  input cmd_t                   cmd_i,
+  input logic                   cmd_start_i,
+  input logic                   srf_rd_ready_i,
+  input logic                   done_ready_i,
+  input logic                   watch_half_i,
+  input logic [ACC_BLOCK_W-1:0] watch_block_i
 );
 
-  localparam int unsigned COUNT_W = $clog2(PIPE_DEPTH + 1);
+  localparam int unsigned STAGE_RD = ACC_RD_OFFSET;
+  localparam int unsigned STAGE_A = STAGE_RD + ACC_RD_LATENCY;
+  localparam int unsigned STAGE_W = MATH_LATENCY;
+  localparam int unsigned DISTANCES = STAGE_W - STAGE_RD;
+  localparam int unsigned HISTORY = STAGE_A + DISTANCES;
+  localparam int unsigned DIST_W = $clog2(DISTANCES + 1);
+  localparam int unsigned COUNT_W = $clog2(HISTORY + 1);
+
+  // data abstracted to write tags: the number of earlier writes to the watched block
+  typedef struct packed {
+    logic             watched;
+    logic [TAG_W-1:0] number;
+  } tag_t;
 
   logic              cmd_ready;
   logic              done_valid;
@@ -72,58 +85,196 @@ module mxu_seq_hazard_fv
     end
   end
 
-  // the math array is replaced by an in-order queue of issued writes, each landing in any later
-  // cycle that land_i picks, so every pipeline latency of one cycle or more is covered
+  // one watched block, any block, fixed for the whole trace
+  logic                   watch_half_q;
+  logic [ACC_BLOCK_W-1:0] watch_block_q;
+
+  always_ff @(posedge clk_i) begin
+    watch_half_q  <= watch_half_i;
+    watch_block_q <= watch_block_i;
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      assume ((watch_half_i == watch_half_q) && (watch_block_i == watch_block_q));
+    end
+  end
+
+  // a hazard stall in the cycle before
+  logic stalled_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stalled_q <= 1'b0;
+    end else begin
+      stalled_q <= perf.stall_hazard;
+    end
+  end
+
+  // math control pipeline, stage s holding the instruction issued s cycles ago, and the
+  // writes of the last two cycles
   typedef struct packed {
     logic                   valid;
     logic                   half;
     logic [ACC_BLOCK_W-1:0] block;
+    acc_fmt_e               acc_fmt;
+    logic                   clear;
     logic                   last;
-  } pipe_entry_t;
+    tag_t                   tag;
+  } stage_t;
 
-  pipe_entry_t [PIPE_DEPTH-1:0] pipe_q;
-  pipe_entry_t [PIPE_DEPTH-1:0] pipe_d;
-  pipe_entry_t                  issued;
-  logic                         land;
+  stage_t [HISTORY:1] stage_q;
+  stage_t             issued;
+  logic   [TAG_W-1:0] writes_q;
+  logic               issue_watched;
 
-  assign land = (land_i || pipe_q[PIPE_DEPTH-1].valid) && pipe_q[0].valid;
-
-  always_comb begin
-    acc_wr         = '0;
-    acc_wr.valid   = land;
-    acc_wr.half    = pipe_q[0].half;
-    acc_wr.block   = pipe_q[0].block;
-    acc_wr.acc_fmt = land_fmt_i;
-    acc_wr.last    = pipe_q[0].last;
-  end
+  assign issue_watched = (issue.half == watch_half_i) && (issue.block == watch_block_i);
 
   always_comb begin
-    logic placed;
-    issued       = '0;
-    issued.valid = issue.valid;
-    issued.half  = issue.half;
-    issued.block = issue.block;
-    issued.last  = issue.last;
-    pipe_d       = pipe_q;
-    if (land) begin
-      pipe_d = pipe_q >> $bits(pipe_entry_t);
-    end
-    placed = !issue.valid;
-    for (int unsigned e = 0; e < PIPE_DEPTH; e++) begin
-      if (!placed && !pipe_d[e].valid) begin
-        pipe_d[e] = issued;
-        placed    = 1'b1;
-      end
-    end
+    issued             = '0;
+    issued.valid       = issue.valid;
+    issued.half        = issue.half;
+    issued.block       = issue.block;
+    issued.acc_fmt     = issue.acc_fmt;
+    issued.clear       = issue.clear;
+    issued.last        = issue.last;
+    issued.tag.watched = issue_watched;
+    issued.tag.number  = issue_watched ? writes_q : '0;
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      pipe_q <= '0;
+      stage_q  <= '0;
+      writes_q <= '0;
     end else begin
-      pipe_q <= pipe_d;
+      stage_q <= {stage_q[HISTORY-1:1], issued};
+      if (issue.valid && issue_watched) begin
+        writes_q <= writes_q + 1'b1;
+      end
     end
   end
+
+  always_comb begin
+    acc_wr         = '0;
+    acc_wr.valid   = stage_q[STAGE_W].valid;
+    acc_wr.half    = stage_q[STAGE_W].half;
+    acc_wr.block   = stage_q[STAGE_W].block;
+    acc_wr.acc_fmt = stage_q[STAGE_W].acc_fmt;
+    acc_wr.last    = stage_q[STAGE_W].last;
+  end
+
+  function automatic tag_t watched_tag(logic [TAG_W-1:0] number);
+    tag_t tag;
+    tag.watched = 1'b1;
+    tag.number  = number;
+    return tag;
+  endfunction
+
+  function automatic logic same_block(stage_t a, stage_t b);
+    return (a.half == b.half) && (a.block == b.block);
+  endfunction
+
+  // forwarding selection, as shipped
+  logic [DISTANCES:1]                ahead_valid;
+  logic [DISTANCES:1][ACC_BLOCK_W:0] ahead_where;
+  logic                              ram_rd;
+  logic                              fwd_self;
+  logic [ DIST_W-1:0]                distance;
+  tag_t                              ram_tag;
+  tag_t                              dst_tag;
+
+  for (genvar d = 1; d <= DISTANCES; d++) begin : g_ahead
+    assign ahead_valid[d] = stage_q[STAGE_RD+d].valid;
+    assign ahead_where[d] = {stage_q[STAGE_RD+d].half, stage_q[STAGE_RD+d].block};
+  end
+
+  mxu_fwd_sel #(
+    .data_t(tag_t)
+  ) u_fwd_sel (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .rd_valid_i   (stage_q[STAGE_RD].valid),
+    .rd_clear_i   (stage_q[STAGE_RD].clear),
+    .rd_where_i   ({stage_q[STAGE_RD].half, stage_q[STAGE_RD].block}),
+    .ahead_valid_i(ahead_valid),
+    .ahead_where_i(ahead_where),
+    .ram_rd_o     (ram_rd),
+    .ram_data_i   (ram_tag),
+    .wr_valid_i   (stage_q[STAGE_W].valid),
+    .wr_data_i    (stage_q[STAGE_W].tag),
+    .self_o       (fwd_self),
+    .dist_o       (distance),
+    .dst_o        (dst_tag)
+  );
+
+  // accumulator RAM of the watched block, read in two cycles like mxu_acc
+  tag_t                      mem_q;
+  tag_t [ACC_RD_LATENCY-1:0] rd_q;
+  logic                      rd_watched;
+
+  assign rd_watched = (stage_q[STAGE_RD].half == watch_half_i)
+                   && (stage_q[STAGE_RD].block == watch_block_i);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mem_q <= watched_tag('1);
+      rd_q  <= '0;
+    end else begin
+      if (stage_q[STAGE_W].valid && stage_q[STAGE_W].tag.watched) begin
+        mem_q <= stage_q[STAGE_W].tag;
+      end
+      rd_q[0] <= (ram_rd && rd_watched) ? mem_q : '0;
+      for (int unsigned s = 1; s < ACC_RD_LATENCY; s++) begin
+        rd_q[s] <= rd_q[s-1];
+      end
+    end
+  end
+
+  assign ram_tag = rd_q[ACC_RD_LATENCY-1];
+
+  // the dst at stage A, distance 1 being the combiner's own result of the cycle before
+  stage_t reader;
+  tag_t   dst;
+
+  assign reader = stage_q[STAGE_A];
+  assign dst    = fwd_self ? stage_q[STAGE_A+1].tag : dst_tag;
+
+  // expected source, from the pipeline contents
+  logic [DISTANCES:0] nearest;
+
+  always_comb begin
+    logic found;
+    found   = 1'b0;
+    nearest = '0;
+    for (int unsigned d = 1; d <= DISTANCES; d++) begin
+      if (!found && stage_q[STAGE_A+d].valid && same_block(stage_q[STAGE_A+d], reader)) begin
+        nearest[d] = 1'b1;
+        found      = 1'b1;
+      end
+    end
+    nearest[0] = !found;
+  end
+
+  // newest write in flight to the instruction waiting at the head of the loops
+  logic     head_watched;
+  logic     head_inflight;
+  acc_fmt_e head_newest_fmt;
+
+  always_comb begin
+    logic found;
+    found           = 1'b0;
+    head_newest_fmt = ACC_FP32;
+    for (int unsigned s = 1; s <= STAGE_W; s++) begin
+      if (!found && stage_q[s].valid && (stage_q[s].half == u_dut.instr.half)
+          && (stage_q[s].block == u_dut.instr.block)) begin
+        head_newest_fmt = stage_q[s].acc_fmt;
+        found           = 1'b1;
+      end
+    end
+    head_inflight = found;
+  end
+
+  assign head_watched = (u_dut.instr.half == watch_half_i) && (u_dut.instr.block == watch_block_i);
 
   // completions whose last write has landed and that are not yet accepted
   logic [3:0] landed_q;
@@ -132,27 +283,38 @@ module mxu_seq_hazard_fv
     if (!rst_ni) begin
       landed_q <= '0;
     end else begin
-      landed_q <= landed_q + 4'(land && pipe_q[0].last) - 4'(done_valid && done_ready_i);
+      landed_q <= landed_q + 4'(acc_wr.valid && acc_wr.last) - 4'(done_valid && done_ready_i);
     end
   end
 
-  // writes in flight per block, counted in the model
-  function automatic logic [COUNT_W-1:0] model_count(logic half, logic [ACC_BLOCK_W-1:0] block);
-    logic [COUNT_W-1:0] count;
-    count = '0;
-    for (int unsigned e = 0; e < PIPE_DEPTH; e++) begin
-      if (pipe_q[e].valid && (pipe_q[e].half == half) && (pipe_q[e].block == block)) begin
-        count = count + 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
   always_comb begin
     if (rst_ni) begin
-      // an instruction that reads the accumulator finds no older write to its block in flight
-      if (issue.valid && !issue.clear) begin
-        assert (model_count(issue.half, issue.block) == '0);
+      // a dst is exactly the newest earlier write to its block
+      if (reader.valid && !reader.clear && reader.tag.watched) begin
+        assert (dst == watched_tag(reader.tag.number - 1'b1));
+      end
+
+      // the source is the nearest write in flight, in the reader's accumulator format
+      if (reader.valid && !reader.clear) begin
+        assert (nearest == (DISTANCES + 1)'(1) << distance);
+        for (int unsigned d = 1; d <= DISTANCES; d++) begin
+          if (reader.tag.watched && (distance == DIST_W'(d))) begin
+            assert (stage_q[STAGE_A+d].acc_fmt == reader.acc_fmt);
+          end
+        end
+      end else begin
+        assert (distance == '0);
+      end
+      assert (fwd_self == (distance == DIST_W'(1'b1)));
+
+      // no read of the row written in the same cycle
+      if (ram_rd && stage_q[STAGE_W].valid) begin
+        assert (!same_block(stage_q[STAGE_RD], stage_q[STAGE_W]));
+      end
+
+      // a hazard stall only holds a dst read behind a write of another format
+      if (perf.stall_hazard && head_watched) begin
+        assert (!u_dut.instr.clear && head_inflight && (head_newest_fmt != u_dut.instr.acc_fmt));
       end
 
       // a completion is presented only after the command's last write has landed
@@ -168,50 +330,134 @@ module mxu_seq_hazard_fv
       if (srf_release) begin
         assert (srf_rd_en);
       end
-
-      // the model stays within its depth
-      if (issue.valid && !land) begin
-        assert (!pipe_q[PIPE_DEPTH-1].valid);
-      end
     end
   end
 
   // the proof is not vacuous
-  logic stalled_q;
-  logic issued_q;
+  logic watched_read;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      stalled_q <= 1'b0;
-      issued_q  <= 1'b0;
-    end else begin
-      stalled_q <= perf.stall_hazard;
-      issued_q  <= issue.valid && issue.last;
-    end
-  end
+  assign watched_read = rst_ni && reader.valid && !reader.clear && reader.tag.watched;
 
   always_comb begin
     if (rst_ni) begin
-      cover (stalled_q && issue.valid && !issue.clear);
-      cover (perf.stall_hazard && issue.clear);
-      cover (issued_q && issue.valid);
+      for (int unsigned d = 0; d <= DISTANCES; d++) begin
+        cover (watched_read && (distance == DIST_W'(d)) && (reader.tag.number >= TAG_W'(2)));
+      end
+      cover (issue.valid && !issue.clear && issue_watched && stalled_q);
+      cover (issue.valid && issue.clear && u_dut.u_hazard.query_fmt_change_o);
+      cover (watched_read && fwd_self && stage_q[STAGE_A+1].clear);
       cover (done_valid && done_ready_i && busy);
     end
   end
 
   // invariants that make the proof inductive
+  function automatic logic [COUNT_W-1:0] count_in_flight(logic half, logic [ACC_BLOCK_W-1:0] block);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int unsigned s = 1; s <= STAGE_W; s++) begin
+      if (stage_q[s].valid && (stage_q[s].half == half) && (stage_q[s].block == block)) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic acc_fmt_e newest_fmt(logic half, logic [ACC_BLOCK_W-1:0] block,
+                                          acc_fmt_e otherwise);
+    acc_fmt_e fmt;
+    logic     found;
+    fmt   = otherwise;
+    found = 1'b0;
+    for (int unsigned s = 1; s <= STAGE_W; s++) begin
+      if (!found && stage_q[s].valid && (stage_q[s].half == half) && (stage_q[s].block == block))
+      begin
+        fmt   = stage_q[s].acc_fmt;
+        found = 1'b1;
+      end
+    end
+    return fmt;
+  endfunction
+
+  // forwarding source expected for the instruction in stage s, from the stages ahead of it
+  function automatic logic [DISTANCES:0] expected_pick(int unsigned reader_stage);
+    logic [DISTANCES:0] pick;
+    logic               found;
+    pick  = '0;
+    found = 1'b0;
+    if (stage_q[reader_stage].valid && !stage_q[reader_stage].clear) begin
+      for (int unsigned d = 1; d <= DISTANCES; d++) begin
+        if (!found && stage_q[reader_stage+d].valid && same_block(
+                stage_q[reader_stage+d], stage_q[reader_stage]
+            )) begin
+          pick[d] = 1'b1;
+          found   = 1'b1;
+        end
+      end
+      pick[0] = !found;
+    end
+    return pick;
+  endfunction
+
   always_comb begin
+    logic [TAG_W-1:0] number;
+    logic             found;
+    tag_t [HISTORY:1] landed;
     if (rst_ni) begin
-      for (int unsigned e = 1; e < PIPE_DEPTH; e++) begin
-        if (pipe_q[e].valid) begin
-          assert (pipe_q[e-1].valid);
+      // the hazard record of the watched block; the other blocks follow by symmetry
+      assert (COUNT_W'(u_dut.u_hazard.count_q[watch_half_i][watch_block_i]) == count_in_flight(
+          watch_half_i, watch_block_i
+      ));
+      assert (u_dut.u_hazard.fmt_q[watch_half_i][watch_block_i] == newest_fmt(
+          watch_half_i, watch_block_i, u_dut.u_hazard.fmt_q[watch_half_i][watch_block_i]
+      ));
+
+      // tags of the watched block count down from the newest write
+      number = writes_q;
+      for (int unsigned s = 1; s <= HISTORY; s++) begin
+        if (stage_q[s].valid) begin
+          assert (stage_q[s].tag.watched == ((stage_q[s].half == watch_half_i)
+                                             && (stage_q[s].block == watch_block_i)));
+          if (stage_q[s].tag.watched) begin
+            number = number - 1'b1;
+            assert (stage_q[s].tag.number == number);
+          end
+        end
+        landed[s] = watched_tag(number - 1'b1);
+      end
+      assert (mem_q == landed[STAGE_W]);
+
+      // every dst read already behind its nearest earlier write in the same format
+      for (int unsigned s = 1; s < HISTORY; s++) begin
+        if (stage_q[s].valid && !stage_q[s].clear && stage_q[s].tag.watched) begin
+          found = 1'b0;
+          for (int unsigned d = 1; d <= DISTANCES; d++) begin
+            if (s + d <= HISTORY) begin
+              if (!found && stage_q[s+d].valid && same_block(stage_q[s+d], stage_q[s])) begin
+                assert (stage_q[s+d].acc_fmt == stage_q[s].acc_fmt);
+                found = 1'b1;
+              end
+            end
+          end
         end
       end
-      for (int unsigned h = 0; h < ACC_HALVES; h++) begin
-        for (int unsigned b = 0; b < ACC_BLOCKS; b++) begin
-          assert (COUNT_W'(u_dut.u_hazard.count_q[h][b]) == model_count(h == 1, ACC_BLOCK_W'(b)));
+
+      // selection and RAM read between the read stage and stage A
+      for (int unsigned s = STAGE_RD + 1; s <= STAGE_A; s++) begin
+        assert (u_fwd_sel.pick_q[s-STAGE_RD-1] == expected_pick(s));
+        if (u_fwd_sel.pick_q[s-STAGE_RD-1][0] && stage_q[s].tag.watched) begin
+          assert (rd_q[s-STAGE_RD-1] == landed[STAGE_W+s-STAGE_RD]);
+        end else begin
+          assert (rd_q[s-STAGE_RD-1] == '0);
         end
       end
+      assert (u_fwd_sel.written_valid_q == stage_q[STAGE_W+1].valid);
+      if (stage_q[STAGE_W+1].valid) begin
+        assert (u_fwd_sel.written_q == stage_q[STAGE_W+1].tag);
+      end
+      if (stage_q[STAGE_W+2].valid) begin
+        assert (u_fwd_sel.older_q == stage_q[STAGE_W+2].tag);
+      end
+
       assert (u_dut.landed_q == landed_q);
     end
   end

@@ -5,4 +5,5 @@ rtl/math/mxu_combine_align.sv
 rtl/math/mxu_combine_accum.sv
 rtl/math/mxu_combine_round.sv
 rtl/math/mxu_combine.sv
+rtl/math/mxu_fwd_sel.sv
 rtl/math/mxu_math_array.sv

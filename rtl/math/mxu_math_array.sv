@@ -28,7 +28,6 @@ module mxu_math_array
   localparam int unsigned STAGE_R = 1;
   localparam int unsigned STAGE_RD = ACC_RD_OFFSET;
   localparam int unsigned STAGE_A = STAGE_RD + ACC_RD_LATENCY;
-  localparam int unsigned STAGE_F = STAGE_A + 1;
   localparam int unsigned STAGE_W = MATH_LATENCY;
   localparam int unsigned DIST_W = 3;
 
@@ -74,116 +73,55 @@ module mxu_math_array
     assign where[st] = {stage_q[st].half, stage_q[st].block};
   end
 
-  // forwarding, decided when the read is due, from the nearest write in flight to the
-  // same block: distance 1 from each combiner's own stage A result, 2 from the write
-  // register, 3 and 4 from the two blocks written before it; a forwarded instruction
-  // does not read the accumulator
-  typedef enum logic [1:0] {
-    DST_READ    = 2'd0,
-    DST_WRITE   = 2'd1,
-    DST_WRITTEN = 2'd2,
-    DST_OLDER   = 2'd3
-  } dst_src_e;
+  // forwarding from the nearest write in flight
+  localparam int unsigned DISTANCES = STAGE_W - STAGE_RD;
 
-  logic     [4:1] in_flight;
-  logic           fwd_self_rd;
-  dst_src_e       dst_src_rd;
+  typedef slot_t [SLOTS-1:0] block_t;
 
-  for (genvar d = 1; d <= 4; d++) begin : g_distance
-    assign in_flight[d] = stage_valid_q[STAGE_RD] && !stage_q[STAGE_RD].clear
-                       && stage_valid_q[STAGE_RD+d] && (where[STAGE_RD+d] == where[STAGE_RD]);
+  logic   [DISTANCES:1]                ahead_valid;
+  logic   [DISTANCES:1][ACC_BLOCK_W:0] ahead_where;
+  logic                                ram_rd;
+  logic                                fwd_self;
+  logic   [ DIST_W-1:0]                dst_dist;
+  block_t                              dst_all;
+
+  for (genvar d = 1; d <= DISTANCES; d++) begin : g_ahead
+    assign ahead_valid[d] = stage_valid_q[STAGE_RD+d];
+    assign ahead_where[d] = where[STAGE_RD+d];
   end
 
-  assign fwd_self_rd = in_flight[1];
-
-  // a Dst from the combiner's own result bypasses the slot select
-  always_comb begin
-    if (in_flight[1]) begin
-      dst_src_rd = DST_READ;
-    end else if (in_flight[2]) begin
-      dst_src_rd = DST_WRITE;
-    end else if (in_flight[3]) begin
-      dst_src_rd = DST_WRITTEN;
-    end else if (in_flight[4]) begin
-      dst_src_rd = DST_OLDER;
-    end else begin
-      dst_src_rd = DST_READ;
-    end
-  end
+  mxu_fwd_sel #(
+    .data_t(block_t)
+  ) u_fwd_sel (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .rd_valid_i   (stage_valid_q[STAGE_RD]),
+    .rd_clear_i   (stage_q[STAGE_RD].clear),
+    .rd_where_i   (where[STAGE_RD]),
+    .ahead_valid_i(ahead_valid),
+    .ahead_where_i(ahead_where),
+    .ram_rd_o     (ram_rd),
+    .ram_data_i   (acc_rd_data_i),
+    .wr_valid_i   (stage_valid_q[STAGE_W]),
+    .wr_data_i    (acc_wr_data_o),
+    .self_o       (fwd_self),
+    .dist_o       (dst_dist),
+    .dst_o        (dst_all)
+  );
 
   always_comb begin
     acc_rd_o       = '0;
-    acc_rd_o.valid = stage_valid_q[STAGE_RD] && !stage_q[STAGE_RD].clear && (in_flight == '0);
+    acc_rd_o.valid = ram_rd;
     acc_rd_o.half  = stage_q[STAGE_RD].half;
     acc_rd_o.block = stage_q[STAGE_RD].block;
   end
 
-  logic     [STAGE_A:STAGE_RD+1] fwd_self_q;
-  dst_src_e [STAGE_A:STAGE_RD+1] dst_src_q;
-  logic                          fwd_self;
-  dst_src_e                      dst_src;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_self_q <= '0;
-      for (int unsigned s = STAGE_RD + 1; s <= STAGE_A; s++) begin
-        dst_src_q[s] <= DST_READ;
-      end
-    end else begin
-      fwd_self_q            <= {fwd_self_q[STAGE_A-1:STAGE_RD+1], fwd_self_rd};
-      dst_src_q[STAGE_RD+1] <= dst_src_rd;
-      for (int unsigned s = STAGE_RD + 2; s <= STAGE_A; s++) begin
-        dst_src_q[s] <= dst_src_q[s-1];
-      end
-    end
-  end
-
-  assign fwd_self = fwd_self_q[STAGE_A];
-  assign dst_src  = dst_src_q[STAGE_A];
-
-  // dst source at stage A, 0 for the RAM; read by the testbench probes only
+  // stage A reads a dst, also a testbench probe
   // verilator lint_off UNUSEDSIGNAL
-  logic              dst_read;
-  logic [DIST_W-1:0] dst_dist;
+  logic dst_read;
   // verilator lint_on UNUSEDSIGNAL
 
   assign dst_read = stage_valid_q[STAGE_A] && !stage_q[STAGE_A].clear;
-
-  always_comb begin
-    if (fwd_self) begin
-      dst_dist = DIST_W'(1);
-    end else begin
-      case (dst_src)
-        DST_WRITE:   dst_dist = DIST_W'(2);
-        DST_WRITTEN: dst_dist = DIST_W'(3);
-        DST_OLDER:   dst_dist = DIST_W'(4);
-        DST_READ:    dst_dist = '0;
-        default:     dst_dist = '0;
-      endcase
-    end
-  end
-
-  // the two blocks written before the one in the write register
-  logic              written_valid_q;
-  slot_t [SLOTS-1:0] written_q;
-  slot_t [SLOTS-1:0] older_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_valid_q <= 1'b0;
-    end else begin
-      written_valid_q <= stage_valid_q[STAGE_W];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stage_valid_q[STAGE_W]) begin
-      written_q <= acc_wr_data_o;
-    end
-    if (written_valid_q) begin
-      older_q <= written_q;
-    end
-  end
 
   // element-wise lane r0 reads the element-wise A rows and the B block at (i, j)
   logic is_elw;
@@ -258,18 +196,6 @@ module mxu_math_array
         .sum_o     (sum1)
       );
 
-      slot_t dst;
-
-      always_comb begin
-        case (dst_src)
-          DST_READ:    dst = acc_rd_data_i[SLOT];
-          DST_WRITE:   dst = acc_wr_data_o[SLOT];
-          DST_WRITTEN: dst = written_q[SLOT];
-          DST_OLDER:   dst = older_q[SLOT];
-          default:     dst = acc_rd_data_i[SLOT];
-        endcase
-      end
-
       mxu_combine u_combine (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
@@ -277,7 +203,7 @@ module mxu_math_array
         .ctrl_i    (combine_ctrl),
         .r0_i      (sum0),
         .r1_i      (sum1),
-        .dst_i     (dst),
+        .dst_i     (dst_all[SLOT]),
         .dst_fwd_i (fwd_self),
         .valid_o   (result_valid[SLOT]),
         .result_o  (acc_wr_data_o[SLOT]),
@@ -338,41 +264,82 @@ module mxu_math_array
     $error("stage A and the write stage disagree with the combiner latency");
   end
 
+  if (DISTANCES != 4 || STAGE_W != STAGE_A + 2) begin : g_bad_forwarding
+    $error("forwarding serves distances 1 to 4, distance 2 from the write stage");
+  end
+
 `ifndef SYNTHESIS
-  logic                 lanes_in_step;
-  logic                 self_in_step;
-  logic                 write_in_step;
-  logic [ACC_BLOCK_W:0] written_where;
-  logic [ACC_BLOCK_W:0] older_where;
-  logic                 older_valid;
+  // writes that left the pipeline in the last two cycles, for the forwarding checks
+  localparam int unsigned HISTORY = STAGE_A + DISTANCES;
+
+  logic        [HISTORY:STAGE_A+1] source_valid;
+  math_stage_t [HISTORY:STAGE_A+1] source;
+  logic        [HISTORY:STAGE_W+1] gone_valid_q;
+  math_stage_t [HISTORY:STAGE_W+1] gone_q;
+  logic                            lanes_in_step;
+  logic        [      DISTANCES:0] nearest;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gone_valid_q <= '0;
+    end else begin
+      gone_valid_q[STAGE_W+1] <= stage_valid_q[STAGE_W];
+      for (int unsigned s = STAGE_W + 2; s <= HISTORY; s++) begin
+        gone_valid_q[s] <= gone_valid_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gone_q[STAGE_W+1] <= stage_q[STAGE_W];
+    for (int unsigned s = STAGE_W + 2; s <= HISTORY; s++) begin
+      gone_q[s] <= gone_q[s-1];
+    end
+  end
+
+  for (genvar s = STAGE_A + 1; s <= HISTORY; s++) begin : g_source
+    if (s <= STAGE_W) begin : g_pipe
+      assign source_valid[s] = stage_valid_q[s];
+      assign source[s]       = stage_q[s];
+    end else begin : g_gone
+      assign source_valid[s] = gone_valid_q[s];
+      assign source[s]       = gone_q[s];
+    end
+  end
+
+  // expected source of the dst at stage A, worked out from the instructions alone
+  always_comb begin
+    logic found;
+    found   = 1'b0;
+    nearest = '0;
+    for (int unsigned d = 1; d <= DISTANCES; d++) begin
+      if (!found && source_valid[STAGE_A+d] && (source[STAGE_A+d].half == stage_q[STAGE_A].half)
+          && (source[STAGE_A+d].block == stage_q[STAGE_A].block)) begin
+        nearest[d] = dst_read;
+        found      = 1'b1;
+      end
+    end
+    nearest[0] = dst_read && !found;
+  end
 
   assign lanes_in_step = (lane0_valid == lane1_valid)
                       && (lane0_valid == {SLOTS{stage_valid_q[STAGE_RD]}});
-  assign self_in_step  = stage_valid_q[STAGE_F] && (where[STAGE_F] == where[STAGE_A])
-                      && (stage_q[STAGE_F].acc_fmt == stage_q[STAGE_A].acc_fmt);
-  assign write_in_step = stage_valid_q[STAGE_W] && (where[STAGE_W] == where[STAGE_A]);
-
-  always_ff @(posedge clk_i) begin
-    written_where <= where[STAGE_W];
-    older_where   <= written_where;
-    older_valid   <= written_valid_q;
-  end
 `endif
 
   `MXU_ASSERT_KNOWN(array_issue_known, issue_i.valid)
   `MXU_ASSERT(array_issue_fields_known, issue_i.valid |-> !$isunknown(issue_i))
   `MXU_ASSERT(array_lanes_in_step, lanes_in_step)
   `MXU_ASSERT(array_results_in_step, result_valid == {SLOTS{stage_valid_q[STAGE_W]}})
-  `MXU_ASSERT(array_self_in_step, fwd_self |-> self_in_step)
-  `MXU_ASSERT(array_self_one_source, fwd_self |-> (dst_src == DST_READ))
-  `MXU_ASSERT(array_write_in_step, (dst_src == DST_WRITE) |-> write_in_step)
-  `MXU_ASSERT(array_written_in_step,
-              (dst_src == DST_WRITTEN) |-> written_valid_q && (written_where == where[STAGE_A]))
-  `MXU_ASSERT(array_older_in_step,
-              (dst_src == DST_OLDER) |-> older_valid && (older_where == where[STAGE_A]))
+
+  // every dst comes from the newest earlier write to its block, and the combiner's own
+  // result only in the same accumulator format
+  `MXU_ASSERT(array_dst_newest, nearest == (DISTANCES + 1)'(dst_read) << dst_dist)
+  `MXU_ASSERT(array_self_distance, fwd_self == (dst_dist == DIST_W'(1'b1)))
+  `MXU_ASSERT(array_self_same_format,
+              fwd_self |-> (source[STAGE_A+1].acc_fmt == stage_q[STAGE_A].acc_fmt))
 
   // every write still in flight at the read is forwarded instead
-  for (genvar d = 1; d <= STAGE_W - STAGE_RD; d++) begin : g_read_check
+  for (genvar d = 1; d <= DISTANCES; d++) begin : g_read_check
     `MXU_ASSERT(
         array_read_not_stale,
         acc_rd_o.valid |-> !stage_valid_q[STAGE_RD+d] || (where[STAGE_RD+d] != where[STAGE_RD]))

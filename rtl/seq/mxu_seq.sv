@@ -31,7 +31,7 @@ module mxu_seq
 
   // math pipeline
   output math_issue_t issue_o,
-  // the write's format is not needed while nothing is forwarded
+  // the write's format is kept per block at issue instead
   // verilator lint_off UNUSEDSIGNAL
   input  acc_wr_t     acc_wr_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -71,8 +71,7 @@ module mxu_seq
 
   // accumulator writes in flight
   logic land;
-  logic query_inflight;
-  logic query_full;
+  logic query_fmt_change;
   logic any_inflight;
 
   assign land = acc_wr_i.valid;
@@ -80,27 +79,28 @@ module mxu_seq
   mxu_seq_hazard #(
     .COUNT_W(INFLIGHT_W)
   ) u_hazard (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .issue_i         (fire),
-    .issue_half_i    (instr.half),
-    .issue_block_i   (instr.block),
-    .land_i          (land),
-    .land_half_i     (acc_wr_i.half),
-    .land_block_i    (acc_wr_i.block),
-    .query_half_i    (instr.half),
-    .query_block_i   (instr.block),
-    .query_inflight_o(query_inflight),
-    .query_full_o    (query_full),
-    .any_inflight_o  (any_inflight)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .issue_i           (fire),
+    .issue_half_i      (instr.half),
+    .issue_block_i     (instr.block),
+    .issue_acc_fmt_i   (instr.acc_fmt),
+    .land_i            (land),
+    .land_half_i       (acc_wr_i.half),
+    .land_block_i      (acc_wr_i.block),
+    .query_half_i      (instr.half),
+    .query_block_i     (instr.block),
+    .query_acc_fmt_i   (instr.acc_fmt),
+    .query_fmt_change_o(query_fmt_change),
+    .any_inflight_o    (any_inflight)
   );
 
-  // issue
+  // issue, holding only a dst read across a change of accumulator format
   logic bank_wait;
   logic hazard_wait;
 
   assign bank_wait   = !srf_rd_ready_i;
-  assign hazard_wait = (!instr.clear && query_inflight) || query_full;
+  assign hazard_wait = !instr.clear && query_fmt_change;
   assign fire        = instr_valid && !bank_wait && !hazard_wait;
 
   always_comb begin
@@ -204,6 +204,5 @@ module mxu_seq
   // issue rules
   `MXU_ASSERT(seq_read_ready, srf_rd_en_o |-> srf_rd_ready_i)
   `MXU_ASSERT(seq_release_on_issue, srf_release_o |-> srf_rd_en_o)
-  `MXU_ASSERT(seq_no_stale_read, issue_o.valid && !issue_o.clear |-> !query_inflight)
 
 endmodule
