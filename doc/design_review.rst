@@ -24,7 +24,7 @@ First review
      - Forwarding at distance 1 returns stage A's result before the special cases are applied. An FP32 result that overflowed, a result flushed to +0, an FP16 result clamped to 65504 or an INT32 result saturated at 2^31 - 1 reaches the next instruction into the block with its raw value.
      - data corruption
      - Stage A decides overflow, flush, the FP16 clamp and INT32 saturation itself, so the value fed back is the slot value that stage F writes.
-     - dv/tests/unit/math/test_math_array.py, directed_corners, checks each special value in the written slot. Forwarding is not enabled in the sequencer yet, so no test in the repository feeds a special value forward (see Known issues).
+     - dv/tests/unit/math/test_math_array.py, directed_corners, checks each special value in the written slot. Its forwarding_chains test feeds each special value forward to a later instruction into the block while the write is in flight.
    * - DR3
      - A 256x256x64 layer pushed in advance is 64 commands, 32 of them unpacks. The planned fixed region of 16 unpack entries refuses the 17th unpack push, although the requirements ask for a 64-entry push FIFO.
      - missed requirement

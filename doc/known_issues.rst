@@ -9,8 +9,6 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
 
    * - Issue
      - Reason and state
-   * - Forwarding is built but not used
-     - mxu_math_array forwards a block's result to the next instruction into it at distances 1 to 4, with the special values decided in stage A. mxu_seq still holds an instruction that reads the accumulator while its block has a write in flight, so back-to-back accumulation into one block stalls for the pipeline latency (9 cycles from issue to write). The relaxed rule (wait only on a format change in flight) is not built. Forwarding itself is checked at the array's ports by the forwarding_chains test of dv/tests/unit/math, and the sequencer's formal proof (formal/seq_hazard.sby) still states the waiting rule.
    * - Stage A timing is a synthesis figure only
      - ``make synth-math`` gives 2.18 ns for the accumulate stage at the ASAP7 slow corner against 2.5 ns, before placement and wires. The same flow times a 30-bit add at 0.555 ns, so stage A is about four adds deep, and after layout it may miss. A leading-one predictor beside the adder is not built.
    * - Reset recovery is not timed

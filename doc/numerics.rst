@@ -59,6 +59,8 @@ A command with P passes runs fidelity phases 0 to P - 1, so pass p uses phase p.
 
 The command's clear flag applies to the first contribution to each block (K step 0, pass 0). That instruction uses a Dst datum of +0 and does not read the accumulator. For ELWADD and ELWSUB this is the reference page's AddDst cleared. For MATMUL and ELWMUL the +0 datum is an ordinary zero Dst, which gives the same result.
 
+An instruction issued while the previous contribution to its block is still in the pipeline takes its Dst datum from that contribution's result instead of the accumulator RAM. The forwarded datum has exactly the bits that the slot receives, overflow to infinity, underflow to +0, the FP16 clamp and INT32 saturation included, so the result does not depend on the distance between the two instructions. Forwarding never crosses a change of accumulator format, because the sequencer holds such an instruction until the older write is in the RAM (see the MATH command in the Interface chapter).
+
 Accumulator formats
 -------------------
 
