@@ -21,6 +21,10 @@ list=$(case "$unit" in
       mxu_lane | mxu_combine | mxu_math_array) dir=math ;;
       *) dir=${unit#mxu_} ;;
     esac
+    # a submodule such as mxu_pack_conv takes the sources of its unit
+    if [ ! -f "$root/rtl/$dir/$dir.f" ]; then
+      dir=${dir%%_*}
+    fi
     for file in "$root"/rtl/pkg/*.sv "$root"/rtl/common/*.sv; do
       echo "$file"
     done

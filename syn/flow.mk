@@ -16,12 +16,21 @@ ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 orfs_results = $(1)/results/asap7/$(2)/base
 
 # full engine: lanes and combiners are synthesized once each and linked in as
-# black boxes, because the SystemVerilog front end gives every instance its own module
+# black boxes, because the SystemVerilog front end gives every instance its own module.
+# Every other module is kept as a level of hierarchy, since the flow's size estimate
+# that decides which modules to flatten has no figure for a black box.
 SYN_MATH_UNITS = mxu_lane mxu_combine
 SYN_NETLISTS = $(call orfs_results,$(SYN_WORK),mxu_top_r8)/1_2_yosys.v \
   $(foreach unit,$(SYN_MATH_UNITS),$(call orfs_results,$(SYN_WORK),$(unit))/1_2_yosys.v)
 
-.PHONY: synth synth-math pnr gls
+# one unit alone: make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 8'
+UNIT ?= mxu_cmd
+UNIT_PARAMS ?=
+UNIT_WORK = $(abspath $(BUILD))/syn-unit
+SPACE := $(subst ,, )
+UNIT_BUILD = $(UNIT)$(if $(UNIT_PARAMS),_$(subst $(SPACE),_,$(UNIT_PARAMS)))
+
+.PHONY: synth synth-timing synth-unit synth-math pnr gls
 
 # the three syntheses run side by side, each on one core
 synth:
@@ -29,14 +38,40 @@ synth:
 	@mkdir -p $(SYN_WORK)
 	@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk -j3 BUILD=$(abspath $(BUILD)) \
 	  $(addprefix synth-,$(SYN_MATH_UNITS) mxu_top_r8)
-	@echo "timing the engine at the slow corner"
+	@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) synth-timing
+
+# the report ends with a fixed line, and a summary without it fails the target
+synth-timing:
+	$(FLOW_CHECK)
+	@echo "timing the engine"
+	@rm -f $(SYN_WORK)/summary.txt
 	@$(ORFS) WORK_HOME=$(SYN_WORK) MXU_UNIT=mxu_top MXU_PARAMS='ROWS 8' MXU_BUILD=mxu_top_r8 \
-	  MXU_NETLISTS='$(SYN_NETLISTS)' MXU_SUMMARY=$(SYN_WORK)/summary.txt \
-	  RUN_SCRIPT=$(MXU_SYN_DIR)/synth_report.tcl RUN_LOG_NAME_STEM=mxu_timing run \
-	  > $(SYN_WORK)/timing.log 2>&1 || { tail -20 $(SYN_WORK)/timing.log; exit 1; }
+	  MXU_NETLISTS='$(SYN_NETLISTS)' MXU_REPEATED='$(SYN_MATH_UNITS)' \
+	  MXU_SUMMARY=$(SYN_WORK)/summary.txt RUN_SCRIPT=$(MXU_SYN_DIR)/synth_report.tcl \
+	  RUN_LOG_NAME_STEM=mxu_timing run > $(SYN_WORK)/timing.log 2>&1
+	@grep -q "^report complete" $(SYN_WORK)/summary.txt 2>/dev/null \
+	  || { tail -20 $(SYN_WORK)/timing.log; exit 1; }
 	@cat $(SYN_WORK)/summary.txt
 
-synth-mxu_top_r8: SYN_ARGS = MXU_UNIT=mxu_top MXU_PARAMS='ROWS 8' SYNTH_BLACKBOXES='$(SYN_MATH_UNITS)'
+synth-unit:
+	$(FLOW_CHECK)
+	@mkdir -p $(UNIT_WORK)
+	@echo "synthesizing $(UNIT) $(UNIT_PARAMS)"
+	@rm -f $(UNIT_WORK)/$(UNIT_BUILD).summary
+	@$(ORFS) WORK_HOME=$(UNIT_WORK) MXU_UNIT=$(UNIT) MXU_PARAMS='$(UNIT_PARAMS)' \
+	  MXU_BUILD=$(UNIT_BUILD) $(call orfs_results,$(UNIT_WORK),$(UNIT_BUILD))/1_2_yosys.v \
+	  > $(UNIT_WORK)/$(UNIT_BUILD).log 2>&1 || { tail -20 $(UNIT_WORK)/$(UNIT_BUILD).log; exit 1; }
+	@$(ORFS) WORK_HOME=$(UNIT_WORK) MXU_UNIT=$(UNIT) MXU_PARAMS='$(UNIT_PARAMS)' \
+	  MXU_BUILD=$(UNIT_BUILD) \
+	  MXU_NETLISTS=$(call orfs_results,$(UNIT_WORK),$(UNIT_BUILD))/1_2_yosys.v MXU_REPEATED= \
+	  MXU_SUMMARY=$(UNIT_WORK)/$(UNIT_BUILD).summary RUN_SCRIPT=$(MXU_SYN_DIR)/synth_report.tcl \
+	  RUN_LOG_NAME_STEM=mxu_timing run > $(UNIT_WORK)/$(UNIT_BUILD).timing.log 2>&1
+	@grep -q "^report complete" $(UNIT_WORK)/$(UNIT_BUILD).summary 2>/dev/null \
+	  || { tail -20 $(UNIT_WORK)/$(UNIT_BUILD).timing.log; exit 1; }
+	@cat $(UNIT_WORK)/$(UNIT_BUILD).summary
+
+synth-mxu_top_r8: SYN_ARGS = MXU_UNIT=mxu_top MXU_PARAMS='ROWS 8' SYNTH_BLACKBOXES='$(SYN_MATH_UNITS)' \
+  SYNTH_MINIMUM_KEEP_SIZE=
 $(addprefix synth-,$(SYN_MATH_UNITS)): SYN_ARGS = MXU_UNIT=$(@:synth-%=%) MXU_PARAMS=
 
 synth-mxu_%:
