@@ -13,15 +13,23 @@ PNR_WORK = $(abspath $(BUILD))/pnr
 GLS_WORK = $(abspath $(BUILD))/gls
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(MXU_SYN_DIR)/config.mk NUM_CORES=$(NUM_CORES)
+# the synthesis report runs in OpenSTA through the flow's run target
+STA_RUN = OPENROAD_EXE=$$(command -v sta) RUN_SCRIPT=$(MXU_SYN_DIR)/synth_report.tcl \
+  RUN_LOG_NAME_STEM=mxu_timing run
 orfs_results = $(1)/results/asap7/$(2)/base
 
-# full engine: lanes and combiners are synthesized once each and linked in as
-# black boxes, because the SystemVerilog front end gives every instance its own module.
-# Every other module is kept as a level of hierarchy, since the flow's size estimate
-# that decides which modules to flatten has no figure for a black box.
+# full engine: each unit of mxu_top is synthesized once, alone, with the parameters
+# mxu_top gives it at ROWS = 8 (its defaults), and the netlists are linked for timing.
+# The lanes and combiners are synthesized once each as well and linked into the math
+# array, because the SystemVerilog front end gives every instance its own module.
+# Synthesizing the whole engine in one run needs more memory than the machine has
+# next to the layouts.
 SYN_MATH_UNITS = mxu_lane mxu_combine
-SYN_NETLISTS = $(call orfs_results,$(SYN_WORK),mxu_top_r8)/1_2_yosys.v \
-  $(foreach unit,$(SYN_MATH_UNITS),$(call orfs_results,$(SYN_WORK),$(unit))/1_2_yosys.v)
+SYN_TOP_UNITS = mxu_csr mxu_cmd mxu_dma mxu_spad mxu_unpack mxu_srcrf mxu_seq mxu_math_array \
+  mxu_acc mxu_pack
+SYN_BUILDS = $(SYN_MATH_UNITS) $(SYN_TOP_UNITS) mxu_top
+SYN_NETLISTS = $(foreach unit,$(SYN_BUILDS),$(call orfs_results,$(SYN_WORK),$(unit))/1_2_yosys.v)
+SYN_JOBS ?= 3
 
 # one unit alone: make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 8'
 UNIT ?= mxu_cmd
@@ -32,23 +40,22 @@ UNIT_BUILD = $(UNIT)$(if $(UNIT_PARAMS),_$(subst $(SPACE),_,$(UNIT_PARAMS)))
 
 .PHONY: synth synth-timing synth-unit synth-math pnr gls
 
-# the three syntheses run side by side, each on one core
 synth:
 	$(FLOW_CHECK)
 	@mkdir -p $(SYN_WORK)
-	@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk -j3 BUILD=$(abspath $(BUILD)) \
-	  $(addprefix synth-,$(SYN_MATH_UNITS) mxu_top_r8)
+	@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk -j$(SYN_JOBS) BUILD=$(abspath $(BUILD)) \
+	  $(addprefix synth-,$(SYN_BUILDS))
 	@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) synth-timing
 
 # the report ends with a fixed line, and a summary without it fails the target
 synth-timing:
 	$(FLOW_CHECK)
 	@echo "timing the engine"
+	@mkdir -p $(SYN_WORK)
 	@rm -f $(SYN_WORK)/summary.txt
-	@$(ORFS) WORK_HOME=$(SYN_WORK) MXU_UNIT=mxu_top MXU_PARAMS='ROWS 8' MXU_BUILD=mxu_top_r8 \
+	@$(ORFS) WORK_HOME=$(SYN_WORK) MXU_UNIT=mxu_top MXU_PARAMS= MXU_BUILD=mxu_top \
 	  MXU_NETLISTS='$(SYN_NETLISTS)' MXU_REPEATED='$(SYN_MATH_UNITS)' \
-	  MXU_SUMMARY=$(SYN_WORK)/summary.txt RUN_SCRIPT=$(MXU_SYN_DIR)/synth_report.tcl \
-	  RUN_LOG_NAME_STEM=mxu_timing run > $(SYN_WORK)/timing.log 2>&1
+	  MXU_SUMMARY=$(SYN_WORK)/summary.txt $(STA_RUN) > $(SYN_WORK)/timing.log 2>&1
 	@grep -q "^report complete" $(SYN_WORK)/summary.txt 2>/dev/null \
 	  || { tail -20 $(SYN_WORK)/timing.log; exit 1; }
 	@cat $(SYN_WORK)/summary.txt
@@ -64,19 +71,20 @@ synth-unit:
 	@$(ORFS) WORK_HOME=$(UNIT_WORK) MXU_UNIT=$(UNIT) MXU_PARAMS='$(UNIT_PARAMS)' \
 	  MXU_BUILD=$(UNIT_BUILD) \
 	  MXU_NETLISTS=$(call orfs_results,$(UNIT_WORK),$(UNIT_BUILD))/1_2_yosys.v MXU_REPEATED= \
-	  MXU_SUMMARY=$(UNIT_WORK)/$(UNIT_BUILD).summary RUN_SCRIPT=$(MXU_SYN_DIR)/synth_report.tcl \
-	  RUN_LOG_NAME_STEM=mxu_timing run > $(UNIT_WORK)/$(UNIT_BUILD).timing.log 2>&1
+	  MXU_SUMMARY=$(UNIT_WORK)/$(UNIT_BUILD).summary $(STA_RUN) \
+	  > $(UNIT_WORK)/$(UNIT_BUILD).timing.log 2>&1
 	@grep -q "^report complete" $(UNIT_WORK)/$(UNIT_BUILD).summary 2>/dev/null \
 	  || { tail -20 $(UNIT_WORK)/$(UNIT_BUILD).timing.log; exit 1; }
 	@cat $(UNIT_WORK)/$(UNIT_BUILD).summary
 
-synth-mxu_top_r8: SYN_ARGS = MXU_UNIT=mxu_top MXU_PARAMS='ROWS 8' SYNTH_BLACKBOXES='$(SYN_MATH_UNITS)' \
-  SYNTH_MINIMUM_KEEP_SIZE=
-$(addprefix synth-,$(SYN_MATH_UNITS)): SYN_ARGS = MXU_UNIT=$(@:synth-%=%) MXU_PARAMS=
+# a black box has no size figure for the flow's choice of modules to flatten, so a
+# build with black boxes keeps every module
+synth-mxu_top: SYN_ARGS = SYNTH_BLACKBOXES='$(SYN_TOP_UNITS)' SYNTH_MINIMUM_KEEP_SIZE=
+synth-mxu_math_array: SYN_ARGS = SYNTH_BLACKBOXES='$(SYN_MATH_UNITS)' SYNTH_MINIMUM_KEEP_SIZE=
 
 synth-mxu_%:
 	@echo "synthesizing mxu_$*"
-	@$(ORFS) WORK_HOME=$(SYN_WORK) $(SYN_ARGS) MXU_BUILD=mxu_$* \
+	@$(ORFS) WORK_HOME=$(SYN_WORK) MXU_UNIT=mxu_$* MXU_PARAMS= $(SYN_ARGS) MXU_BUILD=mxu_$* \
 	  $(call orfs_results,$(SYN_WORK),mxu_$*)/1_2_yosys.v > $(SYN_WORK)/mxu_$*.log 2>&1 \
 	  || { tail -20 $(SYN_WORK)/mxu_$*.log; exit 1; }
 

@@ -1,9 +1,5 @@
-# engine timing after synthesis, with the separately synthesized units linked in
-read_lef $::env(TECH_LEF)
-read_lef $::env(SC_LEF)
-foreach lef $::env(ADDITIONAL_LEFS) {
-  read_lef $lef
-}
+# engine timing after synthesis, with the separately synthesized units linked in; runs in
+# OpenSTA, which links without a floorplan database
 define_corners WC BC
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty -corner WC $lib
@@ -11,8 +7,31 @@ foreach lib $::env(WC_LIB_FILES) {
 foreach lib $::env(BC_LIB_FILES) {
   read_liberty -corner BC $lib
 }
+# the netlists give parameter values on the instances of black boxes, which the timer's
+# Verilog reader refuses, so a copy without them is read
+proc read_netlist { netlist } {
+  set build [lindex [file split $netlist] end-2]
+  set copy [file join $::env(RESULTS_DIR) "$build.linked.v"]
+  set in [open $netlist r]
+  set out [open $copy w]
+  set head ""
+  while { [gets $in line] >= 0 } {
+    if { $head != "" } {
+      if { [regexp {^\s*\) (.*)$} $line -> rest] } {
+        puts $out "$head $rest"
+        set head ""
+      }
+    } elseif { ![regexp {^(\s*\S+) #\($} $line -> head] } {
+      puts $out $line
+    }
+  }
+  close $in
+  close $out
+  read_verilog $copy
+}
+
 foreach netlist $::env(MXU_NETLISTS) {
-  read_verilog $netlist
+  read_netlist $netlist
 }
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
@@ -69,6 +88,7 @@ foreach module $repeated {
     dict set repeated_insts [get_full_name $inst] $module
   }
 }
+set missing {}
 set unit_cells [dict create]
 set unit_area [dict create]
 set module_cells [dict create]
@@ -77,7 +97,15 @@ foreach inst [get_cells -hierarchical *] {
   if { [get_property $inst is_hierarchical] } {
     continue
   }
-  set area [get_property [get_lib_cells -of_objects $inst] area]
+  set lib_cell [get_lib_cells -quiet -of_objects $inst]
+  if { [llength $lib_cell] == 0 } {
+    if { [info exists ::env(MXU_PARTIAL)] && $::env(MXU_PARTIAL) } {
+      lappend missing [get_full_name $inst]
+      continue
+    }
+    fail "no netlist for [get_full_name $inst]"
+  }
+  set area [get_property $lib_cell area]
   if { ![string is double -strict $area] } {
     fail "no area for [get_full_name $inst]"
   }
@@ -98,7 +126,11 @@ foreach inst [get_cells -hierarchical *] {
 }
 
 set out [open $::env(MXU_SUMMARY) w]
-puts $out "$::env(DESIGN_NAME) ($::env(MXU_PARAMS)), synthesized for ASAP7, timed without wires"
+puts $out [string trim "$::env(DESIGN_NAME) $::env(MXU_PARAMS)"]
+puts $out "synthesized for ASAP7, timed without wires"
+if { [llength $missing] > 0 } {
+  puts $out "partial: no netlist for [join $missing {, }]"
+}
 puts $out ""
 puts $out "cells per unit"
 set total_cells 0
