@@ -12,9 +12,9 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Forwarding is built but not used
      - mxu_math_array forwards a block's result to the next instruction into it at distances 1 to 4, with the special values decided in stage A. mxu_seq still holds an instruction that reads the accumulator while its block has a write in flight, so back-to-back accumulation into one block stalls for the pipeline latency (9 cycles from issue to write). The relaxed rule (wait only on a format change in flight) is not built. Forwarding itself is checked at the array's ports by the forwarding_chains test of dv/tests/unit/math, and the sequencer's formal proof (formal/seq_hazard.sby) still states the waiting rule.
    * - Stage A timing is a synthesis figure only
-     - ``make synth-math`` gives 2.18 ns for the accumulate stage at the ASAP7 slow corner against 2.5 ns, before placement and wires. The same flow times a 30-bit add at 0.555 ns, so stage A is about four adds deep, and after layout it may miss. A leading-one predictor beside the adder is not built.
-   * - Reset recovery is not timed
-     - syn/mxu.sdc declares a false path from rst_ni, which covers the synchronizer input in mxu_top. Recovery and removal of the synchronized reset at the unit flops are not checked.
+     - Synthesized alone for ASAP7 (``make synth``), the combiner's accumulate loop arrives at 2.09 ns at the slow corner, at the 2.1 ns aim and 340 ps inside the clock, before placement and wires. The Dst input of stage A has 1.84 ns of logic from the combiner's port to the accumulate register, to which the Dst select of the math array adds its own delay. Neither path has been timed inside the engine or after layout. A leading-one predictor beside the adder is not built.
+   * - Reset recovery is not timed in the engine
+     - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - Pack rate
      - Pack takes two cycles per block for every output format. BF16 and FP16 outputs could run at one block per cycle with more conversion lanes.
    * - DMA direction changes drain
@@ -29,10 +29,12 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - The 90% line and branch target was measured only on the unit tests (mxu_cmd, mxu_spad, mxu_math_array). The run of every test with coverage, top level included, is in CI (``make ci``), which prints the figures. A figure below the target is reported there without failing CI until it has been confirmed and closed. The lanes and combiners (rtl/math) are left out of the coverage builds, because Verilator instruments each of their 384 instances separately and the model then takes far too long to compile. Their figure, 91.3% line and 96.1% branch, comes from one instrumented run of the math array testbench, and CI reports them as not measured.
    * - Mutants of the units tested only at the top level are not in CI
      - The table holds 30 rows. The rows of mxu_cmd, mxu_spad and the math units run in CI against their unit tests. The rows of mxu_csr, mxu_dma, mxu_unpack, mxu_pack, mxu_srcrf, mxu_seq and mxu_acc map to top-level tests, whose model takes several minutes to build per mutant, and had not all been run when this list was written. Row M018 is waived: it changes only the text of an elaboration-time error message. Row M005 survived the math array tests, forwarding_chains included: it moves by one the threshold at which a forwarded FP16 result is taken as clamped, and no test hits that boundary. It is waived until a directed forwarding test at the FP16 clamp is written.
-   * - Full-engine synthesis and unit layouts
-     - ``make synth`` (the whole engine at ROWS = 8) and ``make pnr`` (unit layouts at ROWS = 2) have not produced a complete result. The runs that exist are in the Physical design chapter.
+   * - Full-engine timing after synthesis
+     - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result.
+   * - Accumulator read enable fans out to 64 macros
+     - In mxu_acc synthesized alone, the read enable of one half drives the 64 macros of the half from one gate, and the path from math_rd_i misses by 568 ps at the slow corner with the 750 ps input share, 2.04 ns of it on that one unbuffered net. The logic is 5 levels deep. The net is buffered only from placement on, and no layout of mxu_acc at ROWS = 8 has been run to confirm it.
    * - Whole-engine timing of the control path
-     - A generic gate-level synthesis of mxu_cmd found a path of 54 gate levels from the host semaphore request through the wait grant, the engine start and the refill arbiter to a list's head pointer. It has not been timed on ASAP7.
+     - In mxu_cmd synthesized alone for ASAP7 at ROWS = 8, the path from the host semaphore request through the wait grant, the engine start and the refill arbiter to the free list head is 38 cell levels and about 1.67 ns, with 15 ps of slack under the 750 ps input share. Inside the engine the request comes from a register of mxu_csr, which leaves about 1.75 ns of logic, within the 2.1 ns aim. The paths through eng_cmd_ready and eng_done_valid, which start in the engines, await the engine's linked timing.
    * - BF16 slot with a nonzero low half, packed to FP32
      - A slot written in FP32 format and packed with slot_fmt BF16 has a nonzero low half. mxu_pack copies the whole slot to an FP32 output, while the model clears the low half. No test produces the case, and the specification has to settle it.
    * - NaN packed to FP16

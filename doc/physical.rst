@@ -13,7 +13,9 @@ The block is implemented with the stock OpenROAD flow scripts on the ASAP7 kit. 
    * - Target
      - Result
    * - ``make synth``
-     - The full engine (``mxu_top``, ROWS = 8) synthesized and timed at the slow corner, summarized in ``build/syn/summary.txt``.
+     - The full engine (``mxu_top``, ROWS = 8) synthesized unit by unit, linked and timed at both corners, summarized in ``build/syn/summary.txt``. ``make synth-timing`` times the existing netlists again.
+   * - ``make synth-unit UNIT=<module>``
+     - One module synthesized alone (parameters in ``UNIT_PARAMS``) and timed with the same report, in ``build/syn-unit``.
    * - ``make synth-math``
      - ``mxu_lane`` and ``mxu_combine`` synthesized alone and timed, as a quick check of the math pipeline stages.
    * - ``make pnr``
@@ -50,9 +52,95 @@ Constraints
      - Neighbouring registers sit on the same clock tree, so port delays count from the clock as it arrives at a register, not from the ideal edge. The tree's insertion delay would otherwise appear as a hold violation on every input. Before clock tree synthesis the reference has no latency.
    * - False path from ``rst_ni``
      - ``mxu_top`` only
-     - The block reset is asynchronous and released through the reset synchronizer. A unit laid out alone receives the synchronized reset on ``rst_ni``, which is timed as recovery and removal.
+     - The block reset is asynchronous and released through the reset synchronizer. A unit laid out alone receives the synchronized reset on ``rst_ni``, which is timed as recovery and removal in its layout.
 
 No other timing exception is used.
+
+Synthesis
+---------
+
+``make synth`` synthesizes every unit that ``mxu_top`` instantiates once, alone, with the parameters that ``mxu_top`` gives it at ROWS = 8. The lane and the combiner are synthesized once each and are black boxes in the math array, and every unit is a black box in ``mxu_top``. The netlists are then linked into one hierarchical netlist and timed with OpenSTA, setup at WC and hold at BC. One synthesis of the whole engine at once needs more memory than is left next to the layouts that share the build machine.
+
+Inside a unit the flow flattens modules below 1,000 gate equivalents and keeps the others. A build that holds black boxes (``mxu_top`` and ``mxu_math_array``) keeps every module, because the flow has no size figure for a black box and stops.
+
+The timing is taken before placement, with ideal clocks and no wires. The aim is 2.1 ns of logic between registers, which leaves 400 ps for wires and clock skew. Of this, 50 ps is the clock uncertainty already in the slack, so the report counts the endpoints with less than 350 ps of setup slack as under margin. Hold before clock tree synthesis and hold repair is reported for information only.
+
+Recovery and removal are not timed after synthesis. The reset tree is not buffered before placement, so its one net would carry the whole load of the block. The unit layouts time them at every register, with the synchronized reset on ``rst_ni``.
+
+.. list-table:: Units synthesized alone at the parameters of ROWS = 8, WC setup slack with the SDC's port delays, no wires
+   :header-rows: 1
+   :widths: 18 12 14 14 14 28
+
+   * - Unit
+     - Cells
+     - Register to register
+     - Input to register
+     - Register to output
+     - Worst path
+   * - ``mxu_csr``
+     - 9,561
+     - 1,762 ps
+     - 816 ps
+     - 1,582 ps
+     - ``paddr_i`` to the DMA error log write pointer, 19 levels
+   * - ``mxu_cmd``
+     - 19,730
+     - 479 ps
+     - 15 ps
+     - 678 ps
+     - ``sem_req_i`` through the wait grant, the start and the refill arbiter to the free list head, 38 levels
+   * - ``mxu_dma``
+     - 38,280
+     - 1,343 ps
+     - 1,347 ps
+     - 1,162 ps
+     - ``axi_rvalid_i`` to ``beat_o`` (input to output, 927 ps)
+   * - ``mxu_spad``
+     - 381,761
+     - 1,698 ps
+     - 850 ps
+     - 1,083 ps
+     - address of a requester through the bank arbiters to its grant (input to output, 275 ps), 14 levels
+   * - ``mxu_seq``
+     - 3,568
+     - 1,415 ps
+     - 1,217 ps
+     - 920 ps
+     - ``srf_rd_ready_i`` to ``srf_release_o`` (input to output, 722 ps)
+   * - ``mxu_acc``
+     - 48,886
+     - 2,074 ps
+     - -568 ps
+     - 1,601 ps
+     - ``math_rd_i`` to the read enable of 64 macros, 5 levels, one unbuffered net of 2,041 ps
+   * - ``mxu_lane``
+     - 9,000
+     - 983 ps
+     - 534 ps
+     - 1,601 ps
+     - ``opnd_fmt_i`` to the L1 products, 26 levels
+   * - ``mxu_combine``
+     - 8,799
+     - 340 ps
+     - -157 ps
+     - 1,601 ps
+     - ``dst_i`` through the Dst alignment and the stage A adder to the accumulate register, 42 levels. Stage A from its own register back to it arrives at 2,091 ps.
+   * - ``mxu_pack_conv``
+     - 6,834
+     - 1,099 ps
+     - 283 ps
+     - 772 ps
+     - ``slot_i`` to the first conversion register, 32 levels
+   * - ``mxu_unpack_conv``
+     - 6,639
+     - 2,173 ps
+     - 976 ps
+     - 1,599 ps
+     - ``raw_i`` to the event register, 14 levels
+
+The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
+
+Hold at BC before clock tree synthesis and hold repair is between -13 and -80 ps in every unit, on inputs with the 20 ps hold share and on macro pins.
 
 Memories
 --------

@@ -50,7 +50,8 @@ Each figure names the make target or test that produced it on this repository's 
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
 | bit-exact random instructions of every operation, format pair and phase, and forwarding chains | no mismatch | `make test`, test_math_array_r8 |
 | stage A (accumulate loop) at the ASAP7 slow corner | 2.18 ns of 2.5 ns after synthesis, no layout | `make synth-math` |
+| stage A in the combiner synthesized by the engine flow, slow corner | 2.09 ns of 2.5 ns after synthesis, no layout | `make synth` (combiner netlist) |
 | formal proofs (semaphores, operand banks, accumulator hazard) | all pass by k-induction | `make formal` |
 | line and branch coverage, unit tests only | cmd 99% and 99%, spad 96% and 97%, math 91% and 96% | `make coverage` on dv/tests/unit |
 
-The whole engine has not been synthesized and timed (`make synth`), and `make pnr` has not completed a unit layout. The results that exist are in `doc/physical.rst`.
+`make synth` synthesizes the engine unit by unit. Its linked timing of the whole engine has no result yet, and `make pnr` has not completed a unit layout. The results that exist are in `doc/physical.rst`.
