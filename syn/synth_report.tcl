@@ -97,17 +97,15 @@ foreach inst [get_cells -hierarchical *] {
   if { [get_property $inst is_hierarchical] } {
     continue
   }
+  # a module without a netlist is linked as a black box, which has no library cell
   set lib_cell [get_lib_cells -quiet -of_objects $inst]
-  if { [llength $lib_cell] == 0 } {
+  if { [llength $lib_cell] != 1 || [catch { get_property $lib_cell area } area]
+    || ![string is double -strict $area] } {
     if { [info exists ::env(MXU_PARTIAL)] && $::env(MXU_PARTIAL) } {
       lappend missing [get_full_name $inst]
       continue
     }
     fail "no netlist for [get_full_name $inst]"
-  }
-  set area [get_property $lib_cell area]
-  if { ![string is double -strict $area] } {
-    fail "no area for [get_full_name $inst]"
   }
   set path [split [get_full_name $inst] /]
   set unit [expr { [llength $path] > 1 ? [lindex $path 0] : "(top)" }]
