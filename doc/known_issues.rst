@@ -30,7 +30,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Mutants of the units tested only at the top level are not in CI
      - The table holds 30 rows. The rows of mxu_cmd, mxu_spad and the math units run in CI against their unit tests. The rows of mxu_csr, mxu_dma, mxu_unpack, mxu_pack, mxu_srcrf, mxu_seq and mxu_acc map to top-level tests, whose model takes several minutes to build per mutant, and had not all been run when this list was written. Row M018 is waived: it changes only the text of an elaboration-time error message. Row M005 survived the math array tests, forwarding_chains included: it moves by one the threshold at which a forwarded FP16 result is taken as clamped, and no test hits that boundary. It is waived until a directed forwarding test at the FP16 clamp is written.
    * - Full-engine timing after synthesis
-     - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result.
+     - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. A timing run of the other units linked with the 384 lane and combiner instances (about 4 million cells) was killed for memory at 6.8 GB, next to the other jobs of the build machine. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result.
    * - Accumulator read enable fans out to 64 macros
      - In mxu_acc synthesized alone, the read enable of one half drives the 64 macros of the half from one gate, and the path from math_rd_i misses by 568 ps at the slow corner with the 750 ps input share, 2.04 ns of it on that one unbuffered net. The logic is 5 levels deep. The net is buffered only from placement on, and no layout of mxu_acc at ROWS = 8 has been run to confirm it.
    * - Whole-engine timing of the control path

@@ -140,6 +140,31 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
 
 The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
 
+A partial timing of the engine was run with ``make synth-timing MXU_PARTIAL=1`` on the netlists that existed: every unit but those three, and the math array without its lanes and combiners. The report lists the instances it could not link. It covers 567,892 cells.
+
+.. list-table:: Partial engine timing after synthesis, WC setup
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - Path group
+     - WNS
+     - TNS
+     - Endpoints failing, under margin, timed
+   * - Register to register
+     - -2,536 ps
+     - -603,290 ps
+     - 1,090, 1,730, 57,516
+   * - Input to register
+     - 816 ps
+     - 0
+     - 0, 0, 3,218
+   * - Register to output
+     - 1,508 ps
+     - 0
+     - 0, 0, 423
+
+The worst paths run from the write register of the math array (``acc_wr_o``) through 5 cell levels to the read enables of the accumulator macros and arrive at 4.94 ns. Two unbuffered nets, one of 137 loads and one of 64 macro pins, take 4.13 ns of it. Synthesis leaves such nets to placement to buffer, so the figure says little about the logic. Hold at BC is -42.5 ps, on a scratchpad macro address pin.
+
 Hold at BC before clock tree synthesis and hold repair is between -13 and -80 ps in every unit, on inputs with the 20 ps hold share and on macro pins.
 
 Memories
