@@ -163,7 +163,7 @@ A partial timing of the engine was run with ``make synth-timing MXU_PARTIAL=1`` 
      - 0
      - 0, 0, 423
 
-The worst paths run from the write register of the math array (``acc_wr_o``) through 5 cell levels to the read enables of the accumulator macros and arrive at 4.94 ns. Two unbuffered nets, one of 137 loads and one of 64 macro pins, take 4.13 ns of it. Synthesis leaves such nets to placement to buffer, so the figure says little about the logic. Hold at BC is -42.5 ps, on a scratchpad macro address pin.
+The worst paths run from the write register of the math array (``acc_wr_o``) through 5 cell levels to the read enables of the accumulator macros and arrive at 4.94 ns. Two unbuffered nets, one of 137 loads and one of 64 macro pins, take 4.13 ns of it. Synthesis leaves such nets to placement to buffer, so the figure says little about the logic. The worst endpoints at flip-flops are the hazard counters of ``mxu_seq``, 1.14 ns short, reached from the same register through the same 137-load net and 5 to 7 further levels. Hold at BC is -42.5 ps, on a scratchpad macro address pin.
 
 Hold at BC before clock tree synthesis and hold repair is between -13 and -80 ps in every unit, on inputs with the 20 ps hold share and on macro pins.
 
