@@ -65,7 +65,7 @@ Inside a unit the flow flattens modules below 1,000 gate equivalents and keeps t
 
 The timing is taken before placement, with ideal clocks and no wires. The aim is 2.1 ns of logic between registers, which leaves 400 ps for wires and clock skew. Of this, 50 ps is the clock uncertainty already in the slack, so the report counts the endpoints with less than 350 ps of setup slack as under margin. Hold before clock tree synthesis and hold repair is reported for information only.
 
-Recovery and removal are not timed after synthesis. The reset tree is not buffered before placement, so its one net would carry the whole load of the block. The unit layouts time them at every register, with the synchronized reset on ``rst_ni``.
+Recovery and removal are not timed after synthesis. The reset tree is not buffered before placement, so its one net would carry the whole load of the block. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on ``rst_ni``. No layout of ``mxu_top`` is run, so the synchronizer's output is not checked at the registers of the engine.
 
 .. list-table:: Units synthesized alone at the parameters of ROWS = 8, WC setup slack with the SDC's port delays, no wires
    :header-rows: 1
@@ -140,7 +140,7 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
 
 The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
 
-A partial timing of the engine was run with ``make synth-timing MXU_PARTIAL=1`` on the netlists that existed: every unit but those three, and the math array without its lanes and combiners. The report lists the instances it could not link. It covers 567,892 cells.
+A partial timing of the engine was run with ``make synth-timing MXU_PARTIAL=1``, with ``SYN_NETLISTS`` naming the netlists that existed: every unit but those three, and the math array without its lanes and combiners. The report lists the instances it could not link. It covers 567,892 cells.
 
 .. list-table:: Partial engine timing after synthesis, WC setup
    :header-rows: 1
