@@ -30,6 +30,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top
      - mxu_top in mxu_tb_top
      - End-to-end GEMM and element-wise streams, the utilization target, unpack ordering, resets in mid-traffic and after drain, DMA errors, the register map and the format conversions.
+   * - dv/tests/top/test_corners.py
+     - mxu_top in mxu_tb_top
+     - Numeric corners through the whole engine, every accumulator slot compared bit for bit with the model: ties in lane, combiner and Dst alignment, BF16 sums one ulp off the correctly rounded sum (ELWADD and MATMUL), lane exponents at 0 and wrapped past 512, FP16 results at exponent 31 and clamped, read back at distances 1 to 4 and from the RAM, changes of pass count and of slot format between two accumulations at distances 1 to 5, an infinity, a flush and an INT32 saturation read at distance 1, pack reads held while math rewrites the same block, one instruction per cycle into one block with no hazard stall, and a random stream of small commands that takes every Dst distance from 0 to 4. Each stream is replayed datum by datum with mxu_arith_scalar, which must agree with the model and must show that the stream reaches its corners, and the probes of mxu_tb_top must show the intended Dst distances.
 
 Testbench probes
 ----------------
