@@ -226,9 +226,6 @@ class Trace:
     def barrier(self):
         self.last_write.clear()
 
-    def block(self, key):
-        return self.slots[key]
-
     def math(self, c, label):
         elementwise = c.op != mm.MATMUL
         for step in range(c.k_steps):
@@ -902,6 +899,10 @@ def compare_replay(env, trace, label):
         if not np.array_equal(model, slots):
             count = int(np.count_nonzero(model != slots))
             env.fail(f"{label}: half {half} block {block}: {count} slots of the scalar replay differ from the model")
+    status = env.model.status
+    if (trace.overflow, trace.flush) != (status.overflow_count, status.flush_count):
+        env.fail(f"{label}: the scalar replay counts {trace.overflow} overflows and {trace.flush} flushes, "
+                 f"the model {status.overflow_count} and {status.flush_count}")
 
 
 def make_env(dut, name, **options):
@@ -1042,6 +1043,10 @@ async def pack_hold(dut):
                      holds, from_ram)
         if holds == 0:
             env.fail(f"{name}: stage {stage}: probe_pack_hold never rose, so no pack read met math on its half")
+        # a math read from the RAM holds a pack read for one cycle at most, so further holds are same-block writes
+        if stage == 1 and holds <= from_ram:
+            env.fail(f"{name}: stage 1: {holds} holds for {from_ram} math reads from the RAM, so none is shown "
+                     "to come from a math write to the block that pack reads")
     await env.check(name, final=True)
     compare_replay(env, trace, name)
     match_reads(env, trace, probes, name)
