@@ -35,5 +35,5 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - A slot written in FP32 format and packed with slot_fmt BF16 has a nonzero low half. mxu_pack copies the whole slot to an FP32 output, while the model clears the low half. No test produces the case, and the specification has to settle it.
    * - NaN packed to FP16
      - The model converts with NumPy, which keeps the NaN payload (0x7F800001 gives 0x7C01), and mxu_pack does the same. No test produces the case.
-   * - Corner tests wait for forwarding in the sequencer
-     - Eight of the nine tests of dv/tests/top/test_corners.py check through probe_dst_dist that an instruction reading a block whose write is in flight takes the forwarded result at distances 1 to 4, and test_single_block_rate also checks that the hazard stall counter stays at 0. mxu_seq still waits for such writes, so these checks fail, and the eight tests are marked as expected failures. Every slot and scratchpad byte of their streams matched the model, and test_one_ulp, which reads no block in flight, passes.
+   * - Issue gap after a one-instruction math command
+     - In test_format_pass_change of dv/tests/top/test_corners.py, a MATH command of one instruction (passes, m_count, n_count and k_steps all 1) is followed by a command whose first instruction reads the same block. probe_dst_dist shows that the second instruction issued two cycles after the first, not one, although math should issue one instruction per cycle while its operand bank is valid. The results match the model, so only throughput is affected. The test is marked as an expected failure until mxu_seq starts the next command without the gap.

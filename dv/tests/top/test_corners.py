@@ -29,6 +29,7 @@ A_ADDR = 0x10000
 B_ADDR = 0x20000
 ROW_STRIDE = 64
 FORWARD_DISTANCES = (1, 2, 3, 4)
+PIPELINE_LATENCY = 9
 INT32_MAX = (1 << 31) - 1
 
 
@@ -219,6 +220,7 @@ class Trace:
         self.events = Counter()
         self.reads = []
         self.issued = 0
+        self.waits = []
         self.last_write = {}
         self.last_format = {}
         self.overflow = 0
@@ -256,8 +258,13 @@ class Trace:
         if not clear:
             distance = self.issued - self.last_write[key] if key in self.last_write else 0
             fmt = (c.opnd_fmt, c.acc_fmt)
-            self.reads.append(dict(label=label, key=key, distance=distance, where=where,
-                                   format_change=self.last_format.get(key, fmt) != fmt,
+            previous = self.last_format.get(key, fmt)
+            # only a change of accumulator format with a write in flight waits, and at most the 9-cycle latency
+            stalled = any(self.issued - distance < point < self.issued for point in self.waits)
+            if previous[1] != c.acc_fmt and 0 < distance <= PIPELINE_LATENCY:
+                self.waits.append(self.issued)
+            self.reads.append(dict(label=label, key=key, distance=distance, where=where, stalled=stalled,
+                                   format_change=previous != fmt, acc_change=previous[1] != c.acc_fmt,
                                    pass_change=self.last_format.get((key, "passes"), c.passes) != c.passes))
         new = np.zeros_like(old)
         marks = np.full((ROWS, 16), None, dtype=object)
@@ -857,11 +864,14 @@ class Probes:
 
 
 def expected_distance(read):
-    """The probe value a read must show, or None where the design may stall first."""
-    if read["format_change"]:
-        return None
-    if read["distance"] == 0:
+    """The probe value a read must show, or None where a wait for a format change lies between it and its write.
+
+    A read across a change of accumulator format waits until the write is in the RAM, so it shows 0.
+    """
+    if read["acc_change"] or read["distance"] == 0:
         return 0
+    if read["stalled"]:
+        return None
     return read["distance"] if read["distance"] in FORWARD_DISTANCES else None
 
 
@@ -1121,8 +1131,8 @@ async def random_forwarding(dut):
 
 # pytest entry points: one build, one simulator run per test
 
-# mxu_seq still waits for every write in flight, so the Dst distances and hazard stalls differ from forwarding
-NEEDS_FORWARDING = pytest.mark.xfail(reason="mxu_seq does not forward yet, see doc/known_issues.rst", strict=False)
+COMMAND_GAP = pytest.mark.xfail(reason="a one-cycle issue gap after a one-instruction command, see doc/known_issues.rst",
+                                strict=False)
 
 def run_corners(testcase):
     sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_tb_top.sv"]))
@@ -1138,7 +1148,6 @@ def run_corners(testcase):
     )
 
 
-@NEEDS_FORWARDING
 def test_lane_ties():
     run_corners("lane_ties")
 
@@ -1147,36 +1156,30 @@ def test_one_ulp():
     run_corners("one_ulp")
 
 
-@NEEDS_FORWARDING
 def test_lane_wrap():
     run_corners("lane_wrap")
 
 
-@NEEDS_FORWARDING
 def test_fp16_clamp():
     run_corners("fp16_clamp")
 
 
-@NEEDS_FORWARDING
+@COMMAND_GAP
 def test_format_pass_change():
     run_corners("format_pass_change")
 
 
-@NEEDS_FORWARDING
 def test_special_forward():
     run_corners("special_forward")
 
 
-@NEEDS_FORWARDING
 def test_pack_hold():
     run_corners("pack_hold")
 
 
-@NEEDS_FORWARDING
 def test_single_block_rate():
     run_corners("single_block_rate")
 
 
-@NEEDS_FORWARDING
 def test_random_forwarding():
     run_corners("random_forwarding")
