@@ -6,7 +6,7 @@ The mutant table ``dv/mutants/mutants.tsv`` lists one-line faults that are plant
 Table
 -----
 
-The table is tab-separated with one header line. A row is never rewritten once committed, except for its status.
+The table is tab-separated with one header line. A row is never rewritten once committed, except for its status, its line number and the whitespace of its text.
 
 .. list-table:: Columns of mutants.tsv
    :header-rows: 1
@@ -33,7 +33,7 @@ The rules for the table are these:
 
 * The table is committed before any of its rows is run.
 * A row leaves the table only when its mutant does not build or its line no longer holds the old text.
-* When lines are added or removed above a row, its line number is moved to follow its text. The old and new text stay as drawn.
+* A row is found by the tokens of its old text, so lines added above it and reformatting do not lose it. The old text must occur exactly once in its file. ``run.py --relocate`` moves the line number and the whitespace of the old and new text to the file as it is, and the tokens stay as drawn. A match that now spans several lines keeps its text as drawn.
 * Later draws only add rows.
 * A surviving mutant gets a new test that kills it, or is proved equivalent with eqy or mcy. At most two rows are waived, each with its reason in this chapter.
 * The rows of a unit join the CI target in the landing in which the unit's own tests first pass.
@@ -100,7 +100,7 @@ Running
    * - no build
      - the model did not build; this is not a kill
    * - line gone
-     - the line no longer holds the old text
+     - the old text is not found exactly once in its file
    * - timeout
      - the run passed the wall-clock limit (``--timeout``, default one hour); this is not a kill
    * - baseline fails

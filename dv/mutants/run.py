@@ -4,9 +4,11 @@
 A snapshot of the tree is taken into <work>/source first. A row is applied to a copy of
 that snapshot under <work>/<id>/, never to the tree it is run from, and
 its mapped test is run there with the model built in <work>/<id>/build. A failing test
-kills the mutant (the testbench's cycle watchdog counts, as a failed check). A mutant
-that does not build, whose line no longer holds the old text, whose test cannot be
-collected or which runs past the wall-clock limit is not killed. Before the mutants,
+kills the mutant (the testbench's cycle watchdog counts, as a failed check). The old
+text of a row is found by its tokens, so whitespace and line breaks do not count, and it
+must occur exactly once in the file. A mutant that does not build, whose old text is not
+found exactly once, whose test cannot be collected or which runs past the wall-clock
+limit is not killed. Before the mutants,
 each mapped test is run once on an unmodified copy, and the mutants of a test that
 fails there are not run. The exit status is non-zero when a selected row is neither
 killed nor marked equivalent or waived in the table.
@@ -14,6 +16,7 @@ killed nor marked equivalent or waived in the table.
 
 import argparse
 import concurrent.futures
+import difflib
 import os
 import re
 import shutil
@@ -74,24 +77,113 @@ def write_status(path, results):
     path.write_text("\n".join(out) + "\n")
 
 
+def relocate(path, placed):
+    """Moves the line, old and new text of the found rows to the files as they are now.
+
+    Only the whitespace of the text changes, and a match that now spans several lines
+    keeps its text as drawn.
+    """
+    lines = path.read_text().splitlines()
+    out = [lines[0]]
+    for line in lines[1:]:
+        fields = dict(zip(COLUMNS, line.split("\t")))
+        if fields.get("id") in placed:
+            number, old, new = placed[fields["id"]]
+            fields["line"] = str(number)
+            if "\n" not in old and "\n" not in new:
+                fields["old"], fields["new"] = old, new
+            line = "\t".join(fields[column] for column in COLUMNS)
+        out.append(line)
+    path.write_text("\n".join(out) + "\n")
+
+
 def make_copy(source, target):
     if target.exists():
         shutil.rmtree(target)
     shutil.copytree(source, target, ignore=COPY_IGNORE, symlinks=True)
 
 
+TOKEN = re.compile(r"""
+    (?P<skip>\s+|//[^\n]*|/\*.*?\*/)
+  | (?P<token>"(?:\\.|[^"\\])*"
+  | \d*\s*'[sS]?[bBoOdDhH]\s*[0-9a-fA-FxXzZ?_]+
+  | '[01xXzZ]
+  | [A-Za-z_$`][\w$]*
+  | \d[\d_]*(?:\.\d+)?
+  | <<<|>>>|<<=|>>=|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|\+:|-:|::|\*\*|->
+  | .)
+""", re.VERBOSE | re.DOTALL)
+
+
+def tokens(text):
+    """[(text, start, end)] of the tokens of text, without whitespace and comments."""
+    return [(match.group("token"), match.start(), match.end()) for match in TOKEN.finditer(text)
+            if match.group("token") is not None]
+
+
+def locate(text, old):
+    """(start, end) token span of the one place in text whose tokens are those of old, else None.
+
+    Whitespace and line breaks do not count, so a row still matches after the file is
+    reformatted. Two or more places count as none.
+    """
+    wanted = [token for token, _, _ in tokens(old)]
+    found = tokens(text)
+    words = [token for token, _, _ in found]
+    places = [index for index in range(len(words) - len(wanted) + 1)
+              if words[index:index + len(wanted)] == wanted] if wanted else []
+    if len(places) != 1:
+        return None
+    return places[0], places[0] + len(wanted)
+
+
+def mutated_text(text, row):
+    """(text with the row's fault, first line of the match, old text, new text), or None.
+
+    The fault is the token difference between the row's old and new text. It is written
+    into text in place of the differing tokens, so the formatting around it is kept.
+    """
+    span = locate(text, row["old"])
+    if span is None:
+        return None
+    found = tokens(text)[span[0]:span[1]]
+    old = tokens(row["old"])
+    new = tokens(row["new"])
+    matcher = difflib.SequenceMatcher(a=[t for t, _, _ in old], b=[t for t, _, _ in new], autojunk=False)
+
+    def bounds(items, first, last, whole):
+        start = items[first - 1][2] if first else whole[0]
+        end = items[last][1] if last < len(items) else whole[1]
+        return start, end
+
+    edits = []
+    for kind, a_first, a_last, b_first, b_last in matcher.get_opcodes():
+        if kind == "equal":
+            continue
+        text_start, text_end = bounds(found, a_first, a_last, (found[0][1], found[-1][2]))
+        new_start, new_end = bounds(new, b_first, b_last, (new[0][1], new[-1][2]))
+        edits.append((text_start, text_end, row["new"][new_start:new_end]))
+    result = text
+    for start, end, replacement in reversed(edits):
+        result = result[:start] + replacement + result[end:]
+    first_line = text.count("\n", 0, found[0][1]) + 1
+    old_text = text[found[0][1]:found[-1][2]]
+    shift = sum(len(replacement) - (end - start) for start, end, replacement in edits)
+    new_text = result[found[0][1]:found[-1][2] + shift]
+    if [t for t, _, _ in tokens(new_text)] != [t for t, _, _ in new]:
+        raise SystemExit(f"{row['id']}: the fault could not be placed token for token")
+    return result, first_line, old_text, new_text
+
+
 def apply(copy, row):
-    """Writes the mutated line into the copy; False when the old text is not on the line."""
+    """Writes the fault into the copy; False when the old text is not found exactly once."""
     path = copy / row["file"]
     if not path.exists():
         return False
-    lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    placed = mutated_text(path.read_text(), row)
+    if placed is None:
         return False
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    path.write_text("\n".join(lines))
+    path.write_text(placed[0])
     return True
 
 
@@ -156,6 +248,8 @@ def main():
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the run of each mapped test on the unmodified copy")
     parser.add_argument("--check", action="store_true", help="only check that every old text is on its line")
+    parser.add_argument("--relocate", action="store_true",
+                        help="move each found row's line number, old and new text to the current file")
     parser.add_argument("--record", action="store_true", help="write the results into the status column")
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
     parser.add_argument("--env", action="append", default=[], metavar="NAME=VALUE",
@@ -185,15 +279,25 @@ def main():
     results = {}
     seconds = {}
     gone = []
+    placed = {}
     for row in rows:
-        text = (source / row["file"]).read_text().split("\n") if (source / row["file"]).exists() else []
-        index = int(row["line"]) - 1
-        if index >= len(text) or text[index].strip() != row["old"]:
+        path = source / row["file"]
+        place = mutated_text(path.read_text(), row) if path.exists() else None
+        if place is None:
             results[row["id"]] = LINE_GONE
             gone.append(row["id"])
-    if args.check:
+        else:
+            placed[row["id"]] = place[1:]
+    if args.check or args.relocate:
         for row in rows:
-            say(f"{row['id']} {results.get(row['id'], 'line present')}")
+            if row["id"] in placed:
+                line, old, new = placed[row["id"]]
+                moved = f" (recorded {row['line']})" if str(line) != row["line"] else ""
+                say(f"{row['id']} {row['file']}:{line}{moved}: {' '.join(old.split())}")
+            else:
+                say(f"{row['id']} {row['file']}: line gone")
+        if args.relocate:
+            relocate(args.table, placed)
         return 1 if gone else 0
 
     pending = [row for row in rows if row["id"] not in results and not row["status"].startswith(SETTLED)]
