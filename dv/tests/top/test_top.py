@@ -20,7 +20,7 @@ from mxu_streams import Gemm, float_bits  # noqa: E402
 mm = env_module.mm
 CASES = json.loads((HERE.parents[0] / "cases" / "top_cases.json").read_text())
 HEADER = REPO / "sw" / "mxu_regs.h"
-ROWS = 8
+ROWS = streams.ROWS
 UTILIZATION_TARGET = 0.90
 AXI_OUT = 0x180000
 
@@ -30,7 +30,7 @@ def case(name):
 
 
 def make_env(dut, name, **options):
-    return MxuEnv(dut, case(name)["seed"], name=name, **options)
+    return MxuEnv(dut, case(name)["seed"], name=name, rows=ROWS, **options)
 
 
 async def load_gemm_inputs(env, gemm, a_bits, b_bits):
@@ -816,7 +816,7 @@ def run_top(testcase):
         sources=sources,
         test_module="test_top",
         test_dir=HERE,
-        build_name="mxu_top_tb",
+        build_name="mxu_top_tb" if ROWS == 8 else f"mxu_top_tb_rows{ROWS}",
         parameters={"ROWS": ROWS},
         testcase=testcase,
         seed=CASES[testcase]["seed"],
