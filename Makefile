@@ -9,7 +9,7 @@ FILELIST := rtl/mxu.f
 LINT_ROWS ?= 8 2
 export TMPDIR ?= /tmp
 
-.PHONY: all venv lint elab test formal coverage coverage-tests mutants ci clean
+.PHONY: all venv lint lint-format elab test tests formal coverage coverage-tests mutants ci clean
 
 all: lint elab test
 
@@ -23,18 +23,23 @@ $(VENV)/.done: dv/requirements.txt
 # every hand-written SystemVerilog file must be formatted with rtl/lint/verible.flags
 SV_SOURCES = $(shell find rtl formal syn dv/tests -name '*.sv' -o -name '*.svh' | sort)
 
-lint:
+# the format check and each tool at each size run side by side under make -j
+lint: lint-format $(foreach rows,$(LINT_ROWS),lint-verilator-$(rows) lint-slang-$(rows))
+
+lint-format:
 	@echo "verible-verilog-format --verify"
 	@status=0; for file in $(SV_SOURCES); do \
 	  verible-verilog-format --flagfile=rtl/lint/verible.flags --verify $$file >/dev/null 2>&1 \
 	    || { echo "not formatted: $$file"; status=1; }; \
 	done; exit $$status
-	@set -e; for rows in $(LINT_ROWS); do \
-	  echo "verilator -Wall ROWS=$$rows"; \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(FILELIST) --top-module $(TOP) -GROWS=$$rows; \
-	  echo "slang ROWS=$$rows"; \
-	  slang -q -f $(FILELIST) --top $(TOP) -G ROWS=$$rows -Weverything -Wno-unused-but-set-variable; \
-	done
+
+lint-verilator-%:
+	@echo "verilator -Wall ROWS=$*"
+	@verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(FILELIST) --top-module $(TOP) -GROWS=$*
+
+lint-slang-%:
+	@echo "slang ROWS=$*"
+	@slang -q -f $(FILELIST) --top $(TOP) -G ROWS=$* -Weverything -Wno-unused-but-set-variable
 
 elab:
 	@mkdir -p $(BUILD)
@@ -58,20 +63,38 @@ coverage-tests: venv
 	rm -f $(BUILD)/coverage/*.dat
 	MXU_COVERAGE=1 MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) -m pytest -q -p no:cacheprovider dv/tests
 
-# the rows of dv/mutants/mutants.tsv whose units have passing tests of their own
-MUTANT_UNITS ?= cmd spad math
-MUTANT_JOBS ?= 4
+# every row of dv/mutants/mutants.tsv against its own test, the top-level rows on the
+# ROWS = 2 build of the top testbench
+MUTANT_JOBS ?= 3
 mutants: venv
-	$(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+	nice $(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) --env MXU_TOP_ROWS=2
 
-# lint, elab, formal and the coverage run of the tests are independent, so CI runs them side by side
+# the CI stages are independent, so they run side by side, and each one's wall-clock and
+# processor seconds go to build/ci-times.txt
 # a coverage figure under the target is reported and listed in doc/known_issues.rst
 # rather than failing CI; a failing test still fails it
-ci:
-	$(MAKE) -j4 --output-sync=target lint elab formal coverage-tests
+CI_STAGES := lint elab formal tests mutants
+ci: venv
+	@mkdir -p $(BUILD)
+	@rm -f $(BUILD)/ci-times.txt
+	@status=0; $(MAKE) -k -j$(words $(CI_STAGES)) --output-sync=target $(addprefix ci-,$(CI_STAGES)) || status=1; \
+	  cat $(BUILD)/ci-times.txt; exit $$status
 	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/coverage_report.py \
 	  || echo "coverage below the 90% target, listed in doc/known_issues.rst"
-	$(MAKE) mutants
+
+# the run of coverage-tests, with each testbench in a pytest run of its own so that their
+# model builds overlap
+TESTBENCHES := $(patsubst dv/tests/%/,%,$(sort $(dir $(wildcard dv/tests/*/test_*.py dv/tests/unit/*/test_*.py))))
+tests: venv
+	rm -f $(BUILD)/coverage/*.dat
+	@$(MAKE) --no-print-directory --output-sync=target $(addprefix testbench-,$(subst /,.,$(TESTBENCHES)))
+
+testbench-%:
+	MXU_COVERAGE=1 MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) -m pytest -q -p no:cacheprovider dv/tests/$(subst .,/,$*)
+
+ci-%:
+	@TIMEFORMAT="$* %0R s wall, %0U s user, %0S s system"; \
+	  { time $(MAKE) --no-print-directory $* 2>&3; } 3>&2 2>>$(BUILD)/ci-times.txt
 
 include syn/flow.mk
 

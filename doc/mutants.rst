@@ -25,7 +25,7 @@ The table is tab-separated with one header line. A row is never rewritten once c
    * - old, new
      - the line before and after the fault, without its indentation
    * - test
-     - the pytest node that must catch the fault
+     - the pytest node that must catch the fault, optionally preceded by NAME=VALUE settings of its run's environment
    * - status
      - new (not run yet), killed, survived, equivalent or waived
 
@@ -36,7 +36,7 @@ The rules for the table are these:
 * A row is found by the tokens of its old text, so lines added above it and reformatting do not lose it. The old text must occur exactly once in its file. ``run.py --relocate`` moves the line number and the whitespace of the old and new text to the file as it is, and the tokens stay as drawn. A match that now spans several lines keeps its text as drawn.
 * Later draws only add rows.
 * A surviving mutant gets a new test that kills it, or is proved equivalent with eqy or mcy. At most two rows are waived, each with its reason in this chapter.
-* The rows of a unit join the CI target in the landing in which the unit's own tests first pass.
+* The rows of a unit join the CI target in the landing in which the unit's own tests first pass. Every unit's tests now pass, so ``make mutants`` runs every row that is neither equivalent nor waived.
 
 Drawing
 -------
@@ -79,11 +79,13 @@ The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``
 Running
 -------
 
-``run.py`` copies the tree once into ``<work>/source`` and from there into ``<work>/<id>`` for each mutant, writes the new line into the copy, builds the mapped test's model in ``<work>/<id>/build`` (MXU_BUILD_DIR) and runs the test. Before the mutants, each mapped test runs once on an unmodified copy, and the tests of one file share that copy and its model. The default work folder is ``build/mutants``.
+``run.py`` copies the tree once into ``<work>/source`` and from there into ``<work>/job<n>`` for each parallel job. A job takes the next row, writes its fault into its copy, builds the test's model in ``<work>/job<n>/build`` (MXU_BUILD_DIR), runs the test, and puts the original file back. Every mutant thus gets a Verilator build of its own, but the rows of one job share one copy, so the generated C++ keeps its paths and ccache (used when installed, in ``<work>/ccache``) compiles only the objects that the fault changed. Before the mutants, the tests of each test file run once on the unmodified copy as a baseline. The default work folder is ``build/mutants``.
+
+``make mutants`` runs every row, three at a time under ``nice``, with MXU_TOP_ROWS=2, which builds the top-level testbench at ROWS = 2. The rows of csr, dma, unpack, pack, srcrf, seq and acc are tested only at the top level and run on that build. The two pack rows mapped to ``test_formats`` set MXU_TOP_ROWS=8 in their test column, because that test's streams are written for 8-row blocks, so CI builds the top level at ROWS = 8 once more for them.
 
 .. code-block:: sh
 
-   python dv/mutants/run.py --units cmd spad math --jobs 3
+   python dv/mutants/run.py --jobs 3 --env MXU_TOP_ROWS=2
    python dv/mutants/run.py --ids M005 M008 --keep
    python dv/mutants/run.py --check
 
@@ -108,7 +110,7 @@ Running
    * - not run
      - pytest could not collect or start the test
 
-The summary ends with the line ``N passed, M failed``, in which passed counts the killed mutants and failed every other selected row that is not marked equivalent or waived. The exit status is non-zero when M is not zero. ``--record`` writes the results into the status column. The CI target runs only the units whose rows have joined CI.
+The summary ends with the line ``N passed, M failed``, in which passed counts the killed mutants and failed every other selected row that is not marked equivalent or waived. The exit status is non-zero when M is not zero. ``--record`` writes the results into the status column.
 
 Results
 -------

@@ -1,17 +1,19 @@
 #!/usr/bin/env python3
-"""Runs the planted faults of mutants.tsv, each in its own copy of the repository.
+"""Runs the planted faults of mutants.tsv in copies of the repository.
 
-A snapshot of the tree is taken into <work>/source first. A row is applied to a copy of
-that snapshot under <work>/<id>/, never to the tree it is run from, and
-its mapped test is run there with the model built in <work>/<id>/build. A failing test
-kills the mutant (the testbench's cycle watchdog counts, as a failed check). The old
-text of a row is found by its tokens, so whitespace and line breaks do not count, and it
-must occur exactly once in the file. A mutant that does not build, whose old text is not
-found exactly once, whose test cannot be collected or which runs past the wall-clock
-limit is not killed. Before the mutants,
-each mapped test is run once on an unmodified copy, and the mutants of a test that
-fails there are not run. The exit status is non-zero when a selected row is neither
-killed nor marked equivalent or waived in the table.
+A snapshot of the tree is taken into <work>/source, and each parallel job copies it to
+<work>/job<n>. A job writes one row's fault into its copy, never into the tree it is run
+from, runs the row's test with the models built in <work>/job<n>/build, puts the line
+back and takes the next row. The rows of one job thus share one copy, and ccache, when
+it is installed, compiles only the objects that the fault changed. A failing test kills
+the mutant (the testbench's cycle watchdog counts, as a failed check). The old text of a
+row is found by its tokens, so whitespace and line breaks do not count, and it must occur
+exactly once in the file. A mutant that does not build, whose old text is not found
+exactly once, whose test cannot be collected or which runs past the wall-clock limit is
+not killed. Before the mutants, each test file's mapped tests are run once on the
+unmodified copy, and the mutants of a test that fails there are not run. The exit
+status is non-zero when a selected row is neither killed nor marked equivalent or
+waived in the table.
 """
 
 import argparse
@@ -175,18 +177,6 @@ def mutated_text(text, row):
     return result, first_line, old_text, new_text
 
 
-def apply(copy, row):
-    """Writes the fault into the copy; False when the old text is not found exactly once."""
-    path = copy / row["file"]
-    if not path.exists():
-        return False
-    placed = mutated_text(path.read_text(), row)
-    if placed is None:
-        return False
-    path.write_text(placed[0])
-    return True
-
-
 def model_built(build_dir, since):
     """True when a Verilator executable was linked under build_dir after since."""
     for makefile in build_dir.rglob("Vtop.mk"):
@@ -200,9 +190,11 @@ def model_built(build_dir, since):
 def run_tests(copy, tests, log, timeout, python, extra_env):
     """({test: outcome}, seconds) of one pytest run; outcome is passed, failed, no build, timeout or error."""
     env = dict(os.environ, MXU_BUILD_DIR=str(copy / "build"), PYTHONDONTWRITEBYTECODE="1", **extra_env)
+    env.update(settings(tests[0]))
     report = log.with_suffix(".xml")
     report.unlink(missing_ok=True)
-    command = [python, "-m", "pytest", "-q", "-s", "-p", "no:cacheprovider", f"--junitxml={report}", *tests]
+    command = [python, "-m", "pytest", "-q", "-s", "-p", "no:cacheprovider", f"--junitxml={report}",
+               *(node(test) for test in tests)]
     started = time.time()
     with log.open("w") as out:
         out.write(" ".join(command) + "\n")
@@ -232,6 +224,20 @@ def run_tests(copy, tests, log, timeout, python, extra_env):
     return {test: "failed" if short(test) in failing else "passed" for test in tests}, seconds
 
 
+def settings(test):
+    """The NAME=VALUE words in front of a row's test, the environment of its run."""
+    return dict(word.split("=", 1) for word in test.split()[:-1])
+
+
+def node(test):
+    return test.split()[-1]
+
+
+def test_file(test):
+    """The settings and file of a test, which share one baseline run and one build."""
+    return test.split("::")[0]
+
+
 def short(test):
     return test.split("::")[-1]
 
@@ -251,12 +257,14 @@ def main():
     parser.add_argument("--relocate", action="store_true",
                         help="move each found row's line number, old and new text to the current file")
     parser.add_argument("--record", action="store_true", help="write the results into the status column")
-    parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
+    parser.add_argument("--keep", action="store_true", help="keep the copies and their builds")
+    parser.add_argument("--no-ccache", action="store_true", help="compile every model in full")
     parser.add_argument("--env", action="append", default=[], metavar="NAME=VALUE",
                         help="extra environment for the test runs")
     parser.add_argument("--python", default=sys.executable)
     args = parser.parse_args()
 
+    started = time.time()
     rows = read_table(args.table)
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
@@ -305,49 +313,89 @@ def main():
         if row["status"].startswith(SETTLED) and row["id"] not in results:
             results[row["id"]] = row["status"]
 
-    # baselines first in the queue, so that a mutant waiting for its own never blocks them;
-    # the tests of one file share one copy and one model build
+    # the tests of one file share one baseline run and one model build
     groups = {}
     for row in pending:
-        tests_of_file = groups.setdefault(row["test"].split("::")[0], [])
+        tests_of_file = groups.setdefault(test_file(row["test"]), [])
         if row["test"] not in tests_of_file:
             tests_of_file.append(row["test"])
 
-    def run_baseline(number, tests):
+    # ccache serves the objects that a one-line fault leaves unchanged; the generated C++
+    # holds the source paths, so each job keeps one copy and runs its rows one after another
+    environment = dict(extra_env)
+    if shutil.which("ccache") and not args.no_ccache:
+        environment.update(OBJCACHE="ccache", CCACHE_DIR=str(work / "ccache"), CCACHE_MAXSIZE="8G",
+                           CCACHE_NOHASHDIR="1")
+    else:
+        say("ccache not used: every mutant compiles its model in full")
+
+    baseline = {name: concurrent.futures.Future() for name in groups}
+    queue = [("baseline", name) for name in sorted(groups)] + [("mutant", row) for row in pending]
+    queue_lock = threading.Lock()
+
+    def next_job(built):
+        """The next baseline, else the next row whose model the job has built, else the next row."""
+        with queue_lock:
+            if not queue:
+                return None
+            if queue[0][0] == "mutant":
+                for index, (_, row) in enumerate(queue):
+                    if test_file(row["test"]) in built:
+                        return queue.pop(index)
+            return queue.pop(0)
+
+    def run_baseline(copy, name):
+        tests = groups[name]
         if args.no_baseline:
             return {test: "passed" for test in tests}
-        copy = work / f"baseline{number}"
-        make_copy(source, copy)
-        outcomes, took = run_tests(copy, tests, work / f"baseline{number}.log", args.timeout * len(tests),
-                                   args.python, extra_env)
+        log = work / ("baseline-" + re.sub(r"[^\w.-]+", "_", name) + ".log")
+        outcomes, took = run_tests(copy, tests, log, args.timeout * len(tests), args.python, environment)
         for test in tests:
             say(f"baseline {short(test)}: {outcomes[test]} ({took:.0f} s for {len(tests)} tests)")
-        if all(outcome == "passed" for outcome in outcomes.values()) and not args.keep:
-            shutil.rmtree(copy, ignore_errors=True)
         return outcomes
 
-    def run_mutant(row):
-        if baseline[row["test"].split("::")[0]].result()[row["test"]] != "passed":
-            return row["id"], BASELINE_FAILS, 0.0
-        copy = work / row["id"]
-        make_copy(source, copy)
-        if not apply(copy, row):
-            return row["id"], LINE_GONE, 0.0
-        outcomes, took = run_tests(copy, [row["test"]], work / f"{row['id']}.log", args.timeout, args.python,
-                                   extra_env)
+    def run_mutant(copy, row):
+        if baseline[test_file(row["test"])].result()[row["test"]] != "passed":
+            return BASELINE_FAILS, 0.0
+        path = copy / row["file"]
+        original = path.read_text()
+        placed = mutated_text(original, row)
+        if placed is None:
+            return LINE_GONE, 0.0
+        path.write_text(placed[0])
+        try:
+            outcomes, took = run_tests(copy, [row["test"]], work / f"{row['id']}.log", args.timeout,
+                                       args.python, environment)
+        finally:
+            path.write_text(original)
         outcome = outcomes[row["test"]]
         result = {"failed": KILLED, "passed": SURVIVED, "error": NOT_RUN}.get(outcome, outcome)
-        say(f"{row['id']} {row['file']}:{row['line']} {short(row['test'])}: {result} in {took:.0f} s")
-        if result == KILLED and not args.keep:
+        say(f"{row['id']} {row['file']}:{placed[1]} {short(row['test'])}: {result} in {took:.0f} s")
+        return result, took
+
+    def worker(number):
+        copy = work / f"job{number}"
+        make_copy(source, copy)
+        built = set()
+        while (job := next_job(built)) is not None:
+            kind, item = job
+            if kind == "baseline":
+                try:
+                    baseline[item].set_result(run_baseline(copy, item))
+                except BaseException as error:
+                    baseline[item].set_exception(error)
+                    raise
+                built.add(item)
+            else:
+                results[item["id"]], seconds[item["id"]] = run_mutant(copy, item)
+                built.add(test_file(item["test"]))
+        if not args.keep:
             shutil.rmtree(copy, ignore_errors=True)
-        return row["id"], result, took
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = {name: pool.submit(run_baseline, number, tests)
-                    for number, (name, tests) in enumerate(sorted(groups.items()))}
-        for identifier, result, took in pool.map(run_mutant, pending):
-            results[identifier] = result
-            seconds[identifier] = took
+        for job in [pool.submit(worker, number) for number in range(max(1, args.jobs))]:
+            job.result()
+    print(f"total {time.time() - started:.0f} s on {args.jobs} jobs")
 
     # summary
     print()
