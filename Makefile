@@ -65,7 +65,8 @@ coverage-tests: venv
 
 # every row of dv/mutants/mutants.tsv against its own test, the top-level rows on the
 # ROWS = 2 build of the top testbench
-MUTANT_JOBS ?= 3
+# three jobs, or one per core on a smaller machine
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 3 ? n : 3)))
 mutants: venv
 	nice $(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) --env MXU_TOP_ROWS=2
 
