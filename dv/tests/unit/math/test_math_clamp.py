@@ -1,0 +1,81 @@
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+DV = Path(__file__).resolve().parents[3]
+if str(DV) not in sys.path:
+    sys.path.insert(0, str(DV))
+
+import cocotb  # noqa: E402
+from tests.unit.math.test_math_array import (ACC_FP16, ELWADD, FP16, Instruction, Stimulus,  # noqa: E402
+                                             arith, start)
+
+ROUNDS = 64
+TOP_EXPONENT = 31
+
+
+def fp16_slots(sign, exponent, mantissa):
+    return ((sign << 15) | (exponent << 10) | mantissa) << 16
+
+
+@cocotb.test()
+async def forwarded_fp16_clamp(dut):
+    """ELWADD pairs into one FP16 block in consecutive cycles, the first rounding up to 2^16."""
+    started = time.perf_counter()
+    bench = await start(dut, 81)
+    bench.forward = True
+    stim = Stimulus(bench.rows, 82)
+    rng = stim.rng
+    shape = (bench.rows, 16)
+    zeros = np.zeros(shape, dtype=np.int64)
+
+    # dst within a few ulps of the fp16 maximum plus a of 8 to 32, so about half of the sums
+    # round up into exponent 31 and the rest stay below it
+    firsts = []
+    instructions = []
+    for _ in range(ROUNDS):
+        half, block = stim.addr()
+        a_tile, _, _ = stim.filler(FP16)
+        preload = fp16_slots(rng.integers(0, 2, shape), 30, rng.integers(1008, 1024, shape))
+        signs = (preload >> 31) & 1
+        a_elw = arith.make_operand(signs, rng.integers(0, 1024, shape), rng.integers(18, 21, shape))
+        first = Instruction(ELWADD, FP16, ACC_FP16, 0, 0, half, block, a_tile, zeros, a_elw,
+                            label="rounds up to exponent 31", preload=preload)
+        second = Instruction(ELWADD, FP16, ACC_FP16, 0, 0, half, block, a_tile, zeros, zeros,
+                             label="adds zero to the forwarded sum")
+        firsts.append(first)
+        instructions += [first, second]
+    bench.submit(instructions)
+    await bench.run()
+    bench.check_completed()
+
+    # the stimulus must reach the case it is for
+    reached = 0
+    for first in firsts:
+        if first.model is None:
+            bench.fail(f"instruction {first.index} has no model result")
+            continue
+        exponent = (first.model.slots >> 26) & 0x1F
+        reached += int(np.count_nonzero(exponent == TOP_EXPONENT))
+    dut._log.info(f"forwarded_fp16_clamp: {reached} datums rounded into exponent {TOP_EXPONENT} and fed forward")
+    if reached < 100:
+        bench.fail(f"forwarded_fp16_clamp stimulus: only {reached} datums reach exponent {TOP_EXPONENT}")
+    bench.finish("forwarded_fp16_clamp", started)
+
+
+# pytest entry point, on the build of the math array tests
+
+def test_math_forwarded_clamp():
+    from mxu_runner import BUILD_ROOT, read_filelist, run
+
+    run_dir = BUILD_ROOT / "math_array_r8_clamp"
+    run_dir.mkdir(parents=True, exist_ok=True)
+    run(toplevel="mxu_math_array",
+        sources=read_filelist("math/math.f"),
+        test_module="tests.unit.math.test_math_clamp",
+        test_dir=run_dir,
+        build_name="math_array_r8",
+        parameters={"ROWS": 8},
+        testcase=["forwarded_fp16_clamp"])
