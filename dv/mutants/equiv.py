@@ -76,10 +76,18 @@ def prove(row, work, timeout, jobs):
     if path not in gold:
         raise SystemExit(f"{row['file']} is not in rtl/mxu.f")
 
+    # the signal the faulty line assigns differs by construction, so it is no match point;
+    # its readers are compared instead (a port is always compared)
+    target = re.match(r"\s*(?:assign\s+)?([A-Za-z_]\w*)", row["old"])
+    unmatched = ""
+    if target and not target.group(1).endswith("_o"):
+        unmatched = f"[match {module}]\ngold-nomatch {target.group(1)}\ngate-nomatch {target.group(1)}\n\n"
+
     config = folder / "equiv.eqy"
     config.write_text(
         "[gold]\n" + design_script(gold, module) + "\n"
         "[gate]\n" + design_script(gate, module) + "\n"
+        + unmatched +
         "[strategy sat]\n"
         "use sat\n"
         "depth 5\n\n"
