@@ -31,16 +31,18 @@ async def forwarded_fp16_clamp(dut):
     shape = (bench.rows, 16)
     zeros = np.zeros(shape, dtype=np.int64)
 
-    # dst within a few ulps of the fp16 maximum plus a of 8 to 32, so about half of the sums
-    # round up into exponent 31 and the rest stay below it
+    # dst at the largest exponent-30 value, 65504, plus a of 16 to 32 gives sums from 65520 to
+    # 65536, which round up into exponent 31; every other round keeps a few below it
     firsts = []
     instructions = []
-    for _ in range(ROUNDS):
+    for round_index in range(ROUNDS):
         half, block = stim.addr()
         a_tile, _, _ = stim.filler(FP16)
-        preload = fp16_slots(rng.integers(0, 2, shape), 30, rng.integers(1008, 1024, shape))
+        top = round_index % 4 != 3
+        mantissa = np.full(shape, 1023) if top else rng.integers(1000, 1023, shape)
+        preload = fp16_slots(rng.integers(0, 2, shape), 30, mantissa)
         signs = (preload >> 31) & 1
-        a_elw = arith.make_operand(signs, rng.integers(0, 1024, shape), rng.integers(18, 21, shape))
+        a_elw = arith.make_operand(signs, rng.integers(0, 1024, shape), np.full(shape, 19))
         first = Instruction(ELWADD, FP16, ACC_FP16, 0, 0, half, block, a_tile, zeros, a_elw,
                             label="rounds up to exponent 31", preload=preload)
         second = Instruction(ELWADD, FP16, ACC_FP16, 0, 0, half, block, a_tile, zeros, zeros,
@@ -59,8 +61,9 @@ async def forwarded_fp16_clamp(dut):
             continue
         exponent = (first.model.slots >> 26) & 0x1F
         reached += int(np.count_nonzero(exponent == TOP_EXPONENT))
-    dut._log.info(f"forwarded_fp16_clamp: {reached} datums rounded into exponent {TOP_EXPONENT} and fed forward")
-    if reached < 100:
+    dut._log.info(f"forwarded_fp16_clamp: {reached} datums rounded into exponent {TOP_EXPONENT} and fed forward, "
+                  f"{bench.forward_reads} accumulator reads")
+    if reached < 1000:
         bench.fail(f"forwarded_fp16_clamp stimulus: only {reached} datums reach exponent {TOP_EXPONENT}")
     bench.finish("forwarded_fp16_clamp", started)
 
