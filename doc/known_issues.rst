@@ -22,13 +22,13 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Unpack step gap
      - Each unpacker spends one idle cycle per K step, because the free flag of its next region is one cycle stale after a step_done pulse.
    * - CI run time
-     - ``make elab`` takes about five minutes, because read_slang elaborates the engine flattened, and the ROWS = 8 Verilator builds of mxu_math_array and mxu_top take several minutes each. CI runs lint, elab, formal and the coverage run of the tests side by side, then the mutants, and exceeds the ten and thirty minute aims.
+     - The whole of ``.ci/run`` has not been timed. Its stages were timed apart on the shared machine under heavy load (Verification chapter, CI run time), and the 8-core and 2-core runs are still to be made. The model builds take their job count from os.cpu_count(), which counts every core of the machine even under ``taskset``, so a 2-core run compiles with more jobs than it has cores.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Coverage of the whole RTL not confirmed
      - The 90% line and branch target was measured only on the unit tests (mxu_cmd, mxu_spad, mxu_math_array). The run of every test with coverage, top level included, is in CI (``make ci``), which prints the figures. A figure below the target is reported there without failing CI until it has been confirmed and closed. The lanes and combiners (rtl/math) are left out of the coverage builds, because Verilator instruments each of their 384 instances separately and the model then takes far too long to compile. Their figure, 91.3% line and 96.1% branch, comes from one instrumented run of the math array testbench, and CI reports them as not measured.
-   * - Mutants of the units tested only at the top level are not in CI
-     - The table holds 30 rows. The rows of mxu_cmd, mxu_spad and the math units run in CI against their unit tests. The rows of mxu_csr, mxu_dma, mxu_unpack, mxu_pack, mxu_srcrf, mxu_seq and mxu_acc map to top-level tests, whose model takes several minutes to build per mutant, and had not all been run when this list was written. Row M018 is waived: it changes only the text of an elaboration-time error message. Row M005 survived the math array tests, forwarding_chains included: it moves by one the threshold at which a forwarded FP16 result is taken as clamped, and no test hits that boundary. It is waived until a directed forwarding test at the FP16 clamp is written.
+   * - Mutant rows open
+     - Rows M007, M012 and M017 survive their tests and are equivalent by inspection, but their eqy proofs did not finish, so ``make mutants`` fails on them. Row M005 survives the math array tests and the directed forwarded-clamp test, and keeps its waiver until a test kills it or a proof shows it equivalent. Rows M013 and M018 are waived, with their reasons in the Mutation testing chapter. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
    * - Full-engine synthesis and unit layouts
      - ``make synth`` (the whole engine at ROWS = 8) and ``make pnr`` (unit layouts at ROWS = 2) have not produced a complete result. The runs that exist are in the Physical design chapter.
    * - Whole-engine timing of the control path

@@ -115,83 +115,213 @@ The summary ends with the line ``N passed, M failed``, in which passed counts th
 Results
 -------
 
-The rows of cmd, spad and math were run against the tests ``test_cmd``, ``test_spad`` and ``test_math_array_r8``, three at a time. All three tests passed on the unmodified copy. The top-level rows were not run, because the top-level tests did not yet pass on the unmodified design.
+Every row was run with ``run.py`` on the shared machine, the unit rows two at a time and the top-level rows three at a time, each against the test that its row named when it was drawn. Every mapped test passed on the unmodified copy. 21 rows were killed and 7 survived, and M005 and M018 were not run, being waived. Of the survivors, M003 and M027 are killed by new tests, which their rows now name, M021 is proved equivalent, M013 is waived, and M007, M012 and M017 are open. M005 survived a new directed test as well and keeps its waiver until it is killed or proved equivalent. ``make mutants`` fails while a row is open.
 
-.. list-table:: Unit rows
+.. list-table:: Results of the 30 rows
    :header-rows: 1
-   :widths: 10 10 12 18 50
+   :widths: 8 8 10 26 14 34
 
    * - Id
      - Unit
      - Class
+     - Test
      - Result
      - Note
    * - M001
      - cmd
      - datapath
+     - test_cmd
      - killed
-     - semaphore values wrong from cycle 0
+     - 
    * - M002
      - cmd
      - datapath
+     - test_cmd
      - killed
-     - queue room one too high
+     - 
+   * - M003
+     - dma
+     - control
+     - test_store_aw_stall
+     - killed
+     - survived test_dma_errors, whose stores never queue a burst behind a stalled address
    * - M004
      - cmd
      - control
+     - test_cmd
      - killed
-     - start without ready
-   * - M023
-     - cmd
-     - control
-     - killed
-     - every push refused as an illegal opcode
-   * - M024
-     - cmd
-     - control
-     - killed
-     - start withheld without a semaphore wait
-   * - M029
-     - cmd
-     - control
-     - killed
-     - MATH with m_count 8 refused
-   * - M018
-     - spad
-     - datapath
-     - survived
-     - equivalent, see below
-   * - M022
-     - spad
-     - control
-     - killed
-     - unpacker A slot valid taken from the next slot
+     - 
    * - M005
      - math
      - datapath
-     - survived
-     - forwarding at distance 1 not exercised
+     - test_math_array_r8
+     - waived
+     - open, see below
    * - M006
      - math
      - datapath
+     - test_math_array_r8
      - killed
-     - lane sums misaligned for FP32 accumulators
+     - 
+   * - M007
+     - pack
+     - datapath
+     - test_gemm_random
+     - survived
+     - open: every field of acc_rd_o is assigned after the default
    * - M008
      - math
      - datapath
-     - survived
-     - forwarding at distance 1 not exercised
+     - test_math_array_r8
+     - killed
+     - by forwarding_chains
+   * - M009
+     - srcrf
+     - datapath
+     - test_gemm_random
+     - killed
+     - 
    * - M010
      - math
      - datapath
+     - test_math_array_r8
      - killed
-     - operand format taken from the wrong stage
+     - 
+   * - M011
+     - pack
+     - control
+     - test_formats
+     - killed
+     - ROWS = 8 build
+   * - M012
+     - unpack
+     - datapath
+     - test_gemm_random
+     - survived
+     - open: the default of a loop variable that is read only after it is assigned
+   * - M013
+     - csr
+     - datapath
+     - test_registers
+     - waived
+     - see below
+   * - M014
+     - pack
+     - datapath
+     - test_formats
+     - killed
+     - ROWS = 8 build
+   * - M015
+     - srcrf
+     - datapath
+     - test_gemm_random
+     - killed
+     - 
+   * - M016
+     - srcrf
+     - control
+     - test_gemm_random
+     - killed
+     - 
+   * - M017
+     - pack
+     - control
+     - test_gemm_random
+     - survived
+     - open: 4 - a and 4 + a are zero together in three bits, and ring_free is only compared with zero
+   * - M018
+     - spad
+     - datapath
+     - test_spad
+     - waived
+     - see below
+   * - M019
+     - unpack
+     - control
+     - test_gemm_random
+     - killed
+     - 
    * - M020
      - math
      - datapath
-     - survived
-     - forwarding at distance 1 not exercised
+     - test_math_array_r8
+     - killed
+     - by forwarding_chains
+   * - M021
+     - dma
+     - datapath
+     - test_dma_errors
+     - equivalent
+     - every field of r_beat is assigned after the default (two granules)
+   * - M022
+     - spad
+     - control
+     - test_spad
+     - killed
+     - 
+   * - M023
+     - cmd
+     - control
+     - test_cmd
+     - killed
+     - 
+   * - M024
+     - cmd
+     - control
+     - test_cmd
+     - killed
+     - 
+   * - M025
+     - seq
+     - control
+     - test_registers
+     - killed
+     - 
+   * - M026
+     - dma
+     - control
+     - test_dma_errors
+     - killed
+     - 
+   * - M027
+     - unpack
+     - control
+     - test_fp8_scaled_steps
+     - killed
+     - survived test_gemm_random, which has no FP8 input, the only format that reads a scale position
+   * - M028
+     - dma
+     - control
+     - test_dma_errors
+     - killed
+     - 
+   * - M029
+     - cmd
+     - control
+     - test_cmd
+     - killed
+     - 
+   * - M030
+     - dma
+     - control
+     - test_dma_errors
+     - killed
+     - 
 
-M018 changes an argument of the ``$error`` message in the elaboration check of ROWS_PER_BANK. The check's generate block is not elaborated for a legal depth, so the mutated text never reaches the design, and the elaborated netlists of mxu_spad with and without the fault are identical apart from source locations.
+Survivors
+---------
 
-M005, M008 and M020 lie in the combiner's distance-1 forwarding path (mxu_combine_accum), which takes the previous result of the same block before it is rounded. The math array testbench holds every instruction until the previous write to its block has landed, as the first-release sequencer does, so that path never runs in the unit test. A test that issues the next instruction to the same block in the following cycle is needed. It kills M005 with an FP16 result that rounds up into exponent 31 (ELWADD, FP16 operands and accumulator, a = 16.0, b = 0, Dst 0x7BFF0000, giving 0x7C000000) followed in the next cycle by ELWADD of zeros to the same block, which must leave 0x7C000000. It kills M020 with 1.0 + 2^-24 in an FP32 accumulator (Dst 0x3F800000, ELWADD a = 2^-24, b = 0, giving 0x3F800001 by ties away) followed in the next cycle by ELWADD of zeros to the same block, which must leave 0x3F800001. M008 puts a wrong exponent on every forwarded Dst that lies above the lane exponent, so the second of these pairs also kills it.
+``dv/mutants/equiv.py ID ...`` proves with eqy that a row's fault leaves its module unchanged. It reads the module with and without the fault (SYNTHESIS defined, default parameters, the instances below it as black boxes), and eqy splits the pair into partitions at the matched registers and proves each with SAT. A row counts as equivalent only when eqy proves every partition. As a check of the flow, the killed row M030 was run through it too and was not proved.
+
+The new tests are these:
+
+* ``dv/tests/top/test_axi_stall.py`` stores several multi-burst commands while the AXI address channels are stalled in most cycles, so that a burst waits behind an address held valid. A monitor fails when AWVALID or ARVALID drops, or the address, length, size or burst changes, before the handshake, and the stored data are compared with the model. It kills M003, which loads the next burst over a held address.
+* ``dv/tests/top/test_fp8_steps.py`` runs FP8 GEMMs of two to four K steps and two to four tiles, with a distinct scale byte for every position, and compares the results with the model. It kills M027, which reads the scales of every step after the first from the wrong position.
+* ``dv/tests/unit/math/test_math_clamp.py`` issues 64 pairs of ELWADD into FP16 blocks in consecutive cycles. In three of every four pairs the first adds 16 to 32 to a Dst of 65504, the largest value of exponent 30, so that every sum rounds up into exponent 31, and in the fourth the Dst is a little lower and the sums stay below. The second of each pair adds zero to the forwarded sum. Every result is compared with the model, and the test fails when fewer than 1000 sums reach exponent 31. It was written for M005, which moves the clamp threshold of a forwarded FP16 sum that rounds up by one binade, but M005 survived it with 6137 such sums, every result equal to the model. The test stays in the suite, because it checks that case.
+
+M007, M012 and M017 are equivalent by the reasons in the table, but no proof has finished. eqy split mxu_pack and mxu_unpacker into several thousand partitions and did not finish within its 30-minute limit on the shared machine. A run of Yosys's equiv_make, equiv_simple and equiv_induct on the same pair of modules, which needs no partitions, was started and had not finished either when this chapter was written.
+
+The two waived rows are these:
+
+* M018 changes an argument of the ``$error`` message in the elaboration check of ROWS_PER_BANK. The check's generate block is not elaborated for a legal depth, so the mutated text never reaches a legal design.
+* M013 changes the reset value of prdata_q in mxu_csr. prdata_q and pready_q are loaded at the same clock edges, and pready_q resets to 0, so the reset value of prdata_q is on PRDATA only while PREADY is low. A requester samples PRDATA only with PREADY high, so no read returns the fault. An equivalence check does not apply, because the register's reset value differs.

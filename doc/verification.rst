@@ -107,6 +107,67 @@ The report fails below 90% line or 90% branch coverage for the whole RTL. It als
 
 Exclusions are kept in dv/coverage_exclusions.txt, one a line: a path glob from the repository root, optionally followed by ``:line``, ``:first-last`` or ``:/regex/`` on the source line, then the reason. An entry without a reason is rejected. The file holds no exclusion at present.
 
+CI run time
+-----------
+
+``.ci/run`` installs the system packages and the Python environment and runs ``make ci``. Its five stages do not depend on one another, so make runs them side by side, and each appends its wall-clock and processor seconds to build/ci-times.txt. The coverage report follows once all five have passed. The targets are ten minutes for lint, tests and elab and thirty minutes for the whole of ``.ci/run`` on the 8-core machine. A machine with 2 cores must finish well inside 120 minutes, because a run past that never lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - What keeps it short
+   * - lint
+     - The format check and Verilator and slang at ROWS = 8 and 2 are five make targets that run in parallel.
+   * - elab
+     - One Yosys run reads the full design at ROWS = 8. It needs about 5 GB of memory.
+   * - formal
+     - The three SymbiYosys jobs, one after another (see above).
+   * - tests
+     - Every testbench runs in a pytest process of its own with coverage on, so the model builds overlap. The tests of one Verilator configuration share its build.
+   * - mutants
+     - Each mutant needs a Verilator build of its own. Three jobs each keep one copy of the tree, so ccache recompiles only the objects that the fault changes, and the top-level rows use the ROWS = 2 build (:doc:`mutants`).
+
+The times below were taken on the shared 8-core machine while other builds and layout runs kept its load average between 50 and 70, so the wall-clock figures are rough and only the processor seconds carry over to another machine. The 8-core and 2-core columns are measured after the landings are merged, on a quiet machine, with this command (``taskset -c 0,1`` in front of ``.ci/run`` for the 2-core run)::
+
+   rm -rf build && /usr/bin/time -f "ci %e s wall" .ci/run > ci.log 2>&1; tail -n 1 ci.log; cat build/ci-times.txt
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 24 24
+
+   * - Stage
+     - Shared machine, wall (processor)
+     - 8 cores, wall
+     - 2 cores, wall
+   * - lint
+     - 516 s (126 s), and 795 s (132 s) with the five steps one after another
+     - not measured yet
+     - not measured yet
+   * - elab
+     - 603 s (159 s)
+     - not measured yet
+     - not measured yet
+   * - formal
+     - 1009 s (184 s)
+     - not measured yet
+     - not measured yet
+   * - tests
+     - not measured as a whole
+     - not measured yet
+     - not measured yet
+   * - mutants
+     - not measured as a whole
+     - not measured yet
+     - not measured yet
+   * - .ci/run
+     - not measured
+     - not measured yet
+     - not measured yet
+
+The tests and mutants stages were not run whole on the shared machine, because the whole test suite was not to be run there. Their parts were. The three top-level tests that the mutants use took 838 s (648 s) with the ROWS = 2 build of the top testbench included, and each test ran for 2 to 14 s of that. With the build in place a top-level mutant took 100 to 220 s. The unit rows took 1318 s on two jobs and the top-level rows 2314 s on three jobs, with the drawn tests and before the jobs kept to the builds they had made.
+
 Results
 -------
 
@@ -165,4 +226,4 @@ All four cover properties in these units were hit. Nineteen files of the shipped
 Not run
 -------
 
-The top-level testbench (dv/tests/top) was not run, with or without coverage, so the whole-RTL coverage target has not been measured. The mutant flow was not run.
+The top-level testbench (dv/tests/top) was not run, with or without coverage, so the whole-RTL coverage target has not been measured. The mutant flow ran each of its tests once on the unmodified design before the mutants, top-level tests included, without coverage (Mutation testing chapter).
