@@ -311,7 +311,7 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
 Survivors
 ---------
 
-``dv/mutants/equiv.py ID ...`` proves with eqy that a row's fault leaves its module unchanged. It reads the module with and without the fault (SYNTHESIS defined, default parameters, the instances below it as black boxes), and eqy splits the pair into partitions at the matched registers and proves each with SAT. A row counts as equivalent only when eqy proves every partition. As a check of the flow, the killed row M030 was run through it too and was not proved.
+``dv/mutants/equiv.py ID ...`` proves with eqy that a row's fault leaves its module unchanged. The signal that the faulty line assigns differs by construction, so it is not a match point, and its readers are compared instead. It reads the module with and without the fault (SYNTHESIS defined, default parameters, the instances below it as black boxes), and eqy splits the pair into partitions at the matched registers and proves each with SAT. A row counts as equivalent only when eqy proves every partition. As a check of the flow, the killed row M030 was run through it too and was not proved.
 
 The new tests are these:
 
@@ -319,7 +319,7 @@ The new tests are these:
 * ``dv/tests/top/test_fp8_steps.py`` runs FP8 GEMMs of two to four K steps and two to four tiles, with a distinct scale byte for every position, and compares the results with the model. It kills M027, which reads the scales of every step after the first from the wrong position.
 * ``dv/tests/unit/math/test_math_clamp.py`` issues 64 pairs of ELWADD into FP16 blocks in consecutive cycles. In three of every four pairs the first adds 16 to 32 to a Dst of 65504, the largest value of exponent 30, so that every sum rounds up into exponent 31, and in the fourth the Dst is a little lower and the sums stay below. The second of each pair adds zero to the forwarded sum. Every result is compared with the model, and the test fails when fewer than 1000 sums reach exponent 31. It was written for M005, which moves the clamp threshold of a forwarded FP16 sum that rounds up by one binade, but M005 survived it with 6137 such sums, every result equal to the model. The test stays in the suite, because it checks that case.
 
-M007, M012 and M017 are equivalent by the reasons in the table, but no proof has finished. eqy split mxu_pack and mxu_unpacker into several thousand partitions and did not finish within its 30-minute limit on the shared machine. A run of Yosys's equiv_make, equiv_simple and equiv_induct on the same pair of modules, which needs no partitions, was started and had not finished either when this chapter was written.
+M007, M012 and M017 are equivalent by the reasons in the table, but no proof has finished. eqy split mxu_pack and mxu_unpacker into several thousand partitions and did not finish within its 30-minute limit on the shared machine. ``equiv.py --passes`` proves the same pair with Yosys's equiv_make, equiv_simple and equiv_induct instead, without partitions. After 25 minutes it had proved 5,300 of the 38,374 matched signals of mxu_pack and 6,300 of the 18,918 of mxu_unpacker, and the runs were stopped. For M005 it proved every signal of mxu_combine_accum except the clamp flag of the forwarded Dst and the special-value flag that follows it, so M005 is not shown equivalent either.
 
 The two waived rows are these:
 

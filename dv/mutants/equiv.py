@@ -55,7 +55,7 @@ def design_script(sources, module):
             "memory_map\nopt_clean\n")
 
 
-def prove(row, work, timeout, jobs):
+def prove(row, work, timeout, jobs, passes=False):
     path = REPO / row["file"]
     original = path.read_text()
     placed = mutated_text(original, row)
@@ -83,6 +83,9 @@ def prove(row, work, timeout, jobs):
     if target and not target.group(1).endswith("_o"):
         unmatched = f"[match {module}]\ngold-nomatch {target.group(1)}\ngate-nomatch {target.group(1)}\n\n"
 
+    if passes:
+        return prove_with_passes(folder, module, gold, gate, target, timeout)
+
     config = folder / "equiv.eqy"
     config.write_text(
         "[gold]\n" + design_script(gold, module) + "\n"
@@ -109,6 +112,30 @@ def prove(row, work, timeout, jobs):
     return f"not proved ({module}, log {log})"
 
 
+def prove_with_passes(folder, module, gold, gate, target, timeout):
+    """The same pair proved by Yosys's equiv passes on the whole module, without partitions."""
+    blacklist = folder / "blacklist.txt"
+    blacklist.write_text(f"{target.group(1)}\n" if target and not target.group(1).endswith("_o") else "")
+
+    def side(sources, name):
+        return design_script(sources, module).replace("memory_map\n", "memory_map\nasync2sync\n") + f"rename {module} {name}\n"
+
+    script = folder / "equiv.ys"
+    script.write_text(side(gold, "gold") + "design -stash gold\n" + side(gate, "gate")
+                      + "design -copy-from gold -as gold gold\n"
+                      + f"equiv_make -blacklist {blacklist} gold gate equiv\n"
+                      + "hierarchy -top equiv\nequiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert\n")
+    log = folder / "equiv.log"
+    try:
+        code = subprocess.run(["yosys", "-ql", str(log), str(script)], cwd=folder, stdout=subprocess.DEVNULL,
+                              stderr=subprocess.STDOUT, timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return f"timeout ({module})"
+    if code == 0 and "Executing EQUIV_STATUS pass" in log.read_text():
+        return f"equivalent ({module}, equiv passes)"
+    return f"not proved ({module}, log {log})"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("ids", nargs="+")
@@ -116,6 +143,8 @@ def main():
     parser.add_argument("--work", type=Path, default=REPO / "build" / "equiv")
     parser.add_argument("--timeout", type=float, default=1800)
     parser.add_argument("--jobs", type=int, default=2, help="partitions proved in parallel")
+    parser.add_argument("--passes", action="store_true",
+                        help="prove with equiv_make, equiv_simple and equiv_induct instead of eqy's partitions")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in read_table(args.table)}
@@ -125,7 +154,7 @@ def main():
             print(f"{identifier}: no such row")
             failed += 1
             continue
-        result = prove(rows[identifier], args.work.resolve(), args.timeout, args.jobs)
+        result = prove(rows[identifier], args.work.resolve(), args.timeout, args.jobs, args.passes)
         print(f"{identifier} {rows[identifier]['file']}: {result}")
         failed += not result.startswith("equivalent")
     return 1 if failed else 0
