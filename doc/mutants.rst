@@ -74,7 +74,7 @@ The operator is picked from the fixed list below among those that apply to the l
    * - ternary_swap
      - the two arms of a ``?:`` swapped
 
-The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``. The test column was then set by hand for one row, M025, whose fault only shows in a performance counter that the register test reads after reset. The draw depends on the candidate lines at the time, so it is reproduced only from the RTL of the landing that committed the table.
+The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``. The test column was then set by hand for one row, M025, whose fault only shows in a performance counter that the register test reads after reset. Later it was set to the new test that kills a survivor (M003, M027), and the two test_formats rows (M011, M014) gained MXU_TOP_ROWS=8. The draw depends on the candidate lines at the time, so it is reproduced only from the RTL of the landing that committed the table.
 
 Running
 -------
@@ -132,13 +132,13 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - datapath
      - test_cmd
      - killed
-     - 
+     -
    * - M002
      - cmd
      - datapath
      - test_cmd
      - killed
-     - 
+     -
    * - M003
      - dma
      - control
@@ -150,7 +150,7 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - control
      - test_cmd
      - killed
-     - 
+     -
    * - M005
      - math
      - datapath
@@ -162,7 +162,7 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - datapath
      - test_math_array_r8
      - killed
-     - 
+     -
    * - M007
      - pack
      - datapath
@@ -180,13 +180,13 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - datapath
      - test_gemm_random
      - killed
-     - 
+     -
    * - M010
      - math
      - datapath
      - test_math_array_r8
      - killed
-     - 
+     -
    * - M011
      - pack
      - control
@@ -216,13 +216,13 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - datapath
      - test_gemm_random
      - killed
-     - 
+     -
    * - M016
      - srcrf
      - control
      - test_gemm_random
      - killed
-     - 
+     -
    * - M017
      - pack
      - control
@@ -240,7 +240,7 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - control
      - test_gemm_random
      - killed
-     - 
+     -
    * - M020
      - math
      - datapath
@@ -258,31 +258,31 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - control
      - test_spad
      - killed
-     - 
+     -
    * - M023
      - cmd
      - control
      - test_cmd
      - killed
-     - 
+     -
    * - M024
      - cmd
      - control
      - test_cmd
      - killed
-     - 
+     -
    * - M025
      - seq
      - control
      - test_registers
      - killed
-     - 
+     -
    * - M026
      - dma
      - control
      - test_dma_errors
      - killed
-     - 
+     -
    * - M027
      - unpack
      - control
@@ -294,19 +294,19 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - control
      - test_dma_errors
      - killed
-     - 
+     -
    * - M029
      - cmd
      - control
      - test_cmd
      - killed
-     - 
+     -
    * - M030
      - dma
      - control
      - test_dma_errors
      - killed
-     - 
+     -
 
 Survivors
 ---------
@@ -321,7 +321,7 @@ The new tests are these:
 
 M007, M012 and M017 are equivalent by the reasons in the table, but no proof has finished. eqy split mxu_pack and mxu_unpacker into several thousand partitions and did not finish within its 30-minute limit on the shared machine. ``equiv.py --passes`` proves the same pair with Yosys's equiv_make, equiv_simple and equiv_induct instead, without partitions. After 25 minutes it had proved 5,300 of the 38,374 matched signals of mxu_pack and 6,300 of the 18,918 of mxu_unpacker, and the runs were stopped. For M005 it proved every signal of mxu_combine_accum except the clamp flag of the forwarded Dst and the special-value flag that follows it, so M005 is not shown equivalent either.
 
-The two waived rows are these:
+Besides M005, whose waiver stays only until it is killed or proved equivalent, two rows are waived:
 
 * M018 changes an argument of the ``$error`` message in the elaboration check of ROWS_PER_BANK. The check's generate block is not elaborated for a legal depth, so the mutated text never reaches a legal design.
 * M013 changes the reset value of prdata_q in mxu_csr. prdata_q and pready_q are loaded at the same clock edges, and pready_q resets to 0, so the reset value of prdata_q is on PRDATA only while PREADY is low. A requester samples PRDATA only with PREADY high, so no read returns the fault. An equivalence check does not apply, because the register's reset value differs.
