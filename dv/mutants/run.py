@@ -1,19 +1,24 @@
 #!/usr/bin/env python3
-"""Runs the planted faults of mutants.tsv, each in its own copy of the repository.
+"""Runs the planted faults of mutants.tsv in copies of the repository.
 
-A snapshot of the tree is taken into <work>/source first. A row is applied to a copy of
-that snapshot under <work>/<id>/, never to the tree it is run from, and
-its mapped test is run there with the model built in <work>/<id>/build. A failing test
-kills the mutant (the testbench's cycle watchdog counts, as a failed check). A mutant
-that does not build, whose line no longer holds the old text, whose test cannot be
-collected or which runs past the wall-clock limit is not killed. Before the mutants,
-each mapped test is run once on an unmodified copy, and the mutants of a test that
-fails there are not run. The exit status is non-zero when a selected row is neither
-killed nor marked equivalent or waived in the table.
+A snapshot of the tree is taken into <work>/source, and each parallel job copies it to
+<work>/job<n>. A job writes one row's fault into its copy, never into the tree it is run
+from, runs the row's test with the models built in <work>/job<n>/build, puts the line
+back and takes the next row. The rows of one job thus share one copy, and ccache, when
+it is installed, compiles only the objects that the fault changed. A failing test kills
+the mutant (the testbench's cycle watchdog counts, as a failed check). The old text of a
+row is found by its tokens, so whitespace and line breaks do not count, and it must occur
+exactly once in the file. A mutant that does not build, whose old text is not found
+exactly once, whose test cannot be collected or which runs past the wall-clock limit is
+not killed. Before the mutants, each test file's mapped tests are run once on the
+unmodified copy, and the mutants of a test that fails there are not run. The exit
+status is non-zero when a selected row is neither killed nor marked equivalent or
+waived in the table.
 """
 
 import argparse
 import concurrent.futures
+import difflib
 import os
 import re
 import shutil
@@ -74,25 +79,102 @@ def write_status(path, results):
     path.write_text("\n".join(out) + "\n")
 
 
+def relocate(path, placed):
+    """Moves the line, old and new text of the found rows to the files as they are now.
+
+    Only the whitespace of the text changes, and a match that now spans several lines
+    keeps its text as drawn.
+    """
+    lines = path.read_text().splitlines()
+    out = [lines[0]]
+    for line in lines[1:]:
+        fields = dict(zip(COLUMNS, line.split("\t")))
+        if fields.get("id") in placed:
+            number, old, new = placed[fields["id"]]
+            fields["line"] = str(number)
+            if "\n" not in old and "\n" not in new:
+                fields["old"], fields["new"] = old, new
+            line = "\t".join(fields[column] for column in COLUMNS)
+        out.append(line)
+    path.write_text("\n".join(out) + "\n")
+
+
 def make_copy(source, target):
     if target.exists():
         shutil.rmtree(target)
     shutil.copytree(source, target, ignore=COPY_IGNORE, symlinks=True)
 
 
-def apply(copy, row):
-    """Writes the mutated line into the copy; False when the old text is not on the line."""
-    path = copy / row["file"]
-    if not path.exists():
-        return False
-    lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    path.write_text("\n".join(lines))
-    return True
+TOKEN = re.compile(r"""
+    (?P<skip>\s+|//[^\n]*|/\*.*?\*/)
+  | (?P<token>"(?:\\.|[^"\\])*"
+  | \d*\s*'[sS]?[bBoOdDhH]\s*[0-9a-fA-FxXzZ?_]+
+  | '[01xXzZ]
+  | [A-Za-z_$`][\w$]*
+  | \d[\d_]*(?:\.\d+)?
+  | <<<|>>>|<<=|>>=|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|\+:|-:|::|\*\*|->
+  | .)
+""", re.VERBOSE | re.DOTALL)
+
+
+def tokens(text):
+    """[(text, start, end)] of the tokens of text, without whitespace and comments."""
+    return [(match.group("token"), match.start(), match.end()) for match in TOKEN.finditer(text)
+            if match.group("token") is not None]
+
+
+def locate(text, old):
+    """(start, end) token span of the one place in text whose tokens are those of old, else None.
+
+    Whitespace and line breaks do not count, so a row still matches after the file is
+    reformatted. Two or more places count as none.
+    """
+    wanted = [token for token, _, _ in tokens(old)]
+    found = tokens(text)
+    words = [token for token, _, _ in found]
+    places = [index for index in range(len(words) - len(wanted) + 1)
+              if words[index:index + len(wanted)] == wanted] if wanted else []
+    if len(places) != 1:
+        return None
+    return places[0], places[0] + len(wanted)
+
+
+def mutated_text(text, row):
+    """(text with the row's fault, first line of the match, old text, new text), or None.
+
+    The fault is the token difference between the row's old and new text. It is written
+    into text in place of the differing tokens, so the formatting around it is kept.
+    """
+    span = locate(text, row["old"])
+    if span is None:
+        return None
+    found = tokens(text)[span[0]:span[1]]
+    old = tokens(row["old"])
+    new = tokens(row["new"])
+    matcher = difflib.SequenceMatcher(a=[t for t, _, _ in old], b=[t for t, _, _ in new], autojunk=False)
+
+    def bounds(items, first, last, whole):
+        start = items[first - 1][2] if first else whole[0]
+        end = items[last][1] if last < len(items) else whole[1]
+        return start, end
+
+    edits = []
+    for kind, a_first, a_last, b_first, b_last in matcher.get_opcodes():
+        if kind == "equal":
+            continue
+        text_start, text_end = bounds(found, a_first, a_last, (found[0][1], found[-1][2]))
+        new_start, new_end = bounds(new, b_first, b_last, (new[0][1], new[-1][2]))
+        edits.append((text_start, text_end, row["new"][new_start:new_end]))
+    result = text
+    for start, end, replacement in reversed(edits):
+        result = result[:start] + replacement + result[end:]
+    first_line = text.count("\n", 0, found[0][1]) + 1
+    old_text = text[found[0][1]:found[-1][2]]
+    shift = sum(len(replacement) - (end - start) for start, end, replacement in edits)
+    new_text = result[found[0][1]:found[-1][2] + shift]
+    if [t for t, _, _ in tokens(new_text)] != [t for t, _, _ in new]:
+        raise SystemExit(f"{row['id']}: the fault could not be placed token for token")
+    return result, first_line, old_text, new_text
 
 
 def model_built(build_dir, since):
@@ -108,9 +190,11 @@ def model_built(build_dir, since):
 def run_tests(copy, tests, log, timeout, python, extra_env):
     """({test: outcome}, seconds) of one pytest run; outcome is passed, failed, no build, timeout or error."""
     env = dict(os.environ, MXU_BUILD_DIR=str(copy / "build"), PYTHONDONTWRITEBYTECODE="1", **extra_env)
+    env.update(settings(tests[0]))
     report = log.with_suffix(".xml")
     report.unlink(missing_ok=True)
-    command = [python, "-m", "pytest", "-q", "-s", "-p", "no:cacheprovider", f"--junitxml={report}", *tests]
+    command = [python, "-m", "pytest", "-q", "-s", "-p", "no:cacheprovider", f"--junitxml={report}",
+               *(node(test) for test in tests)]
     started = time.time()
     with log.open("w") as out:
         out.write(" ".join(command) + "\n")
@@ -140,6 +224,20 @@ def run_tests(copy, tests, log, timeout, python, extra_env):
     return {test: "failed" if short(test) in failing else "passed" for test in tests}, seconds
 
 
+def settings(test):
+    """The NAME=VALUE words in front of a row's test, the environment of its run."""
+    return dict(word.split("=", 1) for word in test.split()[:-1])
+
+
+def node(test):
+    return test.split()[-1]
+
+
+def test_file(test):
+    """The settings and file of a test, which share one baseline run and one build."""
+    return test.split("::")[0]
+
+
 def short(test):
     return test.split("::")[-1]
 
@@ -156,13 +254,17 @@ def main():
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the run of each mapped test on the unmodified copy")
     parser.add_argument("--check", action="store_true", help="only check that every old text is on its line")
+    parser.add_argument("--relocate", action="store_true",
+                        help="move each found row's line number, old and new text to the current file")
     parser.add_argument("--record", action="store_true", help="write the results into the status column")
-    parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
+    parser.add_argument("--keep", action="store_true", help="keep the copies and their builds")
+    parser.add_argument("--no-ccache", action="store_true", help="compile every model in full")
     parser.add_argument("--env", action="append", default=[], metavar="NAME=VALUE",
                         help="extra environment for the test runs")
     parser.add_argument("--python", default=sys.executable)
     args = parser.parse_args()
 
+    started = time.time()
     rows = read_table(args.table)
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
@@ -185,15 +287,25 @@ def main():
     results = {}
     seconds = {}
     gone = []
+    placed = {}
     for row in rows:
-        text = (source / row["file"]).read_text().split("\n") if (source / row["file"]).exists() else []
-        index = int(row["line"]) - 1
-        if index >= len(text) or text[index].strip() != row["old"]:
+        path = source / row["file"]
+        place = mutated_text(path.read_text(), row) if path.exists() else None
+        if place is None:
             results[row["id"]] = LINE_GONE
             gone.append(row["id"])
-    if args.check:
+        else:
+            placed[row["id"]] = place[1:]
+    if args.check or args.relocate:
         for row in rows:
-            say(f"{row['id']} {results.get(row['id'], 'line present')}")
+            if row["id"] in placed:
+                line, old, new = placed[row["id"]]
+                moved = f" (recorded {row['line']})" if str(line) != row["line"] else ""
+                say(f"{row['id']} {row['file']}:{line}{moved}: {' '.join(old.split())}")
+            else:
+                say(f"{row['id']} {row['file']}: line gone")
+        if args.relocate:
+            relocate(args.table, placed)
         return 1 if gone else 0
 
     pending = [row for row in rows if row["id"] not in results and not row["status"].startswith(SETTLED)]
@@ -201,49 +313,89 @@ def main():
         if row["status"].startswith(SETTLED) and row["id"] not in results:
             results[row["id"]] = row["status"]
 
-    # baselines first in the queue, so that a mutant waiting for its own never blocks them;
-    # the tests of one file share one copy and one model build
+    # the tests of one file share one baseline run and one model build
     groups = {}
     for row in pending:
-        tests_of_file = groups.setdefault(row["test"].split("::")[0], [])
+        tests_of_file = groups.setdefault(test_file(row["test"]), [])
         if row["test"] not in tests_of_file:
             tests_of_file.append(row["test"])
 
-    def run_baseline(number, tests):
+    # ccache serves the objects that a one-line fault leaves unchanged; the generated C++
+    # holds the source paths, so each job keeps one copy and runs its rows one after another
+    environment = dict(extra_env)
+    if shutil.which("ccache") and not args.no_ccache:
+        environment.update(OBJCACHE="ccache", CCACHE_DIR=str(work / "ccache"), CCACHE_MAXSIZE="8G",
+                           CCACHE_NOHASHDIR="1")
+    else:
+        say("ccache not used: every mutant compiles its model in full")
+
+    baseline = {name: concurrent.futures.Future() for name in groups}
+    queue = [("baseline", name) for name in sorted(groups)] + [("mutant", row) for row in pending]
+    queue_lock = threading.Lock()
+
+    def next_job(built):
+        """The next baseline, else the next row whose model the job has built, else the next row."""
+        with queue_lock:
+            if not queue:
+                return None
+            if queue[0][0] == "mutant":
+                for index, (_, row) in enumerate(queue):
+                    if test_file(row["test"]) in built:
+                        return queue.pop(index)
+            return queue.pop(0)
+
+    def run_baseline(copy, name):
+        tests = groups[name]
         if args.no_baseline:
             return {test: "passed" for test in tests}
-        copy = work / f"baseline{number}"
-        make_copy(source, copy)
-        outcomes, took = run_tests(copy, tests, work / f"baseline{number}.log", args.timeout * len(tests),
-                                   args.python, extra_env)
+        log = work / ("baseline-" + re.sub(r"[^\w.-]+", "_", name) + ".log")
+        outcomes, took = run_tests(copy, tests, log, args.timeout * len(tests), args.python, environment)
         for test in tests:
             say(f"baseline {short(test)}: {outcomes[test]} ({took:.0f} s for {len(tests)} tests)")
-        if all(outcome == "passed" for outcome in outcomes.values()) and not args.keep:
-            shutil.rmtree(copy, ignore_errors=True)
         return outcomes
 
-    def run_mutant(row):
-        if baseline[row["test"].split("::")[0]].result()[row["test"]] != "passed":
-            return row["id"], BASELINE_FAILS, 0.0
-        copy = work / row["id"]
-        make_copy(source, copy)
-        if not apply(copy, row):
-            return row["id"], LINE_GONE, 0.0
-        outcomes, took = run_tests(copy, [row["test"]], work / f"{row['id']}.log", args.timeout, args.python,
-                                   extra_env)
+    def run_mutant(copy, row):
+        if baseline[test_file(row["test"])].result()[row["test"]] != "passed":
+            return BASELINE_FAILS, 0.0
+        path = copy / row["file"]
+        original = path.read_text()
+        placed = mutated_text(original, row)
+        if placed is None:
+            return LINE_GONE, 0.0
+        path.write_text(placed[0])
+        try:
+            outcomes, took = run_tests(copy, [row["test"]], work / f"{row['id']}.log", args.timeout,
+                                       args.python, environment)
+        finally:
+            path.write_text(original)
         outcome = outcomes[row["test"]]
         result = {"failed": KILLED, "passed": SURVIVED, "error": NOT_RUN}.get(outcome, outcome)
-        say(f"{row['id']} {row['file']}:{row['line']} {short(row['test'])}: {result} in {took:.0f} s")
-        if result == KILLED and not args.keep:
+        say(f"{row['id']} {row['file']}:{placed[1]} {short(row['test'])}: {result} in {took:.0f} s")
+        return result, took
+
+    def worker(number):
+        copy = work / f"job{number}"
+        make_copy(source, copy)
+        built = set()
+        while (job := next_job(built)) is not None:
+            kind, item = job
+            if kind == "baseline":
+                try:
+                    baseline[item].set_result(run_baseline(copy, item))
+                except BaseException as error:
+                    baseline[item].set_exception(error)
+                    raise
+                built.add(item)
+            else:
+                results[item["id"]], seconds[item["id"]] = run_mutant(copy, item)
+                built.add(test_file(item["test"]))
+        if not args.keep:
             shutil.rmtree(copy, ignore_errors=True)
-        return row["id"], result, took
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = {name: pool.submit(run_baseline, number, tests)
-                    for number, (name, tests) in enumerate(sorted(groups.items()))}
-        for identifier, result, took in pool.map(run_mutant, pending):
-            results[identifier] = result
-            seconds[identifier] = took
+        for job in [pool.submit(worker, number) for number in range(max(1, args.jobs))]:
+            job.result()
+    print(f"total {time.time() - started:.0f} s on {args.jobs} jobs")
 
     # summary
     print()
