@@ -31,5 +31,3 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - In mxu_acc synthesized alone, the read enable of one half drives the 64 macros of the half from one gate, and the path from math_rd_i misses by 568 ps at the slow corner with the 750 ps input share, 2.04 ns of it on that one unbuffered net. The logic is 5 levels deep. The net is buffered only from placement on, and no layout of mxu_acc at ROWS = 8 has been run to confirm it.
    * - Whole-engine timing of the control path
      - In mxu_cmd synthesized alone for ASAP7 at ROWS = 8, the path from the host semaphore request through the wait grant, the engine start and the refill arbiter to the free list head is 38 cell levels and about 1.67 ns, with 15 ps of slack under the 750 ps input share. Inside the engine the request comes from a register of mxu_csr, which leaves about 1.75 ns of logic, within the 2.1 ns aim. The paths through eng_cmd_ready and eng_done_valid, which start in the engines, await the engine's linked timing.
-   * - Issue gap after a one-instruction math command
-     - In test_format_pass_change of dv/tests/top/test_corners.py, a MATH command of one instruction (passes, m_count, n_count and k_steps all 1) is followed by a command whose first instruction reads the same block. probe_dst_dist shows that the second instruction issued two cycles after the first, not one, although math should issue one instruction per cycle while its operand bank is valid. The results match the model, so only throughput is affected. The test is marked as an expected failure until mxu_seq starts the next command without the gap.

@@ -44,6 +44,7 @@ module mxu_seq
 
   // loops and addresses
   logic                      next_valid;
+  logic                      next_full;
   logic                      instr_valid;
   math_issue_t               instr;
   logic        [ TILE_W-1:0] a_tile;
@@ -60,6 +61,7 @@ module mxu_seq
     .cmd_i       (cmd_i),
     .cmd_start_i (cmd_start_i),
     .next_valid_o(next_valid),
+    .next_full_o (next_full),
     .valid_o     (instr_valid),
     .instr_o     (instr),
     .a_tile_o    (a_tile),
@@ -166,7 +168,7 @@ module mxu_seq
   assign done_valid_o = (landed_q != '0);
   assign done_o       = done_q[head_q];
   assign busy_o       = (count_q != '0);
-  assign cmd_ready_o  = !next_valid && (count_q != DONE_COUNT_W'(DONE_DEPTH));
+  assign cmd_ready_o  = !next_full && (count_q != DONE_COUNT_W'(DONE_DEPTH));
 
   // performance events
   always_comb begin

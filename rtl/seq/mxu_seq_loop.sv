@@ -15,6 +15,7 @@ module mxu_seq_loop
   input  cmd_t cmd_i,
   input  logic cmd_start_i,
   output logic next_valid_o,
+  output logic next_full_o,
 
   // instruction at the head of the loops
   output logic                      valid_o,
@@ -94,26 +95,44 @@ module mxu_seq_loop
     next_d.n_stride     = cmd.n_stride;
   end
 
-  // next command, taken when the current one issues its last instruction
+  // two commands wait behind the loops, so a command of one instruction is followed
+  // by the next one in the following cycle although a start takes a cycle to arrive
   logic      next_valid_q;
   loop_cfg_t next_q;
+  logic      spare_valid_q;
+  loop_cfg_t spare_q;
   logic      load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-      next_q       <= '0;
+      next_valid_q  <= 1'b0;
+      next_q        <= '0;
+      spare_valid_q <= 1'b0;
+      spare_q       <= '0;
     end else begin
-      if (cmd_start_i) begin
-        next_valid_q <= 1'b1;
-        next_q       <= next_d;
-      end else if (load) begin
-        next_valid_q <= 1'b0;
+      if (load) begin
+        if (spare_valid_q) begin
+          next_q        <= spare_q;
+          spare_valid_q <= 1'b0;
+        end else if (cmd_start_i) begin
+          next_q <= next_d;
+        end else begin
+          next_valid_q <= 1'b0;
+        end
+      end else if (cmd_start_i) begin
+        if (next_valid_q) begin
+          spare_valid_q <= 1'b1;
+          spare_q       <= next_d;
+        end else begin
+          next_valid_q <= 1'b1;
+          next_q       <= next_d;
+        end
       end
     end
   end
 
   assign next_valid_o = next_valid_q;
+  assign next_full_o  = spare_valid_q;
 
   // loop state
   logic                        valid_d;
@@ -266,7 +285,8 @@ module mxu_seq_loop
   assign b_block_o = b_q;
   assign release_o = end_step && cfg_q.release_step;
 
-  `MXU_ASSERT(seq_loop_start_free, cmd_start_i |-> !next_valid_q)
+  `MXU_ASSERT(seq_loop_start_free, cmd_start_i |-> !spare_valid_q)
+  `MXU_ASSERT(seq_loop_spare_behind_next, spare_valid_q |-> next_valid_q)
   `MXU_ASSERT(seq_loop_advance_valid, advance_i |-> valid_q)
   `MXU_ASSERT(seq_loop_n_range, valid_q |-> (n_q <= cfg_q.n_last))
   `MXU_ASSERT(seq_loop_m_range, valid_q |-> (m_q <= cfg_q.m_last))

@@ -7,7 +7,6 @@ from pathlib import Path
 import cocotb
 import ml_dtypes
 import numpy as np
-import pytest
 from cocotb.triggers import FallingEdge
 
 HERE = Path(__file__).resolve().parent
@@ -1131,9 +1130,6 @@ async def random_forwarding(dut):
 
 # pytest entry points: one build, one simulator run per test
 
-COMMAND_GAP = pytest.mark.xfail(reason="a one-cycle issue gap after a one-instruction command, see doc/known_issues.rst",
-                                strict=False)
-
 def run_corners(testcase):
     sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_tb_top.sv"]))
     run(
@@ -1164,7 +1160,6 @@ def test_fp16_clamp():
     run_corners("fp16_clamp")
 
 
-@COMMAND_GAP
 def test_format_pass_change():
     run_corners("format_pass_change")
 
