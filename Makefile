@@ -9,7 +9,7 @@ FILELIST := rtl/mxu.f
 LINT_ROWS ?= 8 2
 export TMPDIR ?= /tmp
 
-.PHONY: all venv lint elab test formal coverage coverage-tests mutants ci clean
+.PHONY: all venv lint elab test formal coverage coverage-tests coverage-report mutants ci clean
 
 all: lint elab test
 
@@ -49,14 +49,17 @@ test: venv
 formal:
 	MXU_FORMAL_DIR=$(abspath $(BUILD))/formal bash formal/run.sh
 
-# the tests again, built with line and branch coverage, then the merged report, which
-# fails below the 90% line and branch target
+# the tests again, built with line, branch and cover point coverage, then the merged report,
+# which fails below the 90% line and branch target and on a cover point never hit
 coverage: coverage-tests
-	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/coverage_report.py
+	$(MAKE) coverage-report
 
 coverage-tests: venv
 	rm -f $(BUILD)/coverage/*.dat
 	MXU_COVERAGE=1 MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) -m pytest -q -p no:cacheprovider dv/tests
+
+coverage-report: venv
+	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/coverage_report.py
 
 # the rows of dv/mutants/mutants.tsv whose units have passing tests of their own
 MUTANT_UNITS ?= cmd spad math
@@ -65,12 +68,9 @@ mutants: venv
 	$(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
 
 # lint, elab, formal and the coverage run of the tests are independent, so CI runs them side by side
-# a coverage figure under the target is reported and listed in doc/known_issues.rst
-# rather than failing CI; a failing test still fails it
 ci:
 	$(MAKE) -j4 --output-sync=target lint elab formal coverage-tests
-	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/coverage_report.py \
-	  || echo "coverage below the 90% target, listed in doc/known_issues.rst"
+	$(MAKE) coverage-report
 	$(MAKE) mutants
 
 include syn/flow.mk

@@ -13,6 +13,8 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[1]
 BUILD_ROOT = Path(os.environ.get("MXU_BUILD_DIR", REPO / "build"))
 EXCLUSIONS = REPO / "dv" / "coverage_exclusions.txt"
+# the test plan's cover points, bound into mxu_top by the top-level testbench
+PLAN_COVERS = REPO / "dv" / "tests" / "top" / "mxu_cover.sv"
 PROCEDURAL = re.compile(r"^\s*(always|always_comb|always_ff|always_latch|initial)\b", re.M)
 
 
@@ -95,7 +97,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", type=Path, default=BUILD_ROOT / "coverage",
                         help="folder holding the runs' .dat files")
-    parser.add_argument("--min", type=float, default=90.0, help="line and branch target, percent")
+    parser.add_argument("--min", type=float, default=90.0,
+                        help="line and branch target for every unit and the whole RTL, percent")
     args = parser.parse_args()
 
     runs = sorted(p for p in args.dir.glob("*.dat") if p.name != "merged.dat")
@@ -129,12 +132,12 @@ def main():
     line_hit, line_all = defaultdict(int), defaultdict(int)
     branch_hit, branch_all = defaultdict(int), defaultdict(int)
     block_hit, block_all = defaultdict(int), defaultdict(int)
-    user_hit, user_all = 0, 0
+    covers = {}
     uncovered, excluded = [], []
     for (file, line, _, kind, comment), count in sorted(points.items()):
         if kind == "v_user":
-            user_all += 1
-            user_hit += count > 0
+            name = comment.rsplit(".", 1)[-1] or f"{file}:{line}"
+            covers[(file, line, name)] = covers.get((file, line, name), 0) + count
             if count == 0:
                 uncovered.append(f"{file}:{line} cover {comment}")
             continue
@@ -175,16 +178,20 @@ def main():
     report = [f"{'unit':<10}{'line':>22}{'branch':>22}{'blocks':>22}"]
     for unit, lh, la, bh, ba, kh, ka in rows:
         report.append(f"{unit:<10}{percent(lh, la):>22}{percent(bh, ba):>22}{percent(kh, ka):>22}")
-    report.append(f"cover points hit: {user_hit} of {user_all}")
+    missed = [key for key, count in covers.items() if count == 0]
+    report.append(f"cover points hit: {len(covers) - len(missed)} of {len(covers)}")
     report.append(f"runs merged: {len(runs)}, points excluded: {len(excluded)}")
     for file in missing:
         report.append(f"not measured: {file}")
     print("\n".join(report))
 
     (args.dir / "summary.txt").write_text("\n".join(report) + "\n")
+    (args.dir / "covers.txt").write_text("".join(f"{name:<28}{count:>10}  {file}:{line}\n"
+                                                 for (file, line, name), count in sorted(covers.items())))
     (args.dir / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
     (args.dir / "excluded.txt").write_text("\n".join(excluded) + "\n")
-    print(f"annotated sources in {annotated}, uncovered points in {args.dir / 'uncovered.txt'}")
+    print(f"annotated sources in {annotated}, uncovered points in {args.dir / 'uncovered.txt'}, "
+          f"cover point counts in {args.dir / 'covers.txt'}")
 
     failed = False
     stale = [x.text for x in exclusions
@@ -195,10 +202,22 @@ def main():
     if missing:
         print(f"{len(missing)} RTL files were not measured, so the total is incomplete")
         failed = True
+    counted = {name for _, _, name in covers}
+    for name in sorted(set(re.findall(r"(?:MXU_COVER\(|^\s*)(cov_\w+)\s*[,:]", PLAN_COVERS.read_text(), re.M)) - counted):
+        print(f"cover point in no run: {name} ({relative(PLAN_COVERS)})")
+        failed = True
+    for file, line, name in sorted(missed):
+        print(f"cover point never hit: {name} ({file}:{line})")
+        failed = True
     for name, hit, count in (("line", total[0], total[1]), ("branch", total[2], total[3])):
         if not count or 100.0 * hit / count < args.min:
             print(f"{name} coverage below {args.min}%")
             failed = True
+    for unit, lh, la, bh, ba, _, _ in rows[:-1]:
+        for name, hit, count in (("line", lh, la), ("branch", bh, ba)):
+            if count and 100.0 * hit / count < args.min:
+                print(f"{unit}: {name} coverage below {args.min}%")
+                failed = True
     sys.exit(1 if failed else 0)
 
 

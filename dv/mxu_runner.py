@@ -29,25 +29,27 @@ def read_filelist(name):
 
 
 def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=None,
-        defines=None, testcase=None, seed=12345, timeout_s=None, extra_args=()):
+        defines=None, testcase=None, seed=12345, timeout_s=None, extra_args=(),
+        coverage=True, coverage_off=(), public_modules=()):
     """Builds (once per build_name) and runs test_module; raises when a test fails.
 
     With MXU_COVERAGE=1 the model is built apart with line and user coverage, and the run
-    writes COVERAGE_DIR/<build_name>-<test_module>[-<testcase>].dat.
+    writes COVERAGE_DIR/<build_name>-<test_module>[-<testcase>].dat. A build with
+    coverage=False stays uninstrumented, and coverage_off names source globs that are
+    measured by another testbench. public_modules are the modules whose signals the
+    tests read besides the toplevel's.
     """
     name = build_name or toplevel
-    coverage = os.environ.get("MXU_COVERAGE") == "1"
+    coverage = coverage and os.environ.get("MXU_COVERAGE") == "1"
     build_dir = BUILD_ROOT / (f"{name}-coverage" if coverage else name)
     coverage_args = []
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
     if coverage:
         # toggle coverage stays off: it is not part of the sign-off figures
-        # the lanes and combiners are left uninstrumented, because Verilator then compiles
-        # each of their instances on its own and the model no longer builds in the CI budget
         build_dir.mkdir(parents=True, exist_ok=True)
-        math_off = build_dir / "coverage_off.vlt"
-        math_off.write_text('`verilator_config\ncoverage_off -file "*rtl/math/*"\n')
-        coverage_args = ["--coverage-line", "--coverage-user", str(math_off)]
+        off = build_dir / "coverage_off.vlt"
+        off.write_text("`verilator_config\n" + "".join(f'coverage_off -file "{glob}"\n' for glob in coverage_off))
+        coverage_args = ["--coverage-line", "--coverage-user", str(off)]
         cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
         stem = "-".join([name, test_module, *cases])
         data = COVERAGE_DIR / f"{stem}.dat"
@@ -59,7 +61,8 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     # the lanes; only the toplevel's ports are needed, so the rest is turned back off
     build_dir.mkdir(parents=True, exist_ok=True)
     public = build_dir / "public.vlt"
-    public.write_text(f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n')
+    public.write_text("`verilator_config\n" + "".join(f'public_flat_rw -module "{module}" -var "*"\n'
+                                                      for module in (toplevel, *public_modules)))
     build_args = [
         "--no-public-flat-rw",
         str(public),

@@ -1080,7 +1080,9 @@ async def forwarding_chains(dut):
     bench = await start(dut, 71)
     bench.forward = True
     rng = np.random.default_rng(72)
-    instructions = forwarding_stream(rng, bench.rows, int(os.environ.get("MXU_FORWARD_INSTRUCTIONS", 3000)))
+    # fewer rows carry fewer special values per instruction, so the stream grows to keep its counts
+    default_count = 3000 * 8 // bench.rows
+    instructions = forwarding_stream(rng, bench.rows, int(os.environ.get("MXU_FORWARD_INSTRUCTIONS", default_count)))
     bench.submit(instructions)
     first_cycle = bench.cycle
     await bench.run()
@@ -1291,6 +1293,9 @@ for _shard in range(BOUND_SHARDS):
 def _run(build_name, rows, testcase, run_name="run"):
     from mxu_runner import BUILD_ROOT, read_filelist, run
 
+    # coverage is measured at ROWS = 2, which runs the same code as ROWS = 8 with a quarter
+    # of the lanes, because Verilator instruments every lane and combiner instance apart
+
     # the simulator runs in the build tree so that its results stay out of the sources
     run_dir = BUILD_ROOT / f"{build_name}_{run_name}"
     run_dir.mkdir(parents=True, exist_ok=True)
@@ -1300,13 +1305,21 @@ def _run(build_name, rows, testcase, run_name="run"):
         test_dir=run_dir,
         build_name=build_name,
         parameters={"ROWS": rows},
-        testcase=testcase)
+        testcase=testcase,
+        coverage=rows <= 2)
     return run_dir
 
 
+ARRAY_TESTS = ["reset_quiet", "reset_in_traffic", "directed_corners", "bf16_single_rounding", "random_modes",
+               "forwarding_chains"]
+
+
 def test_math_array_r8():
-    _run("math_array_r8", 8, ["reset_quiet", "reset_in_traffic", "directed_corners", "bf16_single_rounding",
-                              "random_modes", "forwarding_chains"])
+    _run("math_array_r8", 8, ARRAY_TESTS)
+
+
+def test_math_array_r2():
+    _run("math_array_r2", 2, ARRAY_TESTS)
 
 
 def test_math_array_error_bound():
