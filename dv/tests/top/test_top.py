@@ -76,9 +76,12 @@ async def gemm_64_bf16(dut):
     env.finish()
 
 
-@cocotb.test()
-async def utilization(dut):
-    env = make_env(dut, "utilization", backpressure=0)
+async def utilization_run(dut, name):
+    """Runs four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating, from the scratchpad.
+
+    Returns the environment, the perf counters and the cycles from the first issue to the last.
+    """
+    env = make_env(dut, name, backpressure=0)
     await env.start(run=False)
     gemms, loads = [], []
     for index in range(4):
@@ -105,16 +108,43 @@ async def utilization(dut):
     await env.write_ok(reg("CTRL"), CTRL_RUN)
     await env.wait_idle(poll=64)
     perf = await env.perf()
+    env.log.info("perf counters: %s", dict(zip(env_module.PERF_NAMES, perf)))
+    issued = perf[env_module.PERF_ISSUED]
+    if issued != env.model.status.issued:
+        env.fail(f"PERF issued {issued}, the stream has {env.model.status.issued} instructions")
+
+    # the issue span is counted by the cover module bound into mxu_top since the last reset
+    cover = dut.u_top.u_cover
+    counted = int(cover.issued_q.value)
+    if counted != issued:
+        env.fail(f"{counted} issues counted since reset, PERF issued {issued}")
+    span = int(cover.last_issue_q.value) - int(cover.first_issue_q.value) + 1 if counted else 0
+    await env.check(name, final=True)
+    return env, perf, span
+
+
+@cocotb.test()
+async def utilization(dut):
+    env, perf, _ = await utilization_run(dut, "utilization")
     active, issued = perf[env_module.PERF_MATH_ACTIVE], perf[env_module.PERF_ISSUED]
     figure = issued / active if active else 0.0
     env.log.info("utilization: %d instructions issued over %d math-active cycles = %.1f%% (target %.0f%%)",
                  issued, active, 100 * figure, 100 * UTILIZATION_TARGET)
-    env.log.info("perf counters: %s", dict(zip(env_module.PERF_NAMES, perf)))
-    if issued != env.model.status.issued:
-        env.fail(f"PERF issued {issued}, the stream has {env.model.status.issued} instructions")
     if figure < UTILIZATION_TARGET:
         env.fail(f"utilization {100 * figure:.1f}% is below the {100 * UTILIZATION_TARGET:.0f}% target")
-    await env.check("utilization", final=True)
+    env.finish()
+
+
+@cocotb.test()
+async def utilization_strict(dut):
+    """Issued instructions over every cycle from the first issue of the first GEMM to the last of the fourth."""
+    env, perf, span = await utilization_run(dut, "utilization_strict")
+    issued = perf[env_module.PERF_ISSUED]
+    figure = issued / span if span else 0.0
+    env.log.info("strict utilization: %d instructions issued over %d cycles from first to last issue = %.1f%% "
+                 "(target %.0f%%)", issued, span, 100 * figure, 100 * UTILIZATION_TARGET)
+    if figure < UTILIZATION_TARGET:
+        env.fail(f"strict utilization {100 * figure:.1f}% is below the {100 * UTILIZATION_TARGET:.0f}% target")
     env.finish()
 
 
@@ -810,7 +840,8 @@ async def formats(dut):
 # pytest entry points: one build, one simulator run per test
 
 def run_top(testcase):
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_tb_top.sv"]))
+    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
+    # the lanes and combiners are measured by the math array testbench at ROWS = 2
     run(
         toplevel="mxu_tb_top",
         sources=sources,
@@ -820,6 +851,8 @@ def run_top(testcase):
         parameters={"ROWS": ROWS},
         testcase=testcase,
         seed=CASES[testcase]["seed"],
+        coverage_off=["*rtl/math/*"],
+        public_modules=["mxu_cover"],
     )
 
 
@@ -829,6 +862,10 @@ def test_gemm_64_bf16():
 
 def test_utilization():
     run_top("utilization")
+
+
+def test_utilization_strict():
+    run_top("utilization_strict")
 
 
 def test_gemm_random():
