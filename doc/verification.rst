@@ -109,25 +109,171 @@ In the semaphore proof the engines and the host are free inputs. The only assump
 Coverage
 --------
 
-Coverage is measured on the same testbenches. With ``MXU_COVERAGE=1`` the runner builds each model apart (folder name ending in -coverage) with ``--coverage-line --coverage-user`` and without toggle coverage, and each run writes build/coverage/<build>-<test module>[-<test cases>].dat. dv/coverage_report.py then merges the runs with ``verilator_coverage --write``, writes annotated sources with ``verilator_coverage --annotate`` into build/coverage/annotated, and prints the figures per RTL unit (a folder under rtl/) and for the whole RTL. It also writes summary.txt, uncovered.txt and excluded.txt into build/coverage. Both scripts place build/ at MXU_BUILD_DIR when it is set.
+Coverage is measured on the same testbenches. With ``MXU_COVERAGE=1`` the runner builds each model apart (folder name ending in -coverage) with ``--coverage-line --coverage-user`` and without toggle coverage, and each run writes build/coverage/<build>-<test module>[-<test cases>].dat. dv/coverage_report.py then merges the runs with ``verilator_coverage --write``, writes annotated sources with ``verilator_coverage --annotate`` into build/coverage/annotated, and prints the figures per RTL unit (a folder under rtl/) and for the whole RTL. It also writes summary.txt, uncovered.txt, excluded.txt and covers.txt (the hit count of every cover point) into build/coverage. Both scripts place build/ at MXU_BUILD_DIR when it is set.
 
-::
+``make coverage`` runs every test with coverage (``make coverage-tests``) and then the report (``make coverage-report``). CI runs the same two steps, so a figure below the target or a cover point that was never hit fails CI.
 
-   MXU_COVERAGE=1 pytest dv/tests
-   python dv/coverage_report.py
-
-The lanes and combiners (rtl/math) are not instrumented in these builds, because Verilator would compile each of their 384 instances apart. Their figures come from one earlier instrumented run of the math array testbench (91.3% line, 96.1% branch), and the report lists their files as not measured.
+The lanes and combiners (rtl/math) are measured by the math array testbench at ROWS = 2 (test_math_array_r2), which runs the same six tests as the ROWS = 8 set on a quarter of the lanes. Verilator instruments every lane and combiner instance apart, and at ROWS = 8 there are 384 of them, so the ROWS = 8 math array build and the error-bound shards are built without coverage. The top-level build leaves rtl/math uninstrumented for the same reason, and its other units are measured there. The merged report counts every file of the shipped file list.
 
 The figures count coverage points. A point is one source location, and it counts as hit when any instance in any run reached it.
 
 * Line coverage is the share of points hit among every point of Verilator's line coverage, that is every block and every branch arm.
 * Branch coverage is the share of branch arms hit. These are the points that Verilator files as branch: both arms of an if outside an else-if chain, and both arms of a conditional operator. Case items and the arms of an else-if chain are filed as blocks, so they count in line coverage only.
 * The report also gives the blocks alone, which is the figure that ``verilator_coverage --report summary`` calls line.
-* Cover properties (``MXU_COVER``) are counted apart and do not enter these figures.
+* Cover properties are counted apart and do not enter these figures.
 
-The report fails below 90% line or 90% branch coverage for the whole RTL. It also fails when a file of the shipped file list (rtl/mxu.f) with procedural code has no point in any run, because the total is then incomplete, and when an exclusion no longer matches any point of a measured file.
+The report fails below 90% line or 90% branch coverage for any unit or for the whole RTL, and when a cover property has a count of 0 after all runs or a cover point of dv/tests/top/mxu_cover.sv is in no run. It also fails when a file of the shipped file list (rtl/mxu.f) with procedural code has no point in any run, because the total is then incomplete, and when an exclusion no longer matches any point of a measured file.
 
-Exclusions are kept in dv/coverage_exclusions.txt, one a line: a path glob from the repository root, optionally followed by ``:line``, ``:first-last`` or ``:/regex/`` on the source line, then the reason. An entry without a reason is rejected. The file holds no exclusion at present.
+Exclusions are kept in dv/coverage_exclusions.txt, one a line: a path glob from the repository root, optionally followed by ``:line``, ``:first-last`` or ``:/regex/`` on the source line, then the reason. An entry without a reason is rejected. Every exclusion is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Points excluded
+     - Reason
+   * - rtl/math/mxu_combine_accum.sv, the branches of capped_shift, minor_index and at_least
+     - Every branch ends in a return (see below).
+   * - rtl/pack/mxu_pack_conv.sv, the case items of man_bits and min_normal
+     - Every case item is a return.
+   * - rtl/unpack/mxu_unpacker.sv, the case items of granule_log
+     - Every case item is a return.
+   * - rtl/math/mxu_math_array.sv, the defaults of the two cases on the Dst source
+     - The cases list all four values of dst_src_e.
+   * - rtl/csr/mxu_csr.sv, the default of the read data case
+     - The case lists all 26 values of reg_e.
+   * - rtl/pack/mxu_pack_conv.sv, the defaults of the two cases on the conversion kind
+     - The cases list all four values of kind_e.
+   * - rtl/pack/mxu_pack.sv, the default of the case on out_fmt that sets out_log
+     - Code 7 of out_fmt names no format, and mxu_cmd_check refuses a pack command that carries it.
+   * - rtl/cmd/mxu_sem.sv, the two if statements that clear wait_order_kept and post_order_kept
+     - These signals feed only the assertions sem_wait_priority and sem_post_priority, and the if statements are taken only when a grant breaks the priority order.
+   * - rtl/pack/mxu_pack.sv and rtl/unpack/mxu_unpacker.sv, the if statement that sets bank_clash
+     - bank_clash feeds only the assertions pack_bank_unique and unpacker_bank_unique, and is set only when two requests of one beat fall in the same bank.
+
+Verilator puts the counter of a branch that ends in a return statement after the return, so the counter never runs. A small module with the same function written both ways was run to confirm this: the branches that return counted 0 while the function was called, and the same branches assigning a variable counted. The function's own entry point still counts, so every such function is known to run.
+
+Cover points
+------------
+
+The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, a module bound into mxu_top by the top-level testbench build, so they are counted by every top-level test and only there. Each counts the cycles in which its condition holds, with the reset low excluded except for the two reset points. Verilator counts them with ``--coverage-user``. The hit counts below are the merged counts of the last ``make coverage`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 58 16
+
+   * - Cover point
+     - Condition
+     - Hits
+   * - cov_in_bf16
+     - An unpacker starts a command with input format BF16.
+     - 48
+   * - cov_in_fp16
+     - An unpacker starts a command with input format FP16.
+     - 20
+   * - cov_in_fp32
+     - An unpacker starts a command with input format FP32 (TF32 operands).
+     - 2
+   * - cov_in_fp8_e4m3
+     - An unpacker starts a command with input format FP8 E4M3.
+     - 2
+   * - cov_in_fp8_e5m2
+     - An unpacker starts a command with input format FP8 E5M2.
+     - 2
+   * - cov_in_int8
+     - An unpacker starts a command with input format INT8.
+     - 2
+   * - cov_passes_1
+     - Math starts a command with 1 pass.
+     - 34
+   * - cov_passes_2
+     - Math starts a command with 2 passes.
+     - 17
+   * - cov_passes_3
+     - Math starts a command with 3 passes.
+     - 9
+   * - cov_passes_4
+     - Math starts a command with 4 passes.
+     - 7
+   * - cov_op_matmul
+     - Math starts a matrix multiply.
+     - 47
+   * - cov_op_elwmul
+     - Math starts an element-wise multiply.
+     - 11
+   * - cov_op_elwadd
+     - Math starts an element-wise add.
+     - 3
+   * - cov_op_elwsub
+     - Math starts an element-wise subtract.
+     - 6
+   * - cov_acc_fp32
+     - Math starts a command into an FP32 accumulator.
+     - 55
+   * - cov_acc_bf16
+     - Math starts a command into a BF16 accumulator.
+     - 4
+   * - cov_acc_fp16
+     - Math starts a command into an FP16 accumulator.
+     - 7
+   * - cov_acc_int32
+     - Math starts a command into an INT32 accumulator.
+     - 1
+   * - cov_fwd_distance_1
+     - An instruction at the read stage takes its Dst from the instruction issued 1 cycle before it, into the same block.
+     - 0
+   * - cov_fwd_distance_2
+     - As above, from the instruction issued 2 cycles before, with none nearer.
+     - 0
+   * - cov_fwd_distance_3
+     - As above, 3 cycles before, with none nearer.
+     - 0
+   * - cov_fwd_distance_4
+     - As above, 4 cycles before, with none nearer.
+     - 0
+   * - cov_fwd_ram
+     - An instruction reads its Dst from the accumulator RAM.
+     - 2005
+   * - cov_pool_full
+     - A push is refused because the command pool is full (REFUSE_FULL).
+     - 2
+   * - cov_list_reserve
+     - A push is refused because the free entries are held in reserve for other lists (REFUSE_LIST_FULL).
+     - 8
+   * - cov_sem_wait_at_zero
+     - An engine waits on a semaphore whose value is 0.
+     - 6576
+   * - cov_sem_at_max
+     - A semaphore with a nonzero max holds its max.
+     - 10
+   * - cov_spad_bank_conflict
+     - Two scratchpad requests meet in one bank.
+     - 742
+   * - cov_dma_page_split
+     - The DMA ends a burst at a 4 KiB page boundary within a row and continues the row in the next page.
+     - 50
+   * - cov_dma_rd_slverr
+     - A read beat is accepted with SLVERR.
+     - 56
+   * - cov_dma_rd_decerr
+     - A read beat is accepted with DECERR.
+     - 48
+   * - cov_dma_wr_slverr
+     - A write response is accepted with SLVERR.
+     - 2
+   * - cov_dma_wr_decerr
+     - A write response is accepted with DECERR.
+     - 3
+   * - cov_reset_mid_traffic
+     - rst_ni falls while an engine is busy or an AXI transaction is outstanding.
+     - 2
+   * - cov_reset_after_drain
+     - rst_ni falls while the engine is quiet (run 0, no DMA command in progress, no AXI transaction outstanding), after a command has started since the previous reset.
+     - 1
+
+The forwarding points count instructions that read their block while a write to it is in flight. mxu_seq still holds such an instruction until the write lands, so these four points are never hit at the top level and ``make coverage`` fails on them until the sequencer forwards.
+
+The RTL has four cover properties of its own (pool_list_takes_all, pool_back_to_back in mxu_cmd_pool, sem_posts_held_at_max and sem_waits_partly_granted in mxu_sem), which the report counts and checks in the same way.
 
 Results
 -------
@@ -147,11 +293,11 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/spad
      - 9 tests passed (random traffic at three seeds)
    * - dv/tests/unit/math
-     - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards)
+     - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - not run
+     - 12 tests passed in the coverage build (``MXU_COVERAGE=1``), test_utilization_strict among them: 512 instructions issued over 523 cycles from the first issue of the first GEMM to the last issue of the fourth, 97.9% against the 90% target. Within that span math waited 9 cycles on a semaphore and 2 cycles for operands.
 
-Coverage of these runs, per RTL unit:
+Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at ROWS = 2) and the twelve top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the runs of ``make coverage-tests``:
 
 .. list-table::
    :header-rows: 1
@@ -161,30 +307,58 @@ Coverage of these runs, per RTL unit:
      - Line
      - Branch
      - Blocks alone
+   * - acc
+     - 100.00% (14/14)
+     - 100.00% (12/12)
+     - 100.00% (2/2)
    * - cmd
-     - 99.32% (145/146)
-     - 98.75% (79/80)
-     - 100.00% (66/66)
+     - 100.00% (160/160)
+     - 100.00% (88/88)
+     - 100.00% (72/72)
    * - common
-     - 92.31% (12/13)
-     - 90.00% (9/10)
-     - 100.00% (3/3)
+     - 93.75% (15/16)
+     - 91.67% (11/12)
+     - 100.00% (4/4)
+   * - csr
+     - 98.45% (127/129)
+     - 96.43% (54/56)
+     - 100.00% (73/73)
+   * - dma
+     - 100.00% (148/148)
+     - 100.00% (92/92)
+     - 100.00% (56/56)
    * - math
-     - 91.30% (252/276)
-     - 96.05% (146/152)
-     - 85.48% (106/124)
+     - 100.00% (262/262)
+     - 100.00% (152/152)
+     - 100.00% (110/110)
+   * - pack
+     - 100.00% (211/211)
+     - 100.00% (120/120)
+     - 100.00% (91/91)
+   * - seq
+     - 100.00% (65/65)
+     - 100.00% (46/46)
+     - 100.00% (19/19)
    * - spad
-     - 96.05% (73/76)
-     - 96.88% (31/32)
-     - 95.45% (42/44)
-   * - measured files
-     - 94.32% (482/511)
-     - 96.72% (265/274)
-     - 91.56% (217/237)
+     - 100.00% (74/74)
+     - 100.00% (32/32)
+     - 100.00% (42/42)
+   * - srcrf
+     - 100.00% (49/49)
+     - 100.00% (24/24)
+     - 100.00% (25/25)
+   * - unpack
+     - 98.78% (162/164)
+     - 98.89% (89/90)
+     - 98.65% (73/74)
+   * - whole RTL
+     - 99.61% (1287/1292)
+     - 99.45% (720/724)
+     - 99.82% (567/568)
 
-All four cover properties in these units were hit. Nineteen files of the shipped file list were not measured (the acc, csr, dma, pack, seq, srcrf and unpack units and mxu_rst_sync), so the figure for the whole RTL does not exist yet and the report exits with a failure.
+Every unit meets the 90% line and branch target. The five points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. 35 of the 39 cover properties were hit. The four forwarding points were not, so the report exits with a failure (see Known issues).
 
 Not run
 -------
 
-The top-level testbench (dv/tests/top) was not run, with or without coverage, so the whole-RTL coverage target has not been measured. The mutant flow was not run.
+The top-level tests were run only in the coverage build, and the ROWS = 8 math array set and the error bound were not run again after the merge of the testbench probes. The mutant flow was not run.

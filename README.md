@@ -45,12 +45,14 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| random GEMM shapes, element-wise work, format conversions, DMA errors, resets, registers, push flood | all eleven top-level tests pass | `make test`, dv/tests/top |
+| random GEMM shapes, element-wise work, format conversions, DMA errors, resets, registers, push flood | all twelve top-level tests pass (run in the coverage build) | `make coverage-tests`, dv/tests/top |
 | utilization, four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating | 512 instructions in 559 math-active cycles, 91.6% (target 90%) | `make test`, test_utilization |
+| strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%) | `make coverage-tests`, test_utilization_strict |
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
 | bit-exact random instructions of every operation, format pair and phase, and forwarding chains | no mismatch | `make test`, test_math_array_r8 |
 | stage A (accumulate loop) at the ASAP7 slow corner | 2.18 ns of 2.5 ns after synthesis, no layout | `make synth-math` |
 | formal proofs (semaphores, operand banks, accumulator hazard) | all pass by k-induction | `make formal` |
-| line and branch coverage, unit tests only | cmd 99% and 99%, spad 96% and 97%, math 91% and 96% | `make coverage` on dv/tests/unit |
+| line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.6% line and 99.5% branch over the RTL, every unit at 93% or more (target 90%) | `make coverage` |
+| test plan cover points | 35 of 39 hit, the four forwarding distances not hit until mxu_seq forwards | `make coverage` |
 
 The whole engine has not been synthesized and timed (`make synth`), and `make pnr` has not completed a unit layout. The results that exist are in `doc/physical.rst`.
