@@ -34,8 +34,8 @@ module mxu_cover
   input axi_resp_e axi_bresp_i,
 
   input logic       math_issue_i,
-  input logic       read_due_i,
-  input logic [4:1] in_flight_i,
+  input logic       dst_read_i,
+  input logic [2:0] dst_dist_i,
   input logic       acc_read_i
 );
 
@@ -83,11 +83,11 @@ module mxu_cover
   `MXU_COVER(cov_acc_fp16, math_start && (math_spec.acc_fmt == ACC_FP16))
   `MXU_COVER(cov_acc_int32, math_start && (math_spec.acc_fmt == ACC_INT32))
 
-  // accumulator source of an instruction that reads its block
-  `MXU_COVER(cov_fwd_distance_1, read_due_i && in_flight_i[1])
-  `MXU_COVER(cov_fwd_distance_2, read_due_i && (in_flight_i[2:1] == 2'b10))
-  `MXU_COVER(cov_fwd_distance_3, read_due_i && (in_flight_i[3:1] == 3'b100))
-  `MXU_COVER(cov_fwd_distance_4, read_due_i && (in_flight_i == 4'b1000))
+  // accumulator source of an instruction that reads its block, at stage a
+  `MXU_COVER(cov_fwd_distance_1, dst_read_i && (dst_dist_i == 3'd1))
+  `MXU_COVER(cov_fwd_distance_2, dst_read_i && (dst_dist_i == 3'd2))
+  `MXU_COVER(cov_fwd_distance_3, dst_read_i && (dst_dist_i == 3'd3))
+  `MXU_COVER(cov_fwd_distance_4, dst_read_i && (dst_dist_i == 3'd4))
   `MXU_COVER(cov_fwd_ram, acc_read_i)
 
   // command store and semaphores
@@ -188,7 +188,7 @@ bind mxu_top mxu_cover u_cover (
   .axi_bready_i(m_axi_bready_o),
   .axi_bresp_i(axi_resp_e'(m_axi_bresp_i)),
   .math_issue_i(math_perf.issue),
-  .read_due_i      (u_math_array.stage_valid_q[u_math_array.STAGE_RD] && !u_math_array.stage_q[u_math_array.STAGE_RD].clear),
-  .in_flight_i(u_math_array.in_flight),
+  .dst_read_i(u_math_array.dst_read),
+  .dst_dist_i(u_math_array.dst_dist),
   .acc_read_i(math_acc_rd.valid)
 );
