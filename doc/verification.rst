@@ -222,16 +222,16 @@ The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, 
      - Math starts a command into an INT32 accumulator.
      - 1
    * - cov_fwd_distance_1
-     - An instruction at the read stage takes its Dst from the instruction issued 1 cycle before it, into the same block.
+     - An instruction at stage A takes its Dst from the instruction issued 1 cycle before it into the same block.
      - 0
    * - cov_fwd_distance_2
-     - As above, from the instruction issued 2 cycles before, with none nearer.
+     - As above, from the instruction issued 2 cycles before it, with none nearer.
      - 0
    * - cov_fwd_distance_3
-     - As above, 3 cycles before, with none nearer.
+     - As above, 3 cycles before it, with none nearer.
      - 0
    * - cov_fwd_distance_4
-     - As above, 4 cycles before, with none nearer.
+     - As above, 4 cycles before it, with none nearer.
      - 0
    * - cov_fwd_ram
      - An instruction reads its Dst from the accumulator RAM.
@@ -273,7 +273,7 @@ The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, 
      - rst_ni falls while the engine is quiet (run 0, no DMA command in progress, no AXI transaction outstanding), after a command has started since the previous reset.
      - 1
 
-The forwarding points count instructions that read their block while a write to it is in flight. mxu_seq still holds such an instruction until the write lands, so these four points are never hit at the top level and ``make coverage`` fails on them until the sequencer forwards.
+The forwarding points are sampled at stage A, where an instruction that reads its block takes its Dst from the nearest instruction ahead of it into the same block, or from the RAM. The counts above were taken before the sequencer's forwarding rule was merged. mxu_seq then held such an instruction until the write landed, so the four forwarding points counted 0 and the report failed on them. The merged design has not been measured yet.
 
 The RTL has four cover properties of its own (pool_list_takes_all, pool_back_to_back in mxu_cmd_pool, sem_posts_held_at_max and sem_waits_partly_granted in mxu_sem), which the report counts and checks in the same way.
 
@@ -358,9 +358,9 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at 
      - 99.45% (720/724)
      - 99.82% (567/568)
 
-Every unit meets the 90% line and branch target. The five points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. 35 of the 39 cover properties were hit. The four forwarding points were not, so the report exits with a failure (see Known issues).
+Every unit meets the 90% line and branch target. The five points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. 35 of the 39 cover properties were hit. The four forwarding points were not, so the report exited with a failure. These runs used the design before the sequencer's forwarding rule was merged (see Known issues).
 
 Not run
 -------
 
-The top-level tests were run only in the coverage build, and the ROWS = 8 math array set and the error bound were not run again after the merge of the testbench probes. The mutant flow was not run.
+The top-level tests were run only in the coverage build. The coverage runs, the top-level tests and the math array tests above were run before the sequencer's forwarding rule (mxu_seq, mxu_fwd_sel) was merged, and the ROWS = 8 math array set and the error bound were not run again after the merge of the testbench probes. The mutant flow was not run.
