@@ -356,7 +356,7 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at 
      - 99.45% (720/724)
      - 99.82% (567/568)
 
-Every unit meets the 90% line and branch target. The five points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. At that time two more exclusions covered the defaults of two cases in mxu_math_array that listed every Dst source, and the merge of the forwarding rule removed those cases. 35 of the 39 cover properties were hit. The four forwarding points were not, so the report exited with a failure. These runs used the design before the sequencer's forwarding rule was merged (see Known issues).
+Every unit meets the 90% line and branch target. The five points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. 35 of the 39 cover properties were hit. The four forwarding points were not, so the report exited with a failure. These runs used the design before the sequencer's forwarding rule was merged (see Known issues), when two more exclusions covered the defaults of two cases in mxu_math_array that listed every Dst source. The merge removed those cases. After the merge, test_math_array_r2 passed again with coverage, and the math unit measured 100.00% line (258/258) and 100.00% branch (156/156).
 
 Not run
 -------
