@@ -23,8 +23,8 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - ``make elab`` takes about five minutes, because read_slang elaborates the engine flattened, and the ROWS = 8 Verilator builds of mxu_math_array and mxu_top take several minutes each. CI runs lint, elab, formal and the coverage run of the tests side by side, then the mutants, and exceeds the ten and thirty minute aims.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
-   * - Coverage not measured with forwarding
-     - The coverage figures and cover point counts in the Verification chapter were taken before the sequencer's forwarding rule was merged, when mxu_seq still held an instruction whose block had a write in flight. The four forwarding cover points (cov_fwd_distance_1 to cov_fwd_distance_4) then counted 0, and the report failed on them. The merged design has not been measured with coverage yet. Line and branch coverage met the 90% target in every unit.
+   * - Forwarding at distance 3 not covered at the top level
+     - The cover point cov_fwd_distance_3 (dv/tests/top/mxu_cover.sv) counts 0 over the top-level tests, because none issues two instructions into one block exactly three cycles apart with none between them. ``make coverage`` and CI fail on it until a top-level test does. Distances 1, 2 and 4 are hit, and distance 3 is checked at the array's ports by forwarding_chains. Line and branch coverage meet the 90% target in every unit.
    * - Mutants of the units tested only at the top level are not in CI
      - The table holds 30 rows. The rows of mxu_cmd, mxu_spad and the math units run in CI against their unit tests. The rows of mxu_csr, mxu_dma, mxu_unpack, mxu_pack, mxu_srcrf, mxu_seq and mxu_acc map to top-level tests, whose model takes several minutes to build per mutant, and had not all been run when this list was written. Row M018 is waived: it changes only the text of an elaboration-time error message. Row M005 survived the math array tests, forwarding_chains included: it moves by one the threshold at which a forwarded FP16 result is taken as clamped, and no test hits that boundary. It is waived until a directed forwarding test at the FP16 clamp is written.
    * - Full-engine synthesis and unit layouts

@@ -221,19 +221,19 @@ The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, 
      - 1
    * - cov_fwd_distance_1
      - An instruction at stage A takes its Dst from the instruction issued 1 cycle before it into the same block.
-     - 0
+     - 122
    * - cov_fwd_distance_2
      - As above, from the instruction issued 2 cycles before it, with none nearer.
-     - 0
+     - 152
    * - cov_fwd_distance_3
      - As above, 3 cycles before it, with none nearer.
      - 0
    * - cov_fwd_distance_4
      - As above, 4 cycles before it, with none nearer.
-     - 0
+     - 164
    * - cov_fwd_ram
      - An instruction reads its Dst from the accumulator RAM.
-     - 2005
+     - 1567
    * - cov_pool_full
      - A push is refused because the command pool is full (REFUSE_FULL).
      - 2
@@ -242,7 +242,7 @@ The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, 
      - 8
    * - cov_sem_wait_at_zero
      - An engine waits on a semaphore whose value is 0.
-     - 6576
+     - 4976
    * - cov_sem_at_max
      - A semaphore with a nonzero max holds its max.
      - 10
@@ -271,7 +271,7 @@ The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, 
      - rst_ni falls while the engine is quiet (run 0, no DMA command in progress, no AXI transaction outstanding), after a command has started since the previous reset.
      - 1
 
-The forwarding points are sampled at stage A, where an instruction that reads its block takes its Dst from the nearest instruction ahead of it into the same block, or from the RAM. The counts above were taken before the sequencer's forwarding rule was merged. mxu_seq then held such an instruction until the write landed, so the four forwarding points counted 0 and the report failed on them. The merged design has not been measured yet.
+The forwarding points are sampled at stage A, where an instruction that reads its block takes its Dst from the nearest instruction ahead of it into the same block, or from the RAM. No top-level test issues two instructions into one block exactly three cycles apart with none between them, so cov_fwd_distance_3 is never hit and ``make coverage`` fails on it (see Known issues). Distance 3 is covered at the array's ports by the forwarding_chains test of the math array testbench.
 
 The RTL has four cover properties of its own (pool_list_takes_all, pool_back_to_back in mxu_cmd_pool, sem_posts_held_at_max and sem_waits_partly_granted in mxu_sem), which the report counts and checks in the same way.
 
@@ -328,17 +328,17 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at 
      - 100.00% (92/92)
      - 100.00% (56/56)
    * - math
-     - 100.00% (262/262)
-     - 100.00% (152/152)
-     - 100.00% (110/110)
+     - 100.00% (258/258)
+     - 100.00% (156/156)
+     - 100.00% (102/102)
    * - pack
      - 100.00% (211/211)
      - 100.00% (120/120)
      - 100.00% (91/91)
    * - seq
-     - 100.00% (65/65)
-     - 100.00% (46/46)
-     - 100.00% (19/19)
+     - 100.00% (69/69)
+     - 100.00% (48/48)
+     - 100.00% (21/21)
    * - spad
      - 100.00% (74/74)
      - 100.00% (32/32)
@@ -353,12 +353,12 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at 
      - 98.65% (73/74)
    * - whole RTL
      - 99.61% (1287/1292)
-     - 99.45% (720/724)
-     - 99.82% (567/568)
+     - 99.45% (726/730)
+     - 99.82% (561/562)
 
-Every unit meets the 90% line and branch target. The five points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. 35 of the 39 cover properties were hit. The four forwarding points were not, so the report exited with a failure. These runs used the design before the sequencer's forwarding rule was merged (see Known issues), when two more exclusions covered the defaults of two cases in mxu_math_array that listed every Dst source. The merge removed those cases. After the merge, test_math_array_r2 passed again with coverage, and the math unit measured 100.00% line (258/258) and 100.00% branch (156/156).
+Every unit meets the 90% line and branch target. The five points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. 38 of the 39 cover properties were hit. cov_fwd_distance_3 was not, so the report exits with a failure.
 
 Not run
 -------
 
-The top-level tests were run only in the coverage build. The coverage runs, the top-level tests and the math array tests above were run before the sequencer's forwarding rule (mxu_seq, mxu_fwd_sel) was merged, and the ROWS = 8 math array set and the error bound were not run again after the merge of the testbench probes. The mutant flow was not run.
+The top-level tests were run only in the coverage build, with the sequencer's forwarding rule. The ROWS = 8 math array set and the error bound were not run again after the forwarding rule was merged. The mutant flow was not run.

@@ -52,7 +52,7 @@ Each figure names the make target or test that produced it on this repository's 
 | bit-exact random instructions of every operation, format pair and phase, and forwarding chains | no mismatch | `make test`, test_math_array_r8 |
 | stage A (accumulate loop) at the ASAP7 slow corner | 2.18 ns of 2.5 ns after synthesis, no layout | `make synth-math` |
 | formal proofs (semaphores, operand banks, accumulator hazard) | all pass by k-induction | `make formal` |
-| line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.6% line and 99.5% branch over the RTL, every unit at 93% or more (target 90%) | `make coverage` |
-| test plan cover points | 35 of 39 hit before the forwarding rule was merged, the four forwarding distances not hit | `make coverage` |
+| line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.6% line and 99.5% branch over the RTL, every unit at 91% or more (target 90%) | `make coverage` |
+| test plan cover points | 38 of 39 hit, forwarding at distance 3 not hit at the top level | `make coverage` |
 
 The whole engine has not been synthesized and timed (`make synth`), and `make pnr` has not completed a unit layout. The results that exist are in `doc/physical.rst`.
