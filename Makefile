@@ -9,7 +9,7 @@ FILELIST := rtl/mxu.f
 LINT_ROWS ?= 8 2
 export TMPDIR ?= /tmp
 
-.PHONY: all venv lint lint-format elab test tests formal coverage coverage-tests mutants ci clean
+.PHONY: all venv lint lint-format elab test tests formal coverage coverage-tests coverage-report mutants ci clean
 
 all: lint elab test
 
@@ -54,14 +54,17 @@ test: venv
 formal:
 	MXU_FORMAL_DIR=$(abspath $(BUILD))/formal bash formal/run.sh
 
-# the tests again, built with line and branch coverage, then the merged report, which
-# fails below the 90% line and branch target
+# the tests again, built with line, branch and cover point coverage, then the merged report,
+# which fails below the 90% line and branch target and on a cover point never hit
 coverage: coverage-tests
-	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/coverage_report.py
+	$(MAKE) coverage-report
 
 coverage-tests: venv
 	rm -f $(BUILD)/coverage/*.dat
 	MXU_COVERAGE=1 MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) -m pytest -q -p no:cacheprovider dv/tests
+
+coverage-report: venv
+	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/coverage_report.py
 
 # every row of dv/mutants/mutants.tsv against its own test, the top-level rows on the
 # ROWS = 2 build of the top testbench
@@ -79,8 +82,8 @@ mutants: venv
 
 # the CI stages are independent, so they run side by side, and each one's wall-clock and
 # processor seconds go to build/ci-times.txt
-# a coverage figure under the target is reported and listed in doc/known_issues.rst
-# rather than failing CI; a failing test still fails it
+# the coverage report, which fails below the target or on a cover point never hit,
+# runs on the data of the tests stage
 CI_STAGES := lint elab formal tests mutants
 ci: venv
 	@mkdir -p $(BUILD)
@@ -88,8 +91,7 @@ ci: venv
 	@status=0; $(MAKE) -k -j$(words $(CI_STAGES)) --output-sync=target MUTANTS_SURVIVORS=report \
 	  $(addprefix ci-,$(CI_STAGES)) || status=1; \
 	  cat $(BUILD)/ci-times.txt; exit $$status
-	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/coverage_report.py \
-	  || echo "coverage below the 90% target, listed in doc/known_issues.rst"
+	$(MAKE) --no-print-directory coverage-report
 
 # the run of coverage-tests, with each testbench in a pytest run of its own so that their
 # model builds overlap
