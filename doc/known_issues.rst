@@ -15,8 +15,6 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - Pack rate
      - Pack takes two cycles per block for every output format. BF16 and FP16 outputs could run at one block per cycle with more conversion lanes.
-   * - Unpack step gap
-     - Each unpacker spends one idle cycle per K step, because the free flag of its next region is one cycle stale after a step_done pulse. A BF16 step of 16 write cycles therefore takes 17, about 6% of the unpack rate. The benchmark is not affected, because a K step there has 32 math cycles. Nothing else delays the step's first write, but the fix needs the free flag of the next bank from mxu_srcrf, which it does not provide yet.
    * - CI run time
      - The whole of ``.ci/run`` has not been timed. Its stages were timed apart on the shared machine under heavy load (Verification chapter, CI run time), and the 8-core and 2-core runs are still to be made. The model builds take their job count from os.cpu_count(), which counts every core of the machine even under ``taskset``, so a 2-core run compiles with more jobs than it has cores.
    * - Negative strides
