@@ -24,7 +24,7 @@ First review
      - Forwarding at distance 1 returns stage A's result before the special cases are applied. An FP32 result that overflowed, a result flushed to +0, an FP16 result clamped to 65504 or an INT32 result saturated at 2^31 - 1 reaches the next instruction into the block with its raw value.
      - data corruption
      - Stage A decides overflow, flush, the FP16 clamp and INT32 saturation itself, so the value fed back is the slot value that stage F writes.
-     - dv/tests/unit/math/test_math_array.py, directed_corners, checks each special value in the written slot. Its forwarding_chains test feeds each special value forward to a later instruction into the block while the write is in flight.
+     - dv/tests/unit/math/test_math_array.py, directed_corners, checks each special value in the written slot. Its forwarding_chains test feeds each special value forward to a later instruction into the block while the write is in flight. Through mxu_top, dv/tests/top/test_corners.py, special_forward reads an infinity, a flush and an INT32 saturation at distance 1, and fp16_clamp reads clamped FP16 results at distances 1 to 4.
    * - DR3
      - A 256x256x64 layer pushed in advance is 64 commands, 32 of them unpacks. The planned fixed region of 16 unpack entries refuses the 17th unpack push, although the requirements ask for a 64-entry push FIFO.
      - missed requirement
@@ -114,6 +114,6 @@ The fixes above changed the architecture, and the changed plan was reviewed in t
      - A pack read meets a math write on the same accumulator row in one cycle. A read and a write of one row in one cycle is undefined on the RAM macros.
      - data corruption
      - Fixed. The pack read is held for that cycle. The behavioral RAM returns unknown data on a same-row read and write, so a missing hold fails in simulation.
-     - The mxu_acc assertion against a same-row read and write in one cycle, active in every top-level test. No directed test makes pack read the block that math writes in the same cycle.
+     - The mxu_acc assertion against a same-row read and write in one cycle, active in every top-level test, and dv/tests/top/test_corners.py, pack_hold, in which pack reads the block that math rewrites and the hold is seen on probe_pack_hold with the packed data equal to the model.
 
 The results of these tests and runs are given in the Verification chapter and in Known issues.

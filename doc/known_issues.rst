@@ -20,7 +20,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant rows open
-     - Rows M007, M012 and M017 survive their tests and are equivalent by inspection, but their eqy proofs did not finish, so ``make mutants`` fails on them. Row M005 survives the math array tests and the directed forwarded-clamp test, and keeps its waiver until a test kills it or a proof shows it equivalent. Rows M013 and M018 are waived, with their reasons in the Mutation testing chapter. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
+     - Rows M007, M012 and M017 survive their tests and are equivalent by inspection, but their eqy proofs did not finish. Row M005 survives the math array tests, the directed forwarded-clamp test of dv/tests/unit/math and test_fp16_clamp of dv/tests/top/test_corners.py (run once by hand against the mutant, which survived), and keeps its waiver until a test kills it or a proof shows it equivalent. Rows M013 and M018 are waived, with their reasons in the Mutation testing chapter, so the table holds three waivers against the limit of two. ``make mutants`` fails on the open rows, and ``make ci`` reports rows that ran and survived without failing, while a row that could not run fails it. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
    * - Full-engine timing after synthesis
      - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. A timing run of the other units linked with the 384 lane and combiner instances (about 4 million cells) was killed for memory at 6.8 GB, next to the other jobs of the build machine. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result.
    * - Accumulator read enable fans out to 64 macros
