@@ -35,4 +35,4 @@ export PLACE_DENSITY ?= 0.55
 # repair targets above zero slack, because the extracted parasitics of the routed
 # design come out worse than the estimates the repairs work from
 export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN = 30
+export HOLD_SLACK_MARGIN = 10

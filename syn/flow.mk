@@ -64,6 +64,9 @@ $(eval $(call pnr_build,mxu_unpack_r2,mxu_unpack,ROWS 2))
 $(eval $(call pnr_build,mxu_pack_r2,mxu_pack,ROWS 2))
 $(eval $(call pnr_build,mxu_lane,mxu_lane,))
 $(eval $(call pnr_build,mxu_combine,mxu_combine,))
+# the operand file and the scratchpad (shallower banks), see doc/physical.rst
+$(eval $(call pnr_build,mxu_srcrf_r2,mxu_srcrf,ROWS 2))
+$(eval $(call pnr_build,mxu_spad_d256,mxu_spad,ROWS_PER_BANK 256))
 
 pnr:
 	@mkdir -p $(PNR_WORK); status=0; \
@@ -87,20 +90,65 @@ pnr-%:
 	  || { tail -20 $(PNR_WORK)/$*.signoff.log; exit 1; }
 	@grep -q "result pass" $(PNR_WORK)/$*.summary
 
-# gate-level reset check of the synthesized command unit
-GLS_BUILD = mxu_cmd_r2
-GLS_NETLIST = $(call orfs_results,$(PNR_WORK),$(GLS_BUILD))/1_2_yosys.v
+# gate-level checks: every laid-out unit leaves reset with its control outputs known
+# (port/N checks the valid flag, the top bit, of each of N elements), and the
+# synthesized mxu_top at two rows runs one GEMM against the model
+GLS_OUTPUTS.mxu_csr := pready_o pslverr_o run_o push_valid_o sem_req_valid_o irq_o
+GLS_OUTPUTS.mxu_cmd := push_ack_o push_refused_o sem_ack_o sem_refused_o queues_empty_o \
+  pool_free_o queue_count_o eng_cmd_valid_o eng_cmd_start_o eng_sem_wait_o eng_done_ready_o done_valid_o
+GLS_OUTPUTS.mxu_seq := cmd_ready_o done_valid_o busy_o srf_rd_en_o srf_release_o issue_o/1 perf_o
+GLS_OUTPUTS.mxu_dma := cmd_ready_o done_valid_o busy_o spad_valid_o spad_we_o axi_awvalid_o \
+  axi_wvalid_o axi_bready_o axi_arvalid_o axi_rready_o err_o/1 axi_idle_o
+GLS_OUTPUTS.mxu_acc := pack_rd_gnt_o pack_rvalid_o
+GLS_OUTPUTS.mxu_unpack := cmd_ready_o done_valid_o busy_o spad_valid_o srf_wr_o/16 srf_step_done_o evt_o
+GLS_OUTPUTS.mxu_pack := cmd_ready_o done_valid_o busy_o acc_rd_o/1 spad_valid_o spad_we_o sat_o
+GLS_OUTPUTS.mxu_lane := valid_o
+GLS_OUTPUTS.mxu_combine := valid_o overflow_o flush_o
+GLS_OUTPUTS.mxu_srcrf := a_free_o b_free_o rd_ready_o
+GLS_OUTPUTS.mxu_spad := up_gnt_o up_rvalid_o pk_gnt_o pk_rvalid_o dma_gnt_o dma_rvalid_o conflict_o
+
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_TOP_NETLISTS = $(call orfs_results,$(GLS_WORK),mxu_top_r2)/1_2_yosys.v \
+  $(foreach unit,$(SYN_MATH_UNITS),$(call orfs_results,$(PNR_WORK),$(unit))/1_2_yosys.v)
+GLS_PYTHON ?= $(abspath $(BUILD))/venv/bin/python
 
+.PHONY: gls-top
 gls:
+	@status=0; \
+	for build in $(PNR_BUILDS); do \
+	  $(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) \
+	    gls-$$build || status=1; \
+	done; \
+	$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) gls-top || status=1; \
+	exit $$status
+
+gls-%:
+	$(FLOW_CHECK)
+	@test -n "$(PNR_UNIT.$*)" || { echo "no layout build named $*"; exit 1; }
+	@mkdir -p $(GLS_WORK) $(PNR_WORK)
+	@$(ORFS) WORK_HOME=$(PNR_WORK) MXU_UNIT=$(PNR_UNIT.$*) MXU_PARAMS='$(PNR_PARAMS.$*)' MXU_BUILD=$* \
+	  $(call orfs_results,$(PNR_WORK),$*)/1_2_yosys.v > $(GLS_WORK)/$*.synth.log 2>&1 \
+	  || { tail -20 $(GLS_WORK)/$*.synth.log; exit 1; }
+	python3 $(MXU_SYN_DIR)/gls/reset_tb.py $(call orfs_results,$(PNR_WORK),$*)/1_2_yosys.v \
+	  $(PNR_UNIT.$*) $(GLS_OUTPUTS.$(PNR_UNIT.$*)) > $(GLS_WORK)/$*_tb.sv
+	iverilog -g2012 -gno-specify -o $(GLS_WORK)/$*.vvp -s $(PNR_UNIT.$*)_gls_tb $(GLS_WORK)/$*_tb.sv \
+	  $(call orfs_results,$(PNR_WORK),$*)/1_2_yosys.v $(MXU_SYN_DIR)/macros/*.sv $(GLS_CELLS) \
+	  > $(GLS_WORK)/$*.iverilog.log 2>&1 || { tail -20 $(GLS_WORK)/$*.iverilog.log; exit 1; }
+	vvp -n $(GLS_WORK)/$*.vvp > $(GLS_WORK)/$*.gls.log 2>&1; tail -3 $(GLS_WORK)/$*.gls.log
+	@grep -q "^PASS" $(GLS_WORK)/$*.gls.log
+
+# mxu_top links the lane and combiner netlists of their layout builds as black boxes
+gls-top:
 	$(FLOW_CHECK)
 	@mkdir -p $(GLS_WORK) $(PNR_WORK)
-	@$(ORFS) WORK_HOME=$(PNR_WORK) MXU_UNIT=$(PNR_UNIT.$(GLS_BUILD)) \
-	  MXU_PARAMS='$(PNR_PARAMS.$(GLS_BUILD))' MXU_BUILD=$(GLS_BUILD) $(GLS_NETLIST) \
-	  > $(GLS_WORK)/synth.log 2>&1 || { tail -20 $(GLS_WORK)/synth.log; exit 1; }
-	iverilog -g2012 -gno-specify -o $(GLS_WORK)/mxu_cmd_gls.vvp -s mxu_cmd_gls_tb \
-	  $(MXU_REPO_DIR)/rtl/pkg/mxu_pkg.sv $(MXU_SYN_DIR)/gls/mxu_cmd_gls_tb.sv \
-	  $(GLS_NETLIST) $(MXU_SYN_DIR)/macros/*.sv $(GLS_CELLS)
-	vvp -n $(GLS_WORK)/mxu_cmd_gls.vvp | tee $(GLS_WORK)/mxu_cmd_gls.log
-	@grep -q "^PASS" $(GLS_WORK)/mxu_cmd_gls.log
+	@$(ORFS) WORK_HOME=$(GLS_WORK) MXU_UNIT=mxu_top MXU_PARAMS='ROWS 2' MXU_BUILD=mxu_top_r2 \
+	  SYNTH_BLACKBOXES='$(SYN_MATH_UNITS)' $(call orfs_results,$(GLS_WORK),mxu_top_r2)/1_2_yosys.v \
+	  > $(GLS_WORK)/mxu_top_r2.synth.log 2>&1 || { tail -20 $(GLS_WORK)/mxu_top_r2.synth.log; exit 1; }
+	@for unit in $(SYN_MATH_UNITS); do \
+	  $(ORFS) WORK_HOME=$(PNR_WORK) MXU_UNIT=$$unit MXU_PARAMS= MXU_BUILD=$$unit \
+	    $(call orfs_results,$(PNR_WORK),$$unit)/1_2_yosys.v > $(GLS_WORK)/$$unit.synth.log 2>&1 \
+	    || { tail -20 $(GLS_WORK)/$$unit.synth.log; exit 1; }; \
+	done
+	MXU_BUILD_DIR=$(abspath $(BUILD)) MXU_GLS_NETLISTS='$(GLS_TOP_NETLISTS)' $(GLS_PYTHON) -m pytest -q \
+	  -p no:cacheprovider $(MXU_SYN_DIR)/gls/test_gls_top.py

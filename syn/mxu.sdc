@@ -2,7 +2,10 @@
 set clk_period 2500
 set clk_port [get_ports clk_i]
 create_clock -name core_clock -period $clk_period $clk_port
-set_clock_uncertainty 50 [get_clocks core_clock]
+# Hold is checked on one edge, where jitter cancels and the propagated tree's own
+# skew is already timed, so hold keeps only a small residue.
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
 # The neighbouring registers hang on the same clock tree as ours, so port delays are
 # measured from the clock at one of our flip-flops rather than from the ideal edge.

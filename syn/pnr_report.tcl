@@ -8,21 +8,27 @@ proc fmt { value } {
   return [format %.1f $value]
 }
 
-# cells without fill, tap and decap
+# cells without fill, tap and decap, and their area with the macros
 set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
+set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if { [$master isBlock] } {
-    incr macros
-  }
   if { [$master isFiller] || [$master isEndCap] || [string match "TAPCELL*" [$master getName]] \
     || [string match "DECAP*" [$master getName]] } {
     continue
   }
-  incr cells
+  if { [$master isBlock] } {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] / $micron / $micron }]
 }
+set die [$block getDieArea]
+set die_area [expr { double([$die dx]) * [$die dy] / $micron / $micron }]
 
 # nets without wires
 set unrouted 0
@@ -49,11 +55,16 @@ if { ![regexp {"detailedroute__route__drc_errors": *([0-9]+)} $metrics -> drc] }
 
 set pass [expr { $unrouted == 0 && $drc == 0 }]
 set figures [list build $::env(DESIGN_NICKNAME) unit $::env(DESIGN_NAME) \
-  params [list $::env(VERILOG_TOP_PARAMS)] cells $cells macros $macros unrouted $unrouted drc $drc]
+  params [list $::env(VERILOG_TOP_PARAMS)] cells $cells macros $macros area [fmt $area] \
+  die_area [fmt $die_area] unrouted $unrouted drc $drc]
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
     set wns [sta::worst_slack -corner $corner -$check]
     set tns [sta::total_negative_slack -corner $corner -$check]
+    # an unconstrained design reports an infinite slack
+    if { abs($wns) > 1e6 } {
+      error "no timed $check path at corner $corner"
+    }
     set name [expr { $check == "max" ? "setup" : "hold" }]
     lappend figures ${corner}_${name}_wns [fmt $wns] ${corner}_${name}_tns [fmt $tns]
     if { $wns < 0 } {
