@@ -138,12 +138,14 @@ gls-%:
 	vvp -n $(GLS_WORK)/$*.vvp > $(GLS_WORK)/$*.gls.log 2>&1; tail -3 $(GLS_WORK)/$*.gls.log
 	@grep -q "^PASS" $(GLS_WORK)/$*.gls.log
 
-# mxu_top links the lane and combiner netlists of their layout builds as black boxes
+# mxu_top links the lane and combiner netlists of their layout builds as black boxes;
+# it is flattened, because the hierarchy pass cannot size a black box
 gls-top:
 	$(FLOW_CHECK)
 	@mkdir -p $(GLS_WORK) $(PNR_WORK)
 	@$(ORFS) WORK_HOME=$(GLS_WORK) MXU_UNIT=mxu_top MXU_PARAMS='ROWS 2' MXU_BUILD=mxu_top_r2 \
-	  SYNTH_BLACKBOXES='$(SYN_MATH_UNITS)' $(call orfs_results,$(GLS_WORK),mxu_top_r2)/1_2_yosys.v \
+	  SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES='$(SYN_MATH_UNITS)' \
+	  $(call orfs_results,$(GLS_WORK),mxu_top_r2)/1_2_yosys.v \
 	  > $(GLS_WORK)/mxu_top_r2.synth.log 2>&1 || { tail -20 $(GLS_WORK)/mxu_top_r2.synth.log; exit 1; }
 	@for unit in $(SYN_MATH_UNITS); do \
 	  $(ORFS) WORK_HOME=$(PNR_WORK) MXU_UNIT=$$unit MXU_PARAMS= MXU_BUILD=$$unit \

@@ -1,5 +1,5 @@
 // flops of the ASAP7 cell library for Verilator, which cannot run the library's sequential
-// primitives; outputs are inverted as in the library, and set wins over reset
+// primitives; QN outputs are inverted as in the library, and set wins over reset
 module DFFHQNx1_ASAP7_75t_R (
   output logic QN,
   input  logic D,
@@ -8,6 +8,18 @@ module DFFHQNx1_ASAP7_75t_R (
 
   always_ff @(posedge CLK) begin
     QN <= !D;
+  end
+
+endmodule
+
+module DFFHQx4_ASAP7_75t_R (
+  output logic Q,
+  input  logic D,
+  input  logic CLK
+);
+
+  always_ff @(posedge CLK) begin
+    Q <= D;
   end
 
 endmodule

@@ -76,6 +76,6 @@ def test_gemm_bf16_gls():
         parameters={"ROWS": ROWS},
         testcase="gemm_bf16_gls",
         seed=SEED,
-        extra_args=["-Wno-PINNOTFOUND", "-Wno-SPECIFYIGN", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
-                    "--x-assign", "unique"],
+        extra_args=["-Wno-PINNOTFOUND", "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD", "-Wno-lint", "-Wno-style",
+                    "-Wno-MULTIDRIVEN"],
     )
