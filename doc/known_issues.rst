@@ -37,3 +37,11 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - A slot written in FP32 format and packed with slot_fmt BF16 has a nonzero low half. mxu_pack copies the whole slot to an FP32 output, while the model clears the low half. No test produces the case, and the specification has to settle it.
    * - NaN packed to FP16
      - The model converts with NumPy, which keeps the NaN payload (0x7F800001 gives 0x7C01), and mxu_pack does the same. No test produces the case.
+   * - Unit layouts not finished
+     - No build of ``make pnr`` has reached sign-off. ``mxu_csr_r2`` and ``mxu_seq_r2`` failed their first attempt in clock tree synthesis, where hold repair hit the buffer limit, and their second attempt, with a 10 ps hold uncertainty, was in detailed routing when this list was written. Their best figures are from global routing: setup slack +219 ps and +514 ps, hold slack +12 ps and +13 ps, worst of both corners. The other builds were not started, because the shared machine allowed one layout at a time. The figures are in the Physical design chapter.
+   * - Operand file laid out at full A size
+     - ``mxu_srcrf`` has no parameter for the number of A tiles, so its build (``mxu_srcrf_r2``) keeps all 2,048 A operands and stays well past 40,000 cells. A reduced build needs that parameter in the RTL.
+   * - Gate-level GEMM not run
+     - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2, with the lanes and combiners as black boxes, was stopped by the out-of-memory killer after 57 minutes at 3.8 GB on the shared machine. The Verilator run of ``syn/gls/test_gls_top.py`` on the netlist has not been tried.
+   * - Gate-level reset check of five units only
+     - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_dma`` and ``mxu_cmd_r2``. The other builds had not been run when this list was written.

@@ -36,9 +36,12 @@ Constraints
    * - Clock ``core_clock`` on ``clk_i``
      - 2,500 ps
      - 400 MHz target.
-   * - Clock uncertainty
+   * - Clock uncertainty, setup
      - 50 ps
      - Jitter and the skew left after clock tree synthesis.
+   * - Clock uncertainty, hold
+     - 10 ps
+     - Hold compares one edge with itself, so jitter cancels, and after clock tree synthesis the skew of the propagated tree is timed directly. A 50 ps hold margin asked for a delay buffer on almost every register input.
    * - Input delay, every input but ``clk_i``
      - max 750 ps, min 20 ps
      - The surrounding logic registers its side, so it takes 30% of the period at the slow corner and a small hold share.
@@ -75,3 +78,140 @@ The RAM wrappers map to the kit's macros when ``MXU_ASAP7_MACROS`` is defined, w
    * - Command pool, 64 x 256
      - ``fakeregfile_64x64`` (1R1W)
      - 4
+
+Unit layouts
+------------
+
+``make pnr`` lays the block out unit by unit with two output rows (ROWS = 2), one build per unit, through the whole flow to a routed and filled design. The lanes and combiners are laid out once each, since every instance is the same. A unit that stays past about 40,000 cells at two rows is laid out at a reduced parameter that keeps its structure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Build
+     - Unit
+     - Parameters
+   * - ``mxu_csr_r2``
+     - ``mxu_csr``
+     - ROWS = 2
+   * - ``mxu_cmd_r2``
+     - ``mxu_cmd``
+     - ROWS = 2
+   * - ``mxu_seq_r2``
+     - ``mxu_seq``
+     - ROWS = 2
+   * - ``mxu_dma``
+     - ``mxu_dma``
+     - none
+   * - ``mxu_acc_r2``
+     - ``mxu_acc``
+     - ROWS = 2
+   * - ``mxu_unpack_r2``
+     - ``mxu_unpack``
+     - ROWS = 2
+   * - ``mxu_pack_r2``
+     - ``mxu_pack``
+     - ROWS = 2
+   * - ``mxu_lane``
+     - ``mxu_lane``
+     - none
+   * - ``mxu_combine``
+     - ``mxu_combine``
+     - none
+   * - ``mxu_srcrf_r2``
+     - ``mxu_srcrf``
+     - ROWS = 2. The A tiles do not depend on ROWS, so the unit keeps all 2,048 A operands (four 16 x 16 tiles in each of two banks). A smaller build needs an A tile count parameter, which the RTL does not have.
+   * - ``mxu_spad_d256``
+     - ``mxu_spad``
+     - ROWS_PER_BANK = 256. All 32 banks, the arbiters and the crossbar are kept, with one ``fakeram_256x128`` per bank instead of four.
+
+Every build is checked by ``syn/pnr_report.tcl`` on the final database with the parasitics extracted from the routed wires. A build passes when every signal net with two or more pins has wires, the detailed router reports no violation after its last iteration, and the setup and hold slack is not negative at WC and at BC. The script writes one line of figures to ``build/pnr/<build>.summary`` and stops with an error if a figure cannot be read or a corner has no timed path. ``make pnr`` fails unless every build passes.
+
+Gate-level checks
+-----------------
+
+``make gls`` runs two checks on synthesized netlists (``1_2_yosys.v`` of each build, with the macro models of ``syn/macros``).
+
+``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Outputs checked
+   * - ``mxu_csr``
+     - ``pready_o``, ``pslverr_o``, ``run_o``, ``push_valid_o``, ``sem_req_valid_o``, ``irq_o``
+   * - ``mxu_cmd``
+     - ``push_ack_o``, ``push_refused_o``, ``sem_ack_o``, ``sem_refused_o``, ``queues_empty_o``, ``pool_free_o``, ``queue_count_o``, ``eng_cmd_valid_o``, ``eng_cmd_start_o``, ``eng_sem_wait_o``, ``eng_done_ready_o``, ``done_valid_o``
+   * - ``mxu_seq``
+     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``srf_rd_en_o``, ``srf_release_o``, ``issue_o``/1, ``perf_o``
+   * - ``mxu_dma``
+     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``spad_valid_o``, ``spad_we_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_bready_o``, ``axi_arvalid_o``, ``axi_rready_o``, ``err_o``/1, ``axi_idle_o``
+   * - ``mxu_acc``
+     - ``pack_rd_gnt_o``, ``pack_rvalid_o``
+   * - ``mxu_unpack``
+     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``spad_valid_o``, ``srf_wr_o``/16, ``srf_step_done_o``, ``evt_o``
+   * - ``mxu_pack``
+     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``acc_rd_o``/1, ``spad_valid_o``, ``spad_we_o``, ``sat_o``
+   * - ``mxu_lane``
+     - ``valid_o``
+   * - ``mxu_combine``
+     - ``valid_o``, ``overflow_o``, ``flush_o``
+   * - ``mxu_srcrf``
+     - ``a_free_o``, ``b_free_o``, ``rd_ready_o``
+   * - ``mxu_spad``
+     - ``up_gnt_o``, ``up_rvalid_o``, ``pk_gnt_o``, ``pk_rvalid_o``, ``dma_gnt_o``, ``dma_rvalid_o``, ``conflict_o``
+
+``make gls-top`` synthesizes ``mxu_top`` at ROWS = 2 flattened, with the lanes and combiners linked in from their own builds' netlists, and runs ``syn/gls/test_gls_top.py`` on it in Verilator through ``dv/tests/top/mxu_tb_top.sv``. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives.
+
+Layout results
+--------------
+
+No build has completed ``make pnr`` yet, so there are no sign-off figures. The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation, and was in detailed routing when this table was written. The machine was shared with other builds and ran out of memory at times, so the layouts ran one at a time and slowly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Build
+     - Cells after synthesis
+     - State
+   * - ``mxu_csr_r2``
+     - 9,574
+     - In detailed routing. After global routing: 11,596 instances, 1,374 um\ :sup:`2` of cells in a 3,353 um\ :sup:`2` die, worst setup slack 219 ps and worst hold slack 12 ps over both corners (estimated parasitics).
+   * - ``mxu_seq_r2``
+     - 3,642
+     - In detailed routing. After global routing: 4,644 instances, 581 um\ :sup:`2` of cells in a 1,472 um\ :sup:`2` die, worst setup slack 514 ps and worst hold slack 13 ps over both corners (estimated parasitics).
+   * - ``mxu_acc_r2``
+     - 12,267 (32 macros)
+     - Synthesized, not laid out.
+   * - ``mxu_dma``
+     - 38,280
+     - Synthesized, not laid out.
+   * - ``mxu_cmd_r2``
+     - 19,734 (4 macros)
+     - Synthesized, not laid out.
+   * - ``mxu_lane``
+     - 9,000
+     - Synthesized, not laid out.
+   * - ``mxu_combine``
+     - 8,799
+     - Synthesized, not laid out.
+   * - ``mxu_pack_r2``, ``mxu_unpack_r2``, ``mxu_srcrf_r2``, ``mxu_spad_d256``
+     - not run
+     - Not started.
+
+Gate-level results
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Result
+   * - ``make gls-<build>``
+     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_dma`` and ``mxu_cmd_r2``: every listed output was unknown before reset and known on all 32 sampled edges after it. The other builds had not been run.
+   * - ``make gls-top``
+     - Not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was stopped by the kernel's out-of-memory killer after 57 minutes, in technology mapping, at 3.8 GB, while the machine was out of memory. The GEMM test has not run on a netlist.

@@ -52,5 +52,14 @@ Each figure names the make target or test that produced it on this repository's 
 | stage A (accumulate loop) at the ASAP7 slow corner | 2.18 ns of 2.5 ns after synthesis, no layout | `make synth-math` |
 | formal proofs (semaphores, operand banks, accumulator hazard) | all pass by k-induction | `make formal` |
 | line and branch coverage, unit tests only | cmd 99% and 99%, spad 96% and 97%, math 91% and 96% | `make coverage` on dv/tests/unit |
+| reset of the synthesized netlists of mxu_csr, mxu_seq, mxu_acc, mxu_dma and mxu_cmd in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
+| one BF16 GEMM on the synthesized mxu_top at ROWS = 2 | not run, the flattened synthesis ran out of memory | `make gls-top` |
 
 The whole engine has not been synthesized and timed (`make synth`), and `make pnr` has not completed a unit layout. The results that exist are in `doc/physical.rst`.
+
+Unit layouts at ROWS = 2 had not finished when this was written. Two builds were in detailed routing, and their figures after global routing (estimated parasitics, worst of WC and BC) are below. No DRC count or sign-off slack exists yet. The operand file and the scratchpad are laid out at the sizes given in `doc/physical.rst`.
+
+| build | instances | cell area | setup WNS | hold WNS | TNS | DRC | routed | measured by |
+|---|---|---|---|---|---|---|---|---|
+| mxu_csr_r2 | 11,596 | 1,374 um² | +219 ps | +12 ps | 0 | not yet | in detailed routing | `make pnr-mxu_csr_r2` |
+| mxu_seq_r2 | 4,644 | 581 um² | +514 ps | +13 ps | 0 | not yet | in detailed routing | `make pnr-mxu_seq_r2` |
