@@ -55,7 +55,7 @@ if { ![regexp {"detailedroute__route__drc_errors": *([0-9]+)} $metrics -> drc] }
 
 set pass [expr { $unrouted == 0 && $drc == 0 }]
 set figures [list build $::env(DESIGN_NICKNAME) unit $::env(DESIGN_NAME) \
-  params [list $::env(VERILOG_TOP_PARAMS)] cells $cells macros $macros area [fmt $area] \
+  params $::env(VERILOG_TOP_PARAMS) cells $cells macros $macros area [fmt $area] \
   die_area [fmt $die_area] unrouted $unrouted drc $drc]
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
