@@ -19,7 +19,7 @@ The block is implemented with the stock OpenROAD flow scripts on the ASAP7 kit. 
    * - ``make pnr``
      - Every layout build listed below, in turn. ``make pnr-<build>`` runs one. Each build leaves ``build/pnr/<build>.summary`` and fails unless the sign-off rules below hold.
    * - ``make gls``
-     - The reset check of a synthesized netlist in Icarus.
+     - The reset check of every layout build's synthesized netlist in Icarus, and one GEMM on the synthesized ``mxu_top`` at ROWS = 2 in Verilator. ``make gls-<build>`` and ``make gls-top`` run one part.
 
 Timing is checked at two corners: WC (slow process, the SS libraries) and BC (fast process, the FF libraries). Setup and hold are both checked at both corners. Synthesis maps to the RVT cells. The SystemVerilog front end is slang, and adders are left to the flow's own mapping (no ABC adder map).
 
@@ -168,7 +168,7 @@ Gate-level checks
 Layout results
 --------------
 
-No build has completed ``make pnr`` yet, so there are no sign-off figures. The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation, and was in detailed routing when this table was written. The machine was shared with other builds and ran out of memory at times, so the layouts ran one at a time and slowly.
+No build has completed ``make pnr`` yet, so there are no sign-off figures. The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation, and was in detailed routing when this table was written. The machine was shared with other builds and ran out of memory at times, so the layouts ran one at a time and slowly. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
 
 .. list-table::
    :header-rows: 1
