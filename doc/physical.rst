@@ -168,7 +168,7 @@ Gate-level checks
 Layout results
 --------------
 
-No build has completed ``make pnr`` yet, so there are no sign-off figures. The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation, and was in detailed routing when this table was written. The machine was shared with other builds and ran out of memory at times, so the layouts ran one at a time and slowly. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
+``mxu_seq_r2`` has passed. The other builds had not completed when this was written. The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation. ``mxu_seq_r2`` then routed with no violation after six router iterations and passed sign-off, and ``mxu_csr_r2`` was still in detailed routing. The machine was shared with other builds and ran out of memory at times, so the layouts ran one at a time and slowly. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
 
 .. list-table::
    :header-rows: 1
@@ -182,10 +182,10 @@ No build has completed ``make pnr`` yet, so there are no sign-off figures. The f
      - In detailed routing. After global routing: 11,596 instances, 1,374 um\ :sup:`2` of cells in a 3,353 um\ :sup:`2` die, worst setup slack 219 ps and worst hold slack 12 ps over both corners (estimated parasitics).
    * - ``mxu_seq_r2``
      - 3,642
-     - In detailed routing. After global routing: 4,644 instances, 581 um\ :sup:`2` of cells in a 1,472 um\ :sup:`2` die, worst setup slack 514 ps and worst hold slack 13 ps over both corners (estimated parasitics).
+     - Passed, figures below.
    * - ``mxu_acc_r2``
      - 12,267 (32 macros)
-     - Synthesized, not laid out.
+     - Layout started, not finished.
    * - ``mxu_dma``
      - 38,280
      - Synthesized, not laid out.
@@ -201,6 +201,33 @@ No build has completed ``make pnr`` yet, so there are no sign-off figures. The f
    * - ``mxu_pack_r2``, ``mxu_unpack_r2``, ``mxu_srcrf_r2``, ``mxu_spad_d256``
      - not run
      - Not started.
+
+The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, are below. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 9 9 10 10 10 10 6 12
+
+   * - Build
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Die (um\ :sup:`2`)
+     - WC setup WNS / TNS
+     - WC hold WNS / TNS
+     - BC setup WNS / TNS
+     - BC hold WNS / TNS
+     - DRC
+     - Unrouted nets
+   * - ``mxu_seq_r2``
+     - 4,308
+     - 570.7
+     - 1,471.9
+     - 532.9 / 0
+     - 22.7 / 0
+     - 759.2 / 0
+     - 12.8 / 0
+     - 0
+     - 0
 
 Gate-level results
 ------------------
