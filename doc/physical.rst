@@ -168,7 +168,7 @@ Gate-level checks
 Layout results
 --------------
 
-``mxu_seq_r2`` has passed. The other builds had not completed when this was written. The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation. ``mxu_seq_r2`` then routed with no violation after six router iterations and passed sign-off, and ``mxu_csr_r2`` was still in detailed routing. The machine was shared with other builds and ran out of memory at times, so the layouts ran one at a time and slowly. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
+``mxu_csr_r2`` and ``mxu_seq_r2`` have passed. The other builds had not completed when this was written. The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation. Both then routed with no violation after six router iterations and passed sign-off. The machine was shared with other builds and ran out of memory at times, so the layouts ran one at a time and slowly. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
 
 .. list-table::
    :header-rows: 1
@@ -179,7 +179,7 @@ Layout results
      - State
    * - ``mxu_csr_r2``
      - 9,574
-     - In detailed routing. After global routing: 11,596 instances, 1,374 um\ :sup:`2` of cells in a 3,353 um\ :sup:`2` die, worst setup slack 219 ps and worst hold slack 12 ps over both corners (estimated parasitics).
+     - Passed, figures below.
    * - ``mxu_seq_r2``
      - 3,642
      - Passed, figures below.
@@ -218,6 +218,16 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
      - BC hold WNS / TNS
      - DRC
      - Unrouted nets
+   * - ``mxu_csr_r2``
+     - 10,976
+     - 1,355.8
+     - 3,353.3
+     - 258.2 / 0
+     - 22.4 / 0
+     - 1,040.8 / 0
+     - 13.3 / 0
+     - 0
+     - 0
    * - ``mxu_seq_r2``
      - 4,308
      - 570.7

@@ -55,11 +55,11 @@ Each figure names the make target or test that produced it on this repository's 
 | reset of the synthesized netlists of mxu_csr, mxu_seq, mxu_acc, mxu_dma and mxu_cmd in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
 | one BF16 GEMM on the synthesized mxu_top at ROWS = 2 | not run, the flattened synthesis ran out of memory | `make gls-top` |
 
-The whole engine has not been synthesized and timed (`make synth`), and `make pnr` has completed one unit layout of eleven. The results that exist are in `doc/physical.rst`.
+The whole engine has not been synthesized and timed (`make synth`), and `make pnr` has completed two unit layouts of eleven. The results that exist are in `doc/physical.rst`.
 
-Unit layouts at ROWS = 2 had not all finished when this was written. `mxu_seq_r2` passed sign-off (WNS and TNS at WC and BC from the routed design's extracted parasitics). `mxu_csr_r2` was in detailed routing, and its figures are from global routing (estimated parasitics, worst of WC and BC). The operand file and the scratchpad are laid out at the sizes given in `doc/physical.rst`.
+Unit layouts at ROWS = 2 had not all finished when this was written. `mxu_csr_r2` and `mxu_seq_r2` passed sign-off (WNS and TNS at WC and BC from the routed design's extracted parasitics). The other builds had not completed. The operand file and the scratchpad are laid out at the sizes given in `doc/physical.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
 | mxu_seq_r2 | 4,308 | 571 um² | +533 / +759 ps | +23 / +13 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
-| mxu_csr_r2 | 11,596 instances | 1,374 um² | +219 ps (worst) | +12 ps (worst) | 0 | not yet | in detailed routing | `make pnr-mxu_csr_r2` |
+| mxu_csr_r2 | 10,976 | 1,356 um² | +258 / +1,041 ps | +22 / +13 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
