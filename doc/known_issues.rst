@@ -38,7 +38,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - NaN packed to FP16
      - The model converts with NumPy, which keeps the NaN payload (0x7F800001 gives 0x7C01), and mxu_pack does the same. No test produces the case.
    * - Unit layouts not finished
-     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. Both failed their first attempt in clock tree synthesis, where hold repair hit the buffer limit, and passed at the second attempt with a 10 ps hold uncertainty. ``mxu_acc_r2`` was in progress, and the other builds were not started, because the shared machine allowed one or two layouts at a time. The figures are in the Physical design chapter.
+     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. Both failed their first attempt in clock tree synthesis, where hold repair hit the buffer limit, and passed at the second attempt with a 10 ps hold uncertainty. ``mxu_acc_r2`` and ``mxu_dma`` were in progress, and the other builds were not started, because the shared machine allowed one or two layouts at a time. The figures are in the Physical design chapter.
    * - Operand file laid out at full A size
      - ``mxu_srcrf`` has no parameter for the number of A tiles, so its build (``mxu_srcrf_r2``) keeps all 2,048 A operands and stays well past 40,000 cells. A reduced build needs that parameter in the RTL.
    * - Gate-level GEMM not run

@@ -188,7 +188,7 @@ Layout results
      - Layout started, not finished.
    * - ``mxu_dma``
      - 38,280
-     - Synthesized, not laid out.
+     - Layout started, not finished.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
      - Synthesized, not laid out.
