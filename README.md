@@ -15,26 +15,29 @@ Sombor-MXU is the matrix engine of one accelerator tile. A host programs it over
 ## Features
 
 - Command queues for DMA, unpack A, unpack B, math and pack in one 64-entry pool with per-list reservation, prefetch into decode registers, and eight hardware semaphores with bounded per-cycle grants.
-- AXI4 256-bit manager with 2-D strided loads and stores, bursts split at 16 beats and 4 KiB, 16 bursts in flight per direction, and an eight-entry error log.
+- AXI4 256-bit manager with 2-D strided loads and stores, bursts split at 16 beats and 4 KiB, 16 bursts in flight per direction, loads and stores in flight together, and an eight-entry error log.
 - Scratchpad of 32 banks of 16-byte granules with per-bank round-robin arbitration among the unpackers, the packer and DMA.
 - Unpackers for BF16, FP16, FP32 rounded to TF32, FP8 E4M3 and E5M2 with E8M0 block scales, and INT8, with transposition of A tiles.
-- MATMUL, ELWMUL, ELWADD and ELWSUB with one to four precision passes into FP32, BF16, FP16 or INT32 accumulator slots.
+- MATMUL, ELWMUL, ELWADD and ELWSUB with one to four precision passes into FP32, BF16, FP16 or INT32 accumulator slots, one instruction per cycle, with results in flight forwarded to the next instruction into the same block.
 - Packer with copies, exact widening, round-to-nearest-even conversion to BF16 and FP16, saturating FP8, INT32 to FP32, INT8 with per-column scale, and ReLU.
 - Sticky status, saturating overflow and flush counts, interrupts and performance counters. The C register header is `sw/mxu_regs.h`.
 
-The specification is in `doc/`: `interface.rst` (ports, registers, commands, ordering, reset), `numerics.rst` (arithmetic contract and error bound), `verification.rst`, `design_review.rst`, `physical.rst` and `known_issues.rst`.
+The specification is in `doc/`: `interface.rst` (ports, registers, commands, ordering, reset), `numerics.rst` (arithmetic contract and error bound), `verification.rst`, `mutants.rst`, `design_review.rst`, `physical.rst` and `known_issues.rst`.
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Icarus Verilog and the OpenROAD flow scripts for ASAP7. Python packages are pinned in `dv/requirements.txt` and installed into `build/venv` by `make venv`.
+The tools are Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys, eqy, Icarus Verilog and the OpenROAD flow scripts for ASAP7. Python packages are pinned in `dv/requirements.txt` and installed into `build/venv` by `make venv`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full engine (ROWS = 8) and the layout build (ROWS = 2) |
+| `make lint` | Verible format check, Verilator `-Wall` and slang on the full engine (ROWS = 8) and the layout build (ROWS = 2) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level cocotb tests (pytest) |
-| `make formal` | SymbiYosys proofs of the operand file, the sequencer hazard rule and the semaphores |
+| `make formal` | SymbiYosys proofs of the operand file, the sequencer's forwarding rule and the semaphores |
+| `make coverage` | the tests with line, branch and cover point coverage, and the report against the 90% target |
+| `make mutants` | every row of the mutant table against its test |
 | `make ci` | everything CI runs |
+| `make synth`, `make pnr`, `make gls-<build>` | synthesis and timing, unit layouts and gate-level checks on ASAP7, outside CI |
 
 The test command used by CI is `bash .ci/run`, which installs the packages and runs `make ci`.
 
@@ -45,15 +48,21 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| random GEMM shapes, element-wise work, format conversions, DMA errors, resets, registers, push flood | all twelve top-level tests pass (run in the coverage build) | `make coverage-tests`, dv/tests/top |
+| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers | every test passes, every output datum equal to the model | `make ci`, dv/tests/top |
+| back-to-back accumulation into one block, M = N = 1 over many K steps and passes | one instruction per cycle, hazard stall counter 0 | `make test`, test_corners.py::test_single_block_rate |
 | utilization, four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating | 512 instructions in 559 math-active cycles, 91.6% (target 90%) | `make test`, test_utilization |
-| strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%) | `make coverage-tests`, test_utilization_strict |
+| strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%) | `make test`, test_utilization_strict |
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
-| bit-exact random instructions of every operation, format pair and phase, and forwarding chains | no mismatch | `make test`, test_math_array_r8 |
-| stage A (accumulate loop) at the ASAP7 slow corner | 2.18 ns of 2.5 ns after synthesis, no layout | `make synth-math` |
-| stage A in the combiner synthesized by the engine flow, slow corner | 2.09 ns of 2.5 ns after synthesis, no layout | `make synth` (combiner netlist) |
-| formal proofs (semaphores, operand banks, accumulator hazard) | all pass by k-induction | `make formal` |
+| stage A (accumulate loop) in the combiner alone, ASAP7 slow corner | 2.09 ns of 2.5 ns after synthesis, no layout | `make synth` (combiner netlist) |
+| formal proofs (semaphores, operand banks, forwarding of the accumulator operand) | all pass by k-induction | `make formal` |
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.6% line and 99.5% branch over the RTL, every unit at 91% or more (target 90%) | `make coverage` |
 | test plan cover points | 38 of 39 hit, forwarding at distance 3 not hit at the top level | `make coverage` |
+| mutants | 23 of 30 killed, 1 proved equivalent with eqy, 3 waived, 3 surviving (equivalent by reading, proofs unfinished) | `make mutants` |
+| reset of the synthesized netlists of mxu_csr, mxu_seq, mxu_acc, mxu_dma and mxu_cmd in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
 
-`make synth` synthesizes the engine unit by unit. Its linked timing of the whole engine has no result yet, and `make pnr` has not completed a unit layout. The results that exist are in `doc/physical.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for two builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. The other builds, the engine's linked timing after synthesis and the gate-level GEMM on the synthesized `mxu_top` have no result yet. What exists is in `doc/physical.rst`.
+
+| build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
+|---|---|---|---|---|---|---|---|---|
+| mxu_seq_r2 | 4,308 | 571 um² | +533 / +759 ps | +23 / +13 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
+| mxu_csr_r2 | 10,976 | 1,356 um² | +258 / +1,041 ps | +22 / +13 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
