@@ -180,7 +180,11 @@ bind mxu_top mxu_cover u_cover (
   .sem_value_i(sem_value),
   .sem_max_i(sem_max),
   .spad_conflict_i(spad_conflict),
-  .dma_page_split_i(u_dma.u_split.emit && !u_dma.u_split.row_end && u_dma.u_split.page_sum[mxu_dma_pkg::DMA_PAGE_W]),
+  .dma_page_split_i(
+      (u_dma.u_rd_split.emit && !u_dma.u_rd_split.row_end
+       && u_dma.u_rd_split.page_sum[mxu_dma_pkg::DMA_PAGE_W])
+      || (u_dma.u_wr_split.emit && !u_dma.u_wr_split.row_end
+          && u_dma.u_wr_split.page_sum[mxu_dma_pkg::DMA_PAGE_W])),
   .axi_rvalid_i(m_axi_rvalid_i),
   .axi_rready_i(m_axi_rready_o),
   .axi_rresp_i(axi_resp_e'(m_axi_rresp_i)),

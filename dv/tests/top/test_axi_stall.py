@@ -69,7 +69,8 @@ async def store_aw_stall(dut):
 # pytest entry point, on the build of test_top
 
 def test_store_aw_stall():
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_tb_top.sv"]))
+    # the same sources and settings as test_top.py, so that every top-level test shares one build
+    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
     rows = streams.ROWS
     run(
         toplevel="mxu_tb_top",
@@ -80,4 +81,6 @@ def test_store_aw_stall():
         parameters={"ROWS": rows},
         testcase="store_aw_stall",
         seed=SEED,
+        coverage_off=["*rtl/math/*"],
+        public_modules=["mxu_cover"],
     )

@@ -1131,7 +1131,8 @@ async def random_forwarding(dut):
 # pytest entry points: one build, one simulator run per test
 
 def run_corners(testcase):
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_tb_top.sv"]))
+    # the same sources and settings as test_top.py, so that every top-level test shares one build
+    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
     run(
         toplevel="mxu_tb_top",
         sources=sources,
@@ -1141,6 +1142,8 @@ def run_corners(testcase):
         parameters={"ROWS": ROWS},
         testcase=testcase,
         seed=case(testcase)["seed"],
+        coverage_off=["*rtl/math/*"],
+        public_modules=["mxu_cover"],
     )
 
 

@@ -614,7 +614,8 @@ async def pack_outcomes(dut):
 # pytest entry points: the shared top-level build, one simulator run per test
 
 def run_datamove(testcase):
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_tb_top.sv"]))
+    # the same sources and settings as test_top.py, so that every top-level test shares one build
+    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
     run(
         toplevel="mxu_tb_top",
         sources=sources,
@@ -624,6 +625,8 @@ def run_datamove(testcase):
         parameters={"ROWS": ROWS},
         testcase=testcase,
         seed=CASES[testcase]["seed"],
+        coverage_off=["*rtl/math/*"],
+        public_modules=["mxu_cover"],
     )
 
 

@@ -49,7 +49,8 @@ async def fp8_scaled_steps(dut):
 # pytest entry point, on the build of test_top
 
 def test_fp8_scaled_steps():
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_tb_top.sv"]))
+    # the same sources and settings as test_top.py, so that every top-level test shares one build
+    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
     run(
         toplevel="mxu_tb_top",
         sources=sources,
@@ -59,4 +60,6 @@ def test_fp8_scaled_steps():
         parameters={"ROWS": ROWS},
         testcase="fp8_scaled_steps",
         seed=SEED,
+        coverage_off=["*rtl/math/*"],
+        public_modules=["mxu_cover"],
     )
