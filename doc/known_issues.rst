@@ -16,7 +16,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Pack rate
      - Pack takes two cycles per block for every output format. BF16 and FP16 outputs could run at one block per cycle with more conversion lanes.
    * - CI run time
-     - The whole of ``.ci/run`` has not been timed. Its stages were timed apart on the shared machine under heavy load (Verification chapter, CI run time), and the 8-core and 2-core runs are still to be made. The model builds take their job count from os.cpu_count(), which counts every core of the machine even under ``taskset``, so a 2-core run compiles with more jobs than it has cores.
+     - ``.ci/run`` took 2040 s on six cores (``taskset -c 2-7``), over the thirty-minute aim, and its tests, elab and lint stages are each over the ten-minute aim. The longest stage is the tests, whose ROWS = 8 top-level build with coverage and its 29 tests take most of it. A 2-core run started at the same time had not finished when this was written, and the processor time of all stages (about 10,400 s) leaves little margin under 120 minutes on two cores.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant rows open
@@ -25,8 +25,6 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. A timing run of the other units linked with the 384 lane and combiner instances (about 4 million cells) was killed for memory at 6.8 GB, next to the other jobs of the build machine. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result.
    * - Accumulator read enable fans out to 64 macros
      - In mxu_acc synthesized alone, the read enable of one half drives the 64 macros of the half from one gate, and the path from math_rd_i misses by 568 ps at the slow corner with the 750 ps input share, 2.04 ns of it on that one unbuffered net. The logic is 5 levels deep. The net is buffered only from placement on, and no layout of mxu_acc at ROWS = 8 has been run to confirm it.
-   * - Forwarding at distance 3 not covered at the top level
-     - The cover point cov_fwd_distance_3 (dv/tests/top/mxu_cover.sv) counts 0 over the top-level tests, because none issues two instructions into one block exactly three cycles apart with none between them. ``make coverage`` and CI fail on it until a top-level test does. Distances 1, 2 and 4 are hit, and distance 3 is checked at the array's ports by forwarding_chains. Line and branch coverage meet the 90% target in every unit.
    * - Whole-engine timing of the control path
      - In mxu_cmd synthesized alone for ASAP7 at ROWS = 8, the path from the host semaphore request through the wait grant, the engine start and the refill arbiter to the free list head is 38 cell levels and about 1.67 ns, with 15 ps of slack under the 750 ps input share. Inside the engine the request comes from a register of mxu_csr, which leaves about 1.75 ns of logic, within the 2.1 ns aim. The paths through eng_cmd_ready and eng_done_valid, which start in the engines, await the engine's linked timing.
    * - Unit layouts not finished

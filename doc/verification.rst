@@ -233,7 +233,7 @@ The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, 
      - 152
    * - cov_fwd_distance_3
      - As above, 3 cycles before it, with none nearer.
-     - 0
+     - 176
    * - cov_fwd_distance_4
      - As above, 4 cycles before it, with none nearer.
      - 164
@@ -277,7 +277,7 @@ The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, 
      - rst_ni falls while the engine is quiet (run 0, no DMA command in progress, no AXI transaction outstanding), after a command has started since the previous reset.
      - 1
 
-The forwarding points are sampled at stage A, where an instruction that reads its block takes its Dst from the nearest instruction ahead of it into the same block, or from the RAM. No top-level test issues two instructions into one block exactly three cycles apart with none between them, so cov_fwd_distance_3 is never hit and ``make coverage`` fails on it (see Known issues). Distance 3 is covered at the array's ports by the forwarding_chains test of the math array testbench.
+The forwarding points are sampled at stage A, where an instruction that reads its block takes its Dst from the nearest instruction ahead of it into the same block, or from the RAM. Distance 3 is reached at the top level by the random stream of test_corners.py and at the array's ports by the forwarding_chains test of the math array testbench.
 
 The RTL has four cover properties of its own (pool_list_takes_all, pool_back_to_back in mxu_cmd_pool, sem_posts_held_at_max and sem_waits_partly_granted in mxu_sem), which the report counts and checks in the same way.
 
@@ -303,44 +303,37 @@ CI run time
    * - mutants
      - Each mutant needs a Verilator build of its own. Three jobs each keep one copy of the tree, so ccache recompiles only the objects that the fault changes, and the top-level rows use the ROWS = 2 build (:doc:`mutants`).
 
-The times below were taken on the shared 8-core machine while other builds and layout runs kept its load average between 50 and 70, so the wall-clock figures are rough and only the processor seconds carry over to another machine. The 8-core and 2-core columns are measured after the landings are merged, on a quiet machine, with this command (``taskset -c 0,1`` in front of ``.ci/run`` for the 2-core run)::
+The whole of ``.ci/run`` was timed on a clean clone with an empty HOME, once pinned to six of the machine's eight cores (``taskset -c 2-7``) and once, at the same time, pinned to the other two (``taskset -c 0,1``). The two runs shared the machine's memory and disks, so both figures are upper bounds. The command was::
 
    rm -rf build && /usr/bin/time -f "ci %e s wall" .ci/run > ci.log 2>&1; tail -n 1 ci.log; cat build/ci-times.txt
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 38 24 24
+   :widths: 16 42 42
 
    * - Stage
-     - Shared machine, wall (processor)
-     - 8 cores, wall
-     - 2 cores, wall
+     - 6 cores, wall (processor)
+     - 2 cores, wall (processor)
    * - lint
-     - 516 s (126 s), and 795 s (132 s) with the five steps one after another
-     - not measured yet
-     - not measured yet
+     - 674 s (134 s)
+     - 2130 s (135 s)
    * - elab
-     - 603 s (159 s)
-     - not measured yet
-     - not measured yet
+     - 955 s (173 s)
+     - not finished when this was written
    * - formal
-     - 1009 s (184 s)
-     - not measured yet
-     - not measured yet
+     - 1604 s (372 s)
+     - not finished when this was written
    * - tests
-     - not measured as a whole
-     - not measured yet
-     - not measured yet
+     - 2022 s (3308 s)
+     - not finished when this was written
    * - mutants
-     - not measured as a whole
-     - not measured yet
-     - not measured yet
+     - 1553 s (6403 s)
+     - not finished when this was written
    * - .ci/run
-     - not measured
-     - not measured yet
-     - not measured yet
+     - 2040 s, passed
+     - not finished when this was written
 
-The tests and mutants stages were not run whole on the shared machine, because the whole test suite was not to be run there. Their parts were. The three top-level tests that the mutants use took 838 s (648 s) with the ROWS = 2 build of the top testbench included, and each test ran for 2 to 14 s of that. With the build in place a top-level mutant took 100 to 220 s. The unit rows took 1318 s on two jobs and the top-level rows 2314 s on three jobs, with the drawn tests and before the jobs kept to the builds they had made.
+The stages run side by side, so the run takes as long as its longest stage, the tests. The 6-core run is over the thirty-minute aim, and lint, tests and elab are over the ten-minute aim. The processor seconds of all stages add up to about 10,400 s, so a 2-core machine needs at least 87 minutes, inside the 120-minute limit only by a small margin.
 
 Results
 -------
@@ -362,9 +355,9 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/math
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - 12 tests passed in the coverage build (``MXU_COVERAGE=1``), test_utilization_strict among them: 512 instructions issued over 523 cycles from the first issue of the first GEMM to the last issue of the fourth, 97.9% against the 90% target. Within that span math waited 9 cycles on a semaphore and 2 cycles for operands.
+     - 29 tests passed in the coverage build of the CI run (test_top, test_corners, test_datamove, test_axi_stall and test_fp8_steps). Earlier, in a coverage build of the twelve tests of test_top.py before the last sequencer change, test_utilization_strict printed 512 instructions issued over 523 cycles from the first issue of the first GEMM to the last issue of the fourth, 97.9% against the 90% target. Within that span math waited 9 cycles on a semaphore and 2 cycles for operands.
 
-Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at ROWS = 2) and the twelve top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the runs of ``make coverage-tests``:
+Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at ROWS = 2) and the 29 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) in the CI run timed above:
 
 .. list-table::
    :header-rows: 1
@@ -391,9 +384,9 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at 
      - 96.43% (54/56)
      - 100.00% (73/73)
    * - dma
-     - 100.00% (148/148)
-     - 100.00% (92/92)
-     - 100.00% (56/56)
+     - 100.00% (163/163)
+     - 100.00% (104/104)
+     - 100.00% (59/59)
    * - math
      - 100.00% (258/258)
      - 100.00% (156/156)
@@ -403,9 +396,9 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at 
      - 100.00% (120/120)
      - 100.00% (91/91)
    * - seq
-     - 100.00% (69/69)
-     - 100.00% (48/48)
-     - 100.00% (21/21)
+     - 100.00% (74/74)
+     - 100.00% (50/50)
+     - 100.00% (24/24)
    * - spad
      - 100.00% (74/74)
      - 100.00% (32/32)
@@ -415,17 +408,17 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at 
      - 100.00% (24/24)
      - 100.00% (25/25)
    * - unpack
-     - 98.78% (162/164)
+     - 99.39% (163/164)
      - 98.89% (89/90)
-     - 98.65% (73/74)
+     - 100.00% (74/74)
    * - whole RTL
-     - 99.61% (1287/1292)
-     - 99.45% (726/730)
-     - 99.82% (561/562)
+     - 99.70% (1308/1312)
+     - 99.46% (740/744)
+     - 100.00% (568/568)
 
-Every unit meets the 90% line and branch target. The five points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. 38 of the 39 cover properties were hit. cov_fwd_distance_3 was not, so the report exits with a failure.
+Every unit meets the 90% line and branch target. The four points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of the CI run.
 
 Not run
 -------
 
-The top-level tests were run only in the coverage build, with the sequencer's forwarding rule. The ROWS = 8 math array set and the error bound were not run again after the forwarding rule was merged. The mutant flow was not run.
+CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed run. The 2-core run of ``.ci/run`` had not finished when this chapter was written. The mutant flow ran every row in the CI run: 23 killed, 3 surviving (M007, M012, M017) and 4 settled in the table (see Mutation testing).
