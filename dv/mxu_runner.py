@@ -103,3 +103,22 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     total, failed = get_results(results)
     assert failed == 0, f"{failed} of {total} cocotb tests failed in {test_module}"
     assert total > 0, f"no cocotb test ran in {test_module}"
+
+
+def run_top_level(test_module, testcase, seed, rows):
+    """Runs one test of a top-level module on the build that every top-level module shares."""
+    top_dir = REPO / "dv" / "tests" / "top"
+    sources = list(dict.fromkeys(read_filelist("mxu.f") + [top_dir / "mxu_cover.sv", top_dir / "mxu_tb_top.sv"]))
+    # the lanes and combiners are measured by the math array testbench at ROWS = 2
+    run(
+        toplevel="mxu_tb_top",
+        sources=sources,
+        test_module=test_module,
+        test_dir=top_dir,
+        build_name="mxu_top_tb" if rows == 8 else f"mxu_top_tb_rows{rows}",
+        parameters={"ROWS": rows},
+        testcase=testcase,
+        seed=seed,
+        coverage_off=["*rtl/math/*"],
+        public_modules=["mxu_cover"],
+    )

@@ -11,7 +11,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_streams as streams  # noqa: E402
 from mxu_env import MxuEnv, pauses  # noqa: E402
-from mxu_runner import read_filelist, run  # noqa: E402
+from mxu_runner import run_top_level  # noqa: E402
 
 mm = streams.mm
 SEED = 2212
@@ -69,18 +69,4 @@ async def store_aw_stall(dut):
 # pytest entry point, on the build of test_top
 
 def test_store_aw_stall():
-    # the same sources and settings as test_top.py, so that every top-level test shares one build
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
-    rows = streams.ROWS
-    run(
-        toplevel="mxu_tb_top",
-        sources=sources,
-        test_module="test_axi_stall",
-        test_dir=HERE,
-        build_name="mxu_top_tb" if rows == 8 else f"mxu_top_tb_rows{rows}",
-        parameters={"ROWS": rows},
-        testcase="store_aw_stall",
-        seed=SEED,
-        coverage_off=["*rtl/math/*"],
-        public_modules=["mxu_cover"],
-    )
+    run_top_level("test_axi_stall", "store_aw_stall", SEED, streams.ROWS)

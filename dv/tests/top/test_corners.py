@@ -18,7 +18,7 @@ import mxu_arith_scalar as scalar  # noqa: E402
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, reg  # noqa: E402
-from mxu_runner import read_filelist, run  # noqa: E402
+from mxu_runner import run_top_level  # noqa: E402
 
 mm = env_module.mm
 arith = mm.arith
@@ -1131,20 +1131,7 @@ async def random_forwarding(dut):
 # pytest entry points: one build, one simulator run per test
 
 def run_corners(testcase):
-    # the same sources and settings as test_top.py, so that every top-level test shares one build
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
-    run(
-        toplevel="mxu_tb_top",
-        sources=sources,
-        test_module="test_corners",
-        test_dir=HERE,
-        build_name="mxu_top_tb",
-        parameters={"ROWS": ROWS},
-        testcase=testcase,
-        seed=case(testcase)["seed"],
-        coverage_off=["*rtl/math/*"],
-        public_modules=["mxu_cover"],
-    )
+    run_top_level("test_corners", testcase, case(testcase)["seed"], ROWS)
 
 
 def test_lane_ties():

@@ -16,7 +16,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import MxuEnv, pauses, reg  # noqa: E402
-from mxu_runner import read_filelist, run  # noqa: E402
+from mxu_runner import run_top_level  # noqa: E402
 
 mm = env_module.mm
 CASES = json.loads((HERE.parents[0] / "cases" / "datamove.json").read_text())
@@ -614,20 +614,7 @@ async def pack_outcomes(dut):
 # pytest entry points: the shared top-level build, one simulator run per test
 
 def run_datamove(testcase):
-    # the same sources and settings as test_top.py, so that every top-level test shares one build
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
-    run(
-        toplevel="mxu_tb_top",
-        sources=sources,
-        test_module="test_datamove",
-        test_dir=HERE,
-        build_name="mxu_top_tb",
-        parameters={"ROWS": ROWS},
-        testcase=testcase,
-        seed=CASES[testcase]["seed"],
-        coverage_off=["*rtl/math/*"],
-        public_modules=["mxu_cover"],
-    )
+    run_top_level("test_datamove", testcase, CASES[testcase]["seed"], ROWS)
 
 
 def test_dma_round_trip():

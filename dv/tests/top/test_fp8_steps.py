@@ -10,7 +10,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_streams as streams  # noqa: E402
 from mxu_env import MxuEnv  # noqa: E402
-from mxu_runner import read_filelist, run  # noqa: E402
+from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import Gemm, float_bits  # noqa: E402
 
 mm = streams.mm
@@ -49,17 +49,4 @@ async def fp8_scaled_steps(dut):
 # pytest entry point, on the build of test_top
 
 def test_fp8_scaled_steps():
-    # the same sources and settings as test_top.py, so that every top-level test shares one build
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
-    run(
-        toplevel="mxu_tb_top",
-        sources=sources,
-        test_module="test_fp8_steps",
-        test_dir=HERE,
-        build_name="mxu_top_tb" if ROWS == 8 else f"mxu_top_tb_rows{ROWS}",
-        parameters={"ROWS": ROWS},
-        testcase="fp8_scaled_steps",
-        seed=SEED,
-        coverage_off=["*rtl/math/*"],
-        public_modules=["mxu_cover"],
-    )
+    run_top_level("test_fp8_steps", "fp8_scaled_steps", SEED, ROWS)

@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_HALT_ON_ERROR, CTRL_RUN, MxuEnv, reg  # noqa: E402
-from mxu_runner import REPO, read_filelist, run  # noqa: E402
+from mxu_runner import REPO, run_top_level  # noqa: E402
 from mxu_streams import Gemm, float_bits  # noqa: E402
 
 mm = env_module.mm
@@ -840,20 +840,7 @@ async def formats(dut):
 # pytest entry points: one build, one simulator run per test
 
 def run_top(testcase):
-    sources = list(dict.fromkeys(read_filelist("mxu.f") + [HERE / "mxu_cover.sv", HERE / "mxu_tb_top.sv"]))
-    # the lanes and combiners are measured by the math array testbench at ROWS = 2
-    run(
-        toplevel="mxu_tb_top",
-        sources=sources,
-        test_module="test_top",
-        test_dir=HERE,
-        build_name="mxu_top_tb" if ROWS == 8 else f"mxu_top_tb_rows{ROWS}",
-        parameters={"ROWS": ROWS},
-        testcase=testcase,
-        seed=CASES[testcase]["seed"],
-        coverage_off=["*rtl/math/*"],
-        public_modules=["mxu_cover"],
-    )
+    run_top_level("test_top", testcase, CASES[testcase]["seed"], ROWS)
 
 
 def test_gemm_64_bf16():
