@@ -51,15 +51,15 @@ module mxu_csr
   // verilator lint_on UNUSEDSIGNAL
 
   // status and counters
-  input logic              axi_idle_i,
-  input unpack_evt_t [1:0] unpack_evt_i,
-  input logic        [7:0] ovf_count_i,
-  input logic        [7:0] flush_count_i,
-  input logic              pack_sat_i,
-  input dma_err_t          dma_err_i,
-  input logic        [1:0] dma_beat_i,
-  input math_perf_t        math_perf_i,
-  input logic              spad_conflict_i,
+  input logic                                axi_idle_i,
+  input unpack_evt_t [1:0]                   unpack_evt_i,
+  input logic        [7:0]                   ovf_count_i,
+  input logic        [7:0]                   flush_count_i,
+  input logic                                pack_sat_i,
+  input dma_err_t                            dma_err_i,
+  input logic        [1:0][DMA_GRANULES-1:0] dma_moved_i,
+  input math_perf_t                          math_perf_i,
+  input logic                                spad_conflict_i,
 
   output logic irq_o
 );
@@ -521,8 +521,8 @@ module mxu_csr
     for (int unsigned l = 0; l < ENGINES; l++) begin
       perf_inc[PERF_BUSY+l] = PERF_INC_W'(engine_busy_i[l]);
     end
-    perf_inc[PERF_DMA_BYTES]     = PERF_INC_W'(AXI_BEAT_BYTES)
-                                 * (PERF_INC_W'(dma_beat_i[0]) + PERF_INC_W'(dma_beat_i[1]));
+    perf_inc[PERF_DMA_BYTES] = PERF_INC_W'(GRANULE_BYTES) *
+        PERF_INC_W'($unsigned($countones(dma_moved_i)));
     perf_inc[PERF_SPAD_CONFLICT] = PERF_INC_W'(spad_conflict_i);
   end
 

@@ -67,9 +67,9 @@ module mxu_dma
   output logic                  axi_rready_o,
 
   // status
-  output dma_err_t       err_o,
-  output logic           axi_idle_o,
-  output logic     [1:0] beat_o
+  output dma_err_t                         err_o,
+  output logic                             axi_idle_o,
+  output logic     [1:0][DMA_GRANULES-1:0] moved_o
 );
 
   localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(AXI_BEAT_BYTES));
@@ -186,10 +186,12 @@ module mxu_dma
   end
 
   // loads
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [           7:0] arlen;
-  logic                  arvalid;
-  logic                  rready;
+  logic [  AXI_ADDR_W-1:0] araddr;
+  logic [             7:0] arlen;
+  logic                    arvalid;
+  logic                    rready;
+
+  logic [DMA_GRANULES-1:0] rd_moved;
 
   mxu_dma_rd u_rd (
     .clk_i       (clk_i),
@@ -212,7 +214,8 @@ module mxu_dma
     .spad_wdata_o(spad_wdata_o),
     .spad_gnt_i  (rd_spad_gnt),
     .done_o      (rd_done),
-    .fail_o      (rd_fail)
+    .fail_o      (rd_fail),
+    .moved_o     (rd_moved)
   );
 
   // stores
@@ -279,9 +282,28 @@ module mxu_dma
   assign axi_bready_o  = bready;
 
   // status
-  assign axi_idle_o    = rd_split_idle && wr_split_idle && rd_empty && wr_empty;
-  assign beat_o[0]     = axi_rvalid_i && rready;
-  assign beat_o[1]     = wvalid && axi_wready_i;
+  logic [1:0][DMA_GRANULES-1:0] moved_d;
+  logic [1:0][DMA_GRANULES-1:0] moved_q;
+
+  assign axi_idle_o = rd_split_idle && wr_split_idle && rd_empty && wr_empty;
+
+  // granules moved on AXI, registered for the byte counter
+  always_comb begin
+    moved_d[0] = rd_moved;
+    for (int unsigned g = 0; g < DMA_GRANULES; g++) begin
+      moved_d[1][g] = wvalid && axi_wready_i && (axi_wstrb_o[g*GRANULE_BYTES+:GRANULE_BYTES] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_q <= '0;
+    end else begin
+      moved_q <= moved_d;
+    end
+  end
+
+  assign moved_o = moved_q;
 
   // requester rules
   `MXU_ASSERT(

@@ -28,7 +28,9 @@ module mxu_dma_rd
   input  logic     [DMA_GRANULES-1:0] spad_gnt_i,
 
   output dma_cmd_evt_t done_o,
-  output dma_fail_t    fail_o
+  output dma_fail_t    fail_o,
+
+  output logic [DMA_GRANULES-1:0] moved_o
 );
 
   localparam int unsigned PTR_W = DMA_RING_IDX_W + 1;
@@ -104,6 +106,8 @@ module mxu_dma_rd
     r_beat.cmd      = r_burst.cmd;
     r_beat.cmd_last = r_burst.cmd_last && r_last;
   end
+
+  assign moved_o = r_accept ? r_beat.need : '0;
 
   always_comb begin
     fail_o       = '0;

@@ -162,7 +162,7 @@ module mxu_top
   logic                                                   pack_sat;
   dma_err_t                                               dma_err;
   logic                                                   axi_idle;
-  logic          [              1:0]                      dma_beat;
+  logic          [              1:0][   DMA_GRANULES-1:0] dma_moved;
   math_perf_t                                             math_perf;
 
   mxu_csr #(
@@ -208,7 +208,7 @@ module mxu_top
     .flush_count_i  (flush_count),
     .pack_sat_i     (pack_sat),
     .dma_err_i      (dma_err),
-    .dma_beat_i     (dma_beat),
+    .dma_moved_i    (dma_moved),
     .math_perf_i    (math_perf),
     .spad_conflict_i(spad_conflict),
     .irq_o          (irq_o)
@@ -305,7 +305,7 @@ module mxu_top
     .axi_rready_o (m_axi_rready_o),
     .err_o        (dma_err),
     .axi_idle_o   (axi_idle),
-    .beat_o       (dma_beat)
+    .moved_o      (dma_moved)
   );
 
   mxu_spad #(
