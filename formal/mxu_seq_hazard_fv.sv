@@ -17,6 +17,7 @@ module mxu_seq_hazard_fv
 );
 
   localparam int unsigned STAGE_RD = ACC_RD_OFFSET;
+  localparam int unsigned STAGE_REQ = STAGE_RD - 1;
   localparam int unsigned STAGE_A = STAGE_RD + ACC_RD_LATENCY;
   localparam int unsigned STAGE_W = MATH_LATENCY;
   localparam int unsigned DISTANCES = STAGE_W - STAGE_RD;
@@ -154,13 +155,14 @@ module mxu_seq_hazard_fv
     end
   end
 
+  // write request a cycle ahead of the write
   always_comb begin
     acc_wr         = '0;
-    acc_wr.valid   = stage_q[STAGE_W].valid;
-    acc_wr.half    = stage_q[STAGE_W].half;
-    acc_wr.block   = stage_q[STAGE_W].block;
-    acc_wr.acc_fmt = stage_q[STAGE_W].acc_fmt;
-    acc_wr.last    = stage_q[STAGE_W].last;
+    acc_wr.valid   = stage_q[STAGE_W-1].valid;
+    acc_wr.half    = stage_q[STAGE_W-1].half;
+    acc_wr.block   = stage_q[STAGE_W-1].block;
+    acc_wr.acc_fmt = stage_q[STAGE_W-1].acc_fmt;
+    acc_wr.last    = stage_q[STAGE_W-1].last;
   end
 
   function automatic tag_t watched_tag(logic [TAG_W-1:0] number);
@@ -174,7 +176,7 @@ module mxu_seq_hazard_fv
     return (a.half == b.half) && (a.block == b.block);
   endfunction
 
-  // forwarding selection, as shipped
+  // forwarding selection, as shipped, decided with the RAM request a cycle ahead of the read
   logic [DISTANCES:1]                ahead_valid;
   logic [DISTANCES:1][ACC_BLOCK_W:0] ahead_where;
   logic                              ram_rd;
@@ -184,18 +186,19 @@ module mxu_seq_hazard_fv
   tag_t                              dst_tag;
 
   for (genvar d = 1; d <= DISTANCES; d++) begin : g_ahead
-    assign ahead_valid[d] = stage_q[STAGE_RD+d].valid;
-    assign ahead_where[d] = {stage_q[STAGE_RD+d].half, stage_q[STAGE_RD+d].block};
+    assign ahead_valid[d] = stage_q[STAGE_REQ+d].valid;
+    assign ahead_where[d] = {stage_q[STAGE_REQ+d].half, stage_q[STAGE_REQ+d].block};
   end
 
   mxu_fwd_sel #(
-    .data_t(tag_t)
+    .data_t(tag_t),
+    .DELAY (STAGE_A - STAGE_REQ)
   ) u_fwd_sel (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .rd_valid_i   (stage_q[STAGE_RD].valid),
-    .rd_clear_i   (stage_q[STAGE_RD].clear),
-    .rd_where_i   ({stage_q[STAGE_RD].half, stage_q[STAGE_RD].block}),
+    .rd_valid_i   (stage_q[STAGE_REQ].valid),
+    .rd_clear_i   (stage_q[STAGE_REQ].clear),
+    .rd_where_i   ({stage_q[STAGE_REQ].half, stage_q[STAGE_REQ].block}),
     .ahead_valid_i(ahead_valid),
     .ahead_where_i(ahead_where),
     .ram_rd_o     (ram_rd),
@@ -207,23 +210,27 @@ module mxu_seq_hazard_fv
     .dst_o        (dst_tag)
   );
 
-  // accumulator RAM of the watched block, read in two cycles like mxu_acc
+  // accumulator RAM of the watched block, requested a cycle ahead and read in two cycles
+  // like mxu_acc
   tag_t                      mem_q;
+  logic                      req_q;
   tag_t [ACC_RD_LATENCY-1:0] rd_q;
   logic                      rd_watched;
 
-  assign rd_watched = (stage_q[STAGE_RD].half == watch_half_i)
-                   && (stage_q[STAGE_RD].block == watch_block_i);
+  assign rd_watched = (stage_q[STAGE_REQ].half == watch_half_i)
+                   && (stage_q[STAGE_REQ].block == watch_block_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       mem_q <= watched_tag('1);
+      req_q <= 1'b0;
       rd_q  <= '0;
     end else begin
       if (stage_q[STAGE_W].valid && stage_q[STAGE_W].tag.watched) begin
         mem_q <= stage_q[STAGE_W].tag;
       end
-      rd_q[0] <= (ram_rd && rd_watched) ? mem_q : '0;
+      req_q   <= ram_rd && rd_watched;
+      rd_q[0] <= req_q ? mem_q : '0;
       for (int unsigned s = 1; s < ACC_RD_LATENCY; s++) begin
         rd_q[s] <= rd_q[s-1];
       end
@@ -283,7 +290,8 @@ module mxu_seq_hazard_fv
     if (!rst_ni) begin
       landed_q <= '0;
     end else begin
-      landed_q <= landed_q + 4'(acc_wr.valid && acc_wr.last) - 4'(done_valid && done_ready_i);
+      landed_q <= landed_q + 4'(stage_q[STAGE_W].valid && stage_q[STAGE_W].last)
+                - 4'(done_valid && done_ready_i);
     end
   end
 
@@ -308,8 +316,8 @@ module mxu_seq_hazard_fv
       assert (fwd_self == (distance == DIST_W'(1'b1)));
 
       // no read of the row written in the same cycle
-      if (ram_rd && stage_q[STAGE_W].valid) begin
-        assert (!same_block(stage_q[STAGE_RD], stage_q[STAGE_W]));
+      if (ram_rd && stage_q[STAGE_W-1].valid) begin
+        assert (!same_block(stage_q[STAGE_REQ], stage_q[STAGE_W-1]));
       end
 
       // a hazard stall only holds a dst read behind a write of another format
@@ -441,10 +449,12 @@ module mxu_seq_hazard_fv
         end
       end
 
-      // selection and RAM read between the read stage and stage A
+      // selection and RAM read between the request stage and stage A
+      assert (u_fwd_sel.pick_q[0] == expected_pick(STAGE_RD));
+      assert (req_q == (u_fwd_sel.pick_q[0][0] && stage_q[STAGE_RD].tag.watched));
       for (int unsigned s = STAGE_RD + 1; s <= STAGE_A; s++) begin
-        assert (u_fwd_sel.pick_q[s-STAGE_RD-1] == expected_pick(s));
-        if (u_fwd_sel.pick_q[s-STAGE_RD-1][0] && stage_q[s].tag.watched) begin
+        assert (u_fwd_sel.pick_q[s-STAGE_REQ-1] == expected_pick(s));
+        if (u_fwd_sel.pick_q[s-STAGE_REQ-1][0] && stage_q[s].tag.watched) begin
           assert (rd_q[s-STAGE_RD-1] == landed[STAGE_W+s-STAGE_RD]);
         end else begin
           assert (rd_q[s-STAGE_RD-1] == '0);
@@ -459,6 +469,12 @@ module mxu_seq_hazard_fv
       end
 
       assert (u_dut.landed_q == landed_q);
+      assert (u_dut.land_q == stage_q[STAGE_W].valid);
+      assert (u_dut.land_last_q == (stage_q[STAGE_W].valid && stage_q[STAGE_W].last));
+      if (stage_q[STAGE_W].valid) begin
+        assert ((u_dut.land_half_q == stage_q[STAGE_W].half)
+                && (u_dut.land_block_q == stage_q[STAGE_W].block));
+      end
     end
   end
 

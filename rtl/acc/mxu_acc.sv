@@ -9,7 +9,7 @@ module mxu_acc
   input logic clk_i,
   input logic rst_ni,
 
-  // math port
+  // math port, requests a cycle ahead of the RAM access and of the write data
   input  acc_rd_t             math_rd_i,
   output slot_t   [SLOTS-1:0] math_rd_data_o,
   // the write's format and last flag serve the sequencer only
@@ -25,10 +25,12 @@ module mxu_acc
   output slot_t   [SLOTS-1:0] pack_rd_data_o
 );
 
-  localparam int unsigned ROW_BITS = SLOTS * SLOT_W;
+  localparam int unsigned ROW_BITS = COLS * SLOT_W;
 
   typedef logic [ROW_BITS-1:0] row_t;
+  typedef slot_t [COLS-1:0] row_slots_t;
   typedef slot_t [SLOTS-1:0] block_t;
+  typedef logic [ACC_BLOCK_W-1:0] addr_t;
 
   // pack arbitration, math always wins
   logic pack_math_rd_clash;
@@ -46,15 +48,14 @@ module mxu_acc
 
   assign pack_hold = pack_rd_i.valid && !pack_rd_gnt_o;
 
-  // halves
-  logic [ACC_HALVES-1:0]                  rd_en;
-  logic [ACC_HALVES-1:0][ACC_BLOCK_W-1:0] rd_addr;
-  logic [ACC_HALVES-1:0]                  wr_en;
-  row_t [ACC_HALVES-1:0]                  rd_data;
-  logic [ACC_HALVES-1:0]                  math_uses;
-  logic [ACC_HALVES-1:0]                  pack_uses;
+  // requests of each half
+  logic  [ACC_HALVES-1:0] rd_en;
+  addr_t [ACC_HALVES-1:0] rd_addr;
+  logic  [ACC_HALVES-1:0] wr_en;
+  logic  [ACC_HALVES-1:0] math_uses;
+  logic  [ACC_HALVES-1:0] pack_uses;
 
-  for (genvar h = 0; h < ACC_HALVES; h++) begin : g_half
+  for (genvar h = 0; h < ACC_HALVES; h++) begin : g_request
     localparam logic HALF = (h == 1);
 
     assign math_uses[h] = math_rd_i.valid && (math_rd_i.half == HALF);
@@ -62,65 +63,118 @@ module mxu_acc
     assign rd_en[h]     = math_uses[h] || pack_uses[h];
     assign rd_addr[h]   = math_uses[h] ? math_rd_i.block : pack_rd_i.block;
     assign wr_en[h]     = math_wr_i.valid && (math_wr_i.half == HALF);
-
-    mxu_ram_1r1w #(
-      .DEPTH(ACC_BLOCKS),
-      .WIDTH(ROW_BITS)
-    ) u_ram (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .rd_en_i  (rd_en[h]),
-      .rd_addr_i(rd_addr[h]),
-      .rd_data_o(rd_data[h]),
-      .wr_en_i  (wr_en[h]),
-      .wr_addr_i(math_wr_i.block),
-      .wr_data_i(row_t'(math_wr_data_i))
-    );
-
-    `MXU_ASSERT(acc_no_same_row_rd_wr, !(rd_en[h] && wr_en[h] && (rd_addr[h] == math_wr_i.block)))
   end
 
-  // second read cycle, half select and output register
-  logic   math_rd_valid_q;
-  logic   math_rd_half_q;
-  logic   pack_rd_valid_q;
-  logic   pack_rd_half_q;
-  logic   pack_rvalid_q;
-  block_t math_rd_data_q;
-  block_t pack_rd_data_q;
+  // every output row of a half is its own RAM, with its own copy of the request registers
+  logic  [ACC_HALVES-1:0][ROWS-1:0] rd_en_q;
+  addr_t [ACC_HALVES-1:0][ROWS-1:0] rd_addr_q;
+  logic  [ACC_HALVES-1:0][ROWS-1:0] wr_en_q;
+  addr_t [ACC_HALVES-1:0][ROWS-1:0] wr_addr_q;
+  row_t  [ACC_HALVES-1:0][ROWS-1:0] rd_data;
+
+  for (genvar h = 0; h < ACC_HALVES; h++) begin : g_half
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      // keep stops synthesis from merging the copies back into one register
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rd_en_q[h][r] <= 1'b0;
+          wr_en_q[h][r] <= 1'b0;
+        end else begin
+          rd_en_q[h][r] <= rd_en[h];
+          wr_en_q[h][r] <= wr_en[h];
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        rd_addr_q[h][r] <= rd_addr[h];
+        wr_addr_q[h][r] <= math_wr_i.block;
+      end
+
+      mxu_ram_1r1w #(
+        .DEPTH(ACC_BLOCKS),
+        .WIDTH(ROW_BITS)
+      ) u_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .rd_en_i  (rd_en_q[h][r]),
+        .rd_addr_i(rd_addr_q[h][r]),
+        .rd_data_o(rd_data[h][r]),
+        .wr_en_i  (wr_en_q[h][r]),
+        .wr_addr_i(wr_addr_q[h][r]),
+        .wr_data_i(row_t'(math_wr_data_i[r*COLS+:COLS]))
+      );
+
+      `MXU_ASSERT(acc_row_copies_agree,
+                  {rd_en_q[h][r], wr_en_q[h][r]} == {rd_en_q[h][0], wr_en_q[h][0]})
+      `MXU_ASSERT(acc_no_same_row_rd_wr,
+                  !(rd_en_q[h][r] && wr_en_q[h][r] && (rd_addr_q[h][r] == wr_addr_q[h][r])))
+    end
+  end
+
+  // RAM access, then the half select into the output register, one select copy per row
+  logic                  math_access_q;
+  logic                  math_access_half_q;
+  logic                  pack_access_q;
+  logic                  pack_access_half_q;
+  logic                  pack_rvalid_q;
+  logic       [ROWS-1:0] math_take_q;
+  logic       [ROWS-1:0] math_take_half_q;
+  logic       [ROWS-1:0] pack_take_q;
+  logic       [ROWS-1:0] pack_take_half_q;
+  row_slots_t [ROWS-1:0] math_rd_data_q;
+  row_slots_t [ROWS-1:0] pack_rd_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      math_rd_valid_q <= 1'b0;
-      math_rd_half_q  <= 1'b0;
-      pack_rd_valid_q <= 1'b0;
-      pack_rd_half_q  <= 1'b0;
-      pack_rvalid_q   <= 1'b0;
+      math_access_q      <= 1'b0;
+      math_access_half_q <= 1'b0;
+      pack_access_q      <= 1'b0;
+      pack_access_half_q <= 1'b0;
+      pack_rvalid_q      <= 1'b0;
     end else begin
-      math_rd_valid_q <= math_rd_i.valid;
-      pack_rd_valid_q <= pack_rd_gnt_o;
-      pack_rvalid_q   <= pack_rd_valid_q;
+      math_access_q <= math_rd_i.valid;
+      pack_access_q <= pack_rd_gnt_o;
+      pack_rvalid_q <= pack_take_q[0];
       if (math_rd_i.valid) begin
-        math_rd_half_q <= math_rd_i.half;
+        math_access_half_q <= math_rd_i.half;
       end
       if (pack_rd_gnt_o) begin
-        pack_rd_half_q <= pack_rd_i.half;
+        pack_access_half_q <= pack_rd_i.half;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (math_rd_valid_q) begin
-      math_rd_data_q <= block_t'(rd_data[math_rd_half_q]);
+  for (genvar r = 0; r < ROWS; r++) begin : g_take
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        math_take_q[r]      <= 1'b0;
+        math_take_half_q[r] <= 1'b0;
+        pack_take_q[r]      <= 1'b0;
+        pack_take_half_q[r] <= 1'b0;
+      end else begin
+        math_take_q[r]      <= math_access_q;
+        math_take_half_q[r] <= math_access_half_q;
+        pack_take_q[r]      <= pack_access_q;
+        pack_take_half_q[r] <= pack_access_half_q;
+      end
     end
-    if (pack_rd_valid_q) begin
-      pack_rd_data_q <= block_t'(rd_data[pack_rd_half_q]);
+
+    always_ff @(posedge clk_i) begin
+      if (math_take_q[r]) begin
+        math_rd_data_q[r] <= row_slots_t'(rd_data[math_take_half_q[r]][r]);
+      end
+      if (pack_take_q[r]) begin
+        pack_rd_data_q[r] <= row_slots_t'(rd_data[pack_take_half_q[r]][r]);
+      end
     end
   end
 
-  assign math_rd_data_o = math_rd_data_q;
+  assign math_rd_data_o = block_t'(math_rd_data_q);
   assign pack_rvalid_o  = pack_rvalid_q;
-  assign pack_rd_data_o = pack_rd_data_q;
+  assign pack_rd_data_o = block_t'(pack_rd_data_q);
 
   // port sharing
   `MXU_ASSERT_KNOWN(acc_ctrl_known, {math_rd_i.valid, math_wr_i.valid, pack_rd_i.valid})
@@ -128,5 +182,7 @@ module mxu_acc
   `MXU_ASSERT(acc_math_wr_known, math_wr_i.valid |-> !$isunknown({math_wr_i.half, math_wr_i.block}))
   `MXU_ASSERT(acc_pack_rd_known, pack_rd_i.valid |-> !$isunknown({pack_rd_i.half, pack_rd_i.block}))
   `MXU_ASSERT(acc_one_reader_per_half, (math_uses & pack_uses) == '0)
+  `MXU_ASSERT(acc_take_copies_agree,
+              (math_take_q == {ROWS{math_take_q[0]}}) && (pack_take_q == {ROWS{pack_take_q[0]}}))
 
 endmodule

@@ -4,6 +4,8 @@ module mxu_fwd_sel
   import mxu_pkg::*;
 #(
   parameter  type         data_t    = slot_t,
+  // cycles from the read stage inputs to the dst
+  parameter  int unsigned DELAY     = ACC_RD_LATENCY,
   localparam int unsigned DISTANCES = 4,
   localparam int unsigned DIST_W    = $clog2(DISTANCES + 1),
   localparam int unsigned WHERE_W   = ACC_BLOCK_W + 1
@@ -28,7 +30,6 @@ module mxu_fwd_sel
   output data_t              dst_o
 );
 
-  localparam int unsigned READ_LATENCY = ACC_RD_LATENCY;
   localparam int unsigned WIDTH = $bits(data_t);
 
   typedef logic [WIDTH-1:0] bits_t;
@@ -61,21 +62,21 @@ module mxu_fwd_sel
   assign ram_rd_o = pick_rd[0];
 
   // source travels with the RAM read
-  pick_t [READ_LATENCY-1:0] pick_q;
-  pick_t                    pick;
+  pick_t [DELAY-1:0] pick_q;
+  pick_t             pick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_q <= '0;
     end else begin
       pick_q[0] <= pick_rd;
-      for (int unsigned s = 1; s < READ_LATENCY; s++) begin
+      for (int unsigned s = 1; s < DELAY; s++) begin
         pick_q[s] <= pick_q[s-1];
       end
     end
   end
 
-  assign pick = pick_q[READ_LATENCY-1];
+  assign pick = pick_q[DELAY-1];
 
   // the two results written before the one in the write stage
   logic  written_valid_q;

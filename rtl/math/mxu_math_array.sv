@@ -27,6 +27,7 @@ module mxu_math_array
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned STAGE_R = 1;
   localparam int unsigned STAGE_RD = ACC_RD_OFFSET;
+  localparam int unsigned STAGE_REQ = STAGE_RD - 1;
   localparam int unsigned STAGE_A = STAGE_RD + ACC_RD_LATENCY;
   localparam int unsigned STAGE_W = MATH_LATENCY;
   localparam int unsigned DIST_W = 3;
@@ -73,7 +74,8 @@ module mxu_math_array
     assign where[st] = {stage_q[st].half, stage_q[st].block};
   end
 
-  // forwarding from the nearest write in flight
+  // forwarding from the nearest write in flight, decided a cycle ahead of the read with the
+  // accumulator request
   localparam int unsigned DISTANCES = STAGE_W - STAGE_RD;
 
   typedef slot_t [SLOTS-1:0] block_t;
@@ -86,18 +88,19 @@ module mxu_math_array
   block_t                              dst_all;
 
   for (genvar d = 1; d <= DISTANCES; d++) begin : g_ahead
-    assign ahead_valid[d] = stage_valid_q[STAGE_RD+d];
-    assign ahead_where[d] = where[STAGE_RD+d];
+    assign ahead_valid[d] = stage_valid_q[STAGE_REQ+d];
+    assign ahead_where[d] = where[STAGE_REQ+d];
   end
 
   mxu_fwd_sel #(
-    .data_t(block_t)
+    .data_t(block_t),
+    .DELAY (STAGE_A - STAGE_REQ)
   ) u_fwd_sel (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .rd_valid_i   (stage_valid_q[STAGE_RD]),
-    .rd_clear_i   (stage_q[STAGE_RD].clear),
-    .rd_where_i   (where[STAGE_RD]),
+    .rd_valid_i   (stage_valid_q[STAGE_REQ]),
+    .rd_clear_i   (stage_q[STAGE_REQ].clear),
+    .rd_where_i   (where[STAGE_REQ]),
     .ahead_valid_i(ahead_valid),
     .ahead_where_i(ahead_where),
     .ram_rd_o     (ram_rd),
@@ -112,8 +115,8 @@ module mxu_math_array
   always_comb begin
     acc_rd_o       = '0;
     acc_rd_o.valid = ram_rd;
-    acc_rd_o.half  = stage_q[STAGE_RD].half;
-    acc_rd_o.block = stage_q[STAGE_RD].block;
+    acc_rd_o.half  = stage_q[STAGE_REQ].half;
+    acc_rd_o.block = stage_q[STAGE_REQ].block;
   end
 
   // stage A reads a dst, also a testbench probe
@@ -213,14 +216,14 @@ module mxu_math_array
     end
   end
 
-  // accumulator write at stage W
+  // accumulator write request a cycle ahead of its data at stage W
   always_comb begin
     acc_wr_o         = '0;
-    acc_wr_o.valid   = stage_valid_q[STAGE_W];
-    acc_wr_o.half    = stage_q[STAGE_W].half;
-    acc_wr_o.block   = stage_q[STAGE_W].block;
-    acc_wr_o.acc_fmt = stage_q[STAGE_W].acc_fmt;
-    acc_wr_o.last    = stage_q[STAGE_W].last;
+    acc_wr_o.valid   = stage_valid_q[STAGE_W-1];
+    acc_wr_o.half    = stage_q[STAGE_W-1].half;
+    acc_wr_o.block   = stage_q[STAGE_W-1].block;
+    acc_wr_o.acc_fmt = stage_q[STAGE_W-1].acc_fmt;
+    acc_wr_o.last    = stage_q[STAGE_W-1].last;
   end
 
   // status counts, as adder trees over the result flags
@@ -342,7 +345,7 @@ module mxu_math_array
   for (genvar d = 1; d <= DISTANCES; d++) begin : g_read_check
     `MXU_ASSERT(
         array_read_not_stale,
-        acc_rd_o.valid |-> !stage_valid_q[STAGE_RD+d] || (where[STAGE_RD+d] != where[STAGE_RD]))
+        acc_rd_o.valid |-> !stage_valid_q[STAGE_REQ+d] || (where[STAGE_REQ+d] != where[STAGE_REQ]))
   end
 
 endmodule

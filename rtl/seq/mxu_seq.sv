@@ -29,7 +29,7 @@ module mxu_seq
   input  logic               srf_rd_ready_i,
   output logic               srf_release_o,
 
-  // math pipeline
+  // math pipeline, the write request arrives a cycle before the write lands
   output math_issue_t issue_o,
   // the write's format is kept per block at issue instead
   // verilator lint_off UNUSEDSIGNAL
@@ -71,12 +71,27 @@ module mxu_seq
     .advance_i   (fire)
   );
 
-  // accumulator writes in flight
-  logic land;
-  logic query_fmt_change;
-  logic any_inflight;
+  // accumulator writes in flight, landing a cycle after their request
+  logic                   land_q;
+  logic                   land_half_q;
+  logic [ACC_BLOCK_W-1:0] land_block_q;
+  logic                   land_last_q;
+  logic                   query_fmt_change;
+  logic                   any_inflight;
 
-  assign land = acc_wr_i.valid;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_q       <= 1'b0;
+      land_half_q  <= 1'b0;
+      land_block_q <= '0;
+      land_last_q  <= 1'b0;
+    end else begin
+      land_q       <= acc_wr_i.valid;
+      land_half_q  <= acc_wr_i.half;
+      land_block_q <= acc_wr_i.block;
+      land_last_q  <= acc_wr_i.valid && acc_wr_i.last;
+    end
+  end
 
   mxu_seq_hazard #(
     .COUNT_W(INFLIGHT_W)
@@ -87,9 +102,9 @@ module mxu_seq
     .issue_half_i      (instr.half),
     .issue_block_i     (instr.block),
     .issue_acc_fmt_i   (instr.acc_fmt),
-    .land_i            (land),
-    .land_half_i       (acc_wr_i.half),
-    .land_block_i      (acc_wr_i.block),
+    .land_i            (land_q),
+    .land_half_i       (land_half_q),
+    .land_block_i      (land_block_q),
     .query_half_i      (instr.half),
     .query_block_i     (instr.block),
     .query_acc_fmt_i   (instr.acc_fmt),
@@ -122,7 +137,6 @@ module mxu_seq
   logic       [  DONE_PTR_W-1:0] tail_q;
   logic       [DONE_COUNT_W-1:0] count_q;
   logic       [DONE_COUNT_W-1:0] landed_q;
-  logic                          land_last;
   logic                          accept;
   done_t                         done_new;
 
@@ -132,10 +146,9 @@ module mxu_seq
   math_spec_t                    spec;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign cmd       = math_cmd_t'(cmd_i);
-  assign spec      = math_spec_t'(cmd.head.spec);
-  assign land_last = acc_wr_i.valid && acc_wr_i.last;
-  assign accept    = done_valid_o && done_ready_i;
+  assign cmd    = math_cmd_t'(cmd_i);
+  assign spec   = math_spec_t'(cmd.head.spec);
+  assign accept = done_valid_o && done_ready_i;
 
   always_comb begin
     done_new          = '0;
@@ -161,7 +174,7 @@ module mxu_seq
         head_q <= head_q + 1'b1;
       end
       count_q  <= count_q + DONE_COUNT_W'(cmd_start_i) - DONE_COUNT_W'(accept);
-      landed_q <= landed_q + DONE_COUNT_W'(land_last) - DONE_COUNT_W'(accept);
+      landed_q <= landed_q + DONE_COUNT_W'(land_last_q) - DONE_COUNT_W'(accept);
     end
   end
 
@@ -183,7 +196,7 @@ module mxu_seq
   `MXU_ASSERT_KNOWN(seq_ctrl_known, {cmd_start_i, done_ready_i, srf_rd_ready_i, acc_wr_i.valid})
   `MXU_ASSERT(seq_start_ready, cmd_start_i |-> cmd_ready_o)
   `MXU_ASSERT(seq_done_held, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
-  `MXU_ASSERT(seq_land_expected, land_last |-> (landed_q < count_q))
+  `MXU_ASSERT(seq_land_expected, land_last_q |-> (landed_q < count_q))
 
   // commands arrive validated
   logic cmd_counts_legal;

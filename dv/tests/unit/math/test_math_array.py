@@ -23,7 +23,8 @@ COLS = arith.COLS
 KDIM = arith.KDIM
 OPERAND_W = 19
 ACC_BLOCKS = 32
-ACC_RD_LATENCY = 2
+# accumulator requests lead the RAM access by a cycle, and a read takes two more
+ACC_RD_DELAY = 3
 CLOCK_NS = 10
 
 MATMUL, ELWMUL, ELWADD, ELWSUB = arith.MATMUL, arith.ELWMUL, arith.ELWADD, arith.ELWSUB
@@ -158,6 +159,7 @@ class MathArrayBench:
         self.in_flight = {}
         self.reads = deque()
         self.writes = deque()
+        self.write_request = None
         self.read_data = deque()
         self.stage_r = None
         self.cycle = 0
@@ -233,6 +235,7 @@ class MathArrayBench:
         self.dut.rst_ni.value = 1
         self.pending.clear()
         self.writes.clear()
+        self.write_request = None
         self.reads.clear()
         self.read_data.clear()
         self.in_flight.clear()
@@ -289,6 +292,14 @@ class MathArrayBench:
         self.ovf_seen += ovf
         self.flush_seen += flush
 
+        # the data and status counts of a write come a cycle after its request
+        if self.write_request is not None:
+            progress = True
+            self.take_write(self.write_request, int(self.acc_wr_data_o.value), ovf, flush)
+            self.write_request = None
+        elif ovf or flush:
+            self.fail(f"cycle {self.cycle}: status counts ovf {ovf} flush {flush} without a write")
+
         if rd >> 6 and self.forward:
             progress = True
             fields = unpack_fields(ACC_RD_FIELDS, rd)
@@ -300,7 +311,7 @@ class MathArrayBench:
                 # a read of the row written in the same cycle is undefined on the macros
                 self.read_write_collisions += 1
                 data = self.poison["d"]
-            self.read_data.append((self.cycle + ACC_RD_LATENCY, data))
+            self.read_data.append((self.cycle + ACC_RD_DELAY, data))
         elif rd >> 6:
             progress = True
             fields = unpack_fields(ACC_RD_FIELDS, rd)
@@ -310,14 +321,11 @@ class MathArrayBench:
                 self.fail(f"cycle {self.cycle}: read of block {addr[0]}/{addr[1]}, expected {want}")
             else:
                 self.reads.popleft()
-            self.read_data.append((self.cycle + ACC_RD_LATENCY, self.acc[addr]))
+            self.read_data.append((self.cycle + ACC_RD_DELAY, self.acc[addr]))
 
         if wr >> 9:
             progress = True
-            fields = unpack_fields(ACC_WR_FIELDS, wr)
-            self.take_write(fields, int(self.acc_wr_data_o.value), ovf, flush)
-        elif ovf or flush:
-            self.fail(f"cycle {self.cycle}: status counts ovf {ovf} flush {flush} without a write")
+            self.write_request = unpack_fields(ACC_WR_FIELDS, wr)
         return progress
 
     def drive(self):
