@@ -460,12 +460,21 @@ module mxu_seq_hazard_fv
           assert (rd_q[s-STAGE_RD-1] == '0);
         end
       end
-      assert (u_fwd_sel.written_valid_q == stage_q[STAGE_W+1].valid);
       if (stage_q[STAGE_W+1].valid) begin
         assert (u_fwd_sel.written_q == stage_q[STAGE_W+1].tag);
       end
-      if (stage_q[STAGE_W+2].valid) begin
-        assert (u_fwd_sel.older_q == stage_q[STAGE_W+2].tag);
+
+      // select copies and the held result of distance 3 or 4
+      assert (u_fwd_sel.hold_q[0].fresh == u_fwd_sel.pick_q[STAGE_A-STAGE_REQ-2][3]);
+      assert (u_fwd_sel.hold_q[0].any == (u_fwd_sel.pick_q[STAGE_A-STAGE_REQ-2][3]
+                                          || u_fwd_sel.pick_q[STAGE_A-STAGE_REQ-2][4]));
+      assert (u_fwd_sel.sel_q[0].ram == u_fwd_sel.pick[0]);
+      assert (u_fwd_sel.sel_q[0].result == u_fwd_sel.pick[2]);
+      assert (u_fwd_sel.sel_q[0].held == (u_fwd_sel.pick[3] || u_fwd_sel.pick[4]));
+      assert (fwd_self == u_fwd_sel.pick[1]);
+      if (u_fwd_sel.sel_q[0].held) begin
+        assert (u_fwd_sel.held_q[0] == (u_fwd_sel.pick[3] ? stage_q[STAGE_W+1].tag
+                                                          : stage_q[STAGE_W+2].tag));
       end
 
       assert (u_dut.landed_q == landed_q);

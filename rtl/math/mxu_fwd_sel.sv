@@ -4,8 +4,10 @@ module mxu_fwd_sel
   import mxu_pkg::*;
 #(
   parameter  type         data_t    = slot_t,
-  // cycles from the read stage inputs to the dst
-  parameter  int unsigned DELAY     = ACC_RD_LATENCY,
+  // cycles from the request inputs to the dst
+  parameter  int unsigned DELAY     = ACC_RD_LATENCY + 1,
+  // copies of the select registers, each serving an equal share of the bits
+  parameter  int unsigned GROUPS    = 1,
   localparam int unsigned DISTANCES = 4,
   localparam int unsigned DIST_W    = $clog2(DISTANCES + 1),
   localparam int unsigned WHERE_W   = ACC_BLOCK_W + 1
@@ -13,7 +15,7 @@ module mxu_fwd_sel
   input logic clk_i,
   input logic rst_ni,
 
-  // instruction at the read stage and the writes ahead of it, by distance
+  // instruction at the request stage and the writes ahead of it, by distance
   input  logic                            rd_valid_i,
   input  logic                            rd_clear_i,
   input  logic [WHERE_W-1:0]              rd_where_i,
@@ -25,7 +27,7 @@ module mxu_fwd_sel
   input  data_t              ram_data_i,
   input  logic               wr_valid_i,
   input  data_t              wr_data_i,
-  output logic               self_o,
+  output logic  [GROUPS-1:0] self_o,
   output logic  [DIST_W-1:0] dist_o,
   output data_t              dst_o
 );
@@ -78,35 +80,6 @@ module mxu_fwd_sel
 
   assign pick = pick_q[DELAY-1];
 
-  // the two results written before the one in the write stage
-  logic  written_valid_q;
-  data_t written_q;
-  data_t older_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_valid_q <= 1'b0;
-    end else begin
-      written_valid_q <= wr_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_valid_i) begin
-      written_q <= wr_data_i;
-    end
-    if (written_valid_q) begin
-      older_q <= written_q;
-    end
-  end
-
-  // distance 1 is the combiner's own result, so its data is not selected here
-  assign self_o = pick[1];
-  assign dst_o  = data_t'(({WIDTH{pick[0]}} & bits_t'(ram_data_i))
-                       | ({WIDTH{pick[2]}} & bits_t'(wr_data_i))
-                       | ({WIDTH{pick[3]}} & bits_t'(written_q))
-                       | ({WIDTH{pick[4]}} & bits_t'(older_q)));
-
   always_comb begin
     dist_o = '0;
     for (int unsigned d = 1; d <= DISTANCES; d++) begin
@@ -116,9 +89,91 @@ module mxu_fwd_sel
     end
   end
 
+  // result of the cycle before the write stage
+  data_t written_q;
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i) begin
+      written_q <= wr_data_i;
+    end
+  end
+
+  // distances 3 and 4 share one held register, loaded a cycle before stage A, and every
+  // group of bits has its own select registers, which keeps the dst mux at one and-or level.
+  // distance 1 is the combiner's own result and is not selected here
+  localparam int unsigned GROUP_W = WIDTH / GROUPS;
+
+  typedef logic [GROUP_W-1:0] group_t;
+
+  typedef struct packed {
+    logic any;
+    logic fresh;
+  } hold_t;
+
+  typedef struct packed {
+    logic held;
+    logic result;
+    logic ram;
+  } sel_t;
+
+  hold_t  [GROUPS-1:0] hold_q;
+  sel_t   [GROUPS-1:0] sel_q;
+  logic   [GROUPS-1:0] self_q;
+  group_t [GROUPS-1:0] held_q;
+  bits_t               ram_bits;
+  bits_t               result_bits;
+  bits_t               written_bits;
+  bits_t               dst;
+
+  assign ram_bits     = bits_t'(ram_data_i);
+  assign result_bits  = bits_t'(wr_data_i);
+  assign written_bits = bits_t'(written_q);
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int unsigned LOW = g * GROUP_W;
+
+    // keep stops synthesis from merging the copies back into one register
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q[g] <= '0;
+        sel_q[g]  <= '0;
+        self_q[g] <= 1'b0;
+      end else begin
+        hold_q[g].fresh <= pick_q[DELAY-3][3];
+        hold_q[g].any   <= pick_q[DELAY-3][3] || pick_q[DELAY-3][4];
+        sel_q[g].ram    <= pick_q[DELAY-2][0];
+        sel_q[g].result <= pick_q[DELAY-2][2];
+        sel_q[g].held   <= pick_q[DELAY-2][3] || pick_q[DELAY-2][4];
+        self_q[g]       <= pick_q[DELAY-2][1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (hold_q[g].any) begin
+        held_q[g] <= hold_q[g].fresh ? result_bits[LOW+:GROUP_W] : written_bits[LOW+:GROUP_W];
+      end
+    end
+
+    assign dst[LOW+:GROUP_W] = ({GROUP_W{sel_q[g].ram}} & ram_bits[LOW+:GROUP_W])
+                             | ({GROUP_W{sel_q[g].result}} & result_bits[LOW+:GROUP_W])
+                             | ({GROUP_W{sel_q[g].held}} & held_q[g]);
+
+    `MXU_ASSERT(
+        fwd_sel_copies_agree,
+        (sel_q[g] == sel_t'({pick[3] || pick[4], pick[2], pick[0]})) && (self_q[g] == pick[1]))
+    `MXU_ASSERT(fwd_sel_held_written, hold_q[g].fresh |-> wr_valid_i)
+  end
+
+  assign dst_o  = data_t'(dst);
+  assign self_o = self_q;
+
+  if (DELAY < 3 || WIDTH % GROUPS != 0) begin : g_bad_params
+    $error("the select copies need a delay of 3 or more and equal groups of bits");
+  end
+
   // one source at most
   `MXU_ASSERT(fwd_sel_one_source, $onehot0(pick_rd))
   `MXU_ASSERT(fwd_sel_read_not_stale, ram_rd_o |-> (match == '0))
-  `MXU_ASSERT(fwd_sel_written_held, pick[3] |-> written_valid_q)
 
 endmodule

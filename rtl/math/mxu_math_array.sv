@@ -75,46 +75,58 @@ module mxu_math_array
   end
 
   // forwarding from the nearest write in flight, decided a cycle ahead of the read with the
-  // accumulator request
+  // accumulator request, in one selector per row so that no select drives more than a row
   localparam int unsigned DISTANCES = STAGE_W - STAGE_RD;
 
-  typedef slot_t [SLOTS-1:0] block_t;
+  typedef slot_t [COLS-1:0] row_t;
+  typedef row_t [ROWS-1:0] rows_t;
 
-  logic   [DISTANCES:1]                ahead_valid;
-  logic   [DISTANCES:1][ACC_BLOCK_W:0] ahead_where;
-  logic                                ram_rd;
-  logic                                fwd_self;
-  logic   [ DIST_W-1:0]                dst_dist;
-  block_t                              dst_all;
+  logic  [DISTANCES:1]                ahead_valid;
+  logic  [DISTANCES:1][ACC_BLOCK_W:0] ahead_where;
+  logic  [   ROWS-1:0]                row_ram_rd;
+  logic  [   ROWS-1:0][     COLS-1:0] row_self;
+  logic  [   ROWS-1:0][   DIST_W-1:0] row_dist;
+  rows_t                              row_ram_data;
+  rows_t                              row_result;
+  rows_t                              row_dst;
+  logic  [ DIST_W-1:0]                dst_dist;
 
   for (genvar d = 1; d <= DISTANCES; d++) begin : g_ahead
     assign ahead_valid[d] = stage_valid_q[STAGE_REQ+d];
     assign ahead_where[d] = where[STAGE_REQ+d];
   end
 
-  mxu_fwd_sel #(
-    .data_t(block_t),
-    .DELAY (STAGE_A - STAGE_REQ)
-  ) u_fwd_sel (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .rd_valid_i   (stage_valid_q[STAGE_REQ]),
-    .rd_clear_i   (stage_q[STAGE_REQ].clear),
-    .rd_where_i   (where[STAGE_REQ]),
-    .ahead_valid_i(ahead_valid),
-    .ahead_where_i(ahead_where),
-    .ram_rd_o     (ram_rd),
-    .ram_data_i   (acc_rd_data_i),
-    .wr_valid_i   (stage_valid_q[STAGE_W]),
-    .wr_data_i    (acc_wr_data_o),
-    .self_o       (fwd_self),
-    .dist_o       (dst_dist),
-    .dst_o        (dst_all)
-  );
+  assign row_ram_data = rows_t'(acc_rd_data_i);
+  assign row_result   = rows_t'(acc_wr_data_o);
+
+  for (genvar i = 0; i < ROWS; i++) begin : g_fwd
+    mxu_fwd_sel #(
+      .data_t(row_t),
+      .DELAY (STAGE_A - STAGE_REQ),
+      .GROUPS(COLS)
+    ) u_fwd_sel (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_valid_i   (stage_valid_q[STAGE_REQ]),
+      .rd_clear_i   (stage_q[STAGE_REQ].clear),
+      .rd_where_i   (where[STAGE_REQ]),
+      .ahead_valid_i(ahead_valid),
+      .ahead_where_i(ahead_where),
+      .ram_rd_o     (row_ram_rd[i]),
+      .ram_data_i   (row_ram_data[i]),
+      .wr_valid_i   (stage_valid_q[STAGE_W]),
+      .wr_data_i    (row_result[i]),
+      .self_o       (row_self[i]),
+      .dist_o       (row_dist[i]),
+      .dst_o        (row_dst[i])
+    );
+  end
+
+  assign dst_dist = row_dist[0];
 
   always_comb begin
     acc_rd_o       = '0;
-    acc_rd_o.valid = ram_rd;
+    acc_rd_o.valid = row_ram_rd[0];
     acc_rd_o.half  = stage_q[STAGE_REQ].half;
     acc_rd_o.block = stage_q[STAGE_REQ].block;
   end
@@ -206,8 +218,8 @@ module mxu_math_array
         .ctrl_i    (combine_ctrl),
         .r0_i      (sum0),
         .r1_i      (sum1),
-        .dst_i     (dst_all[SLOT]),
-        .dst_fwd_i (fwd_self),
+        .dst_i     (row_dst[i][j]),
+        .dst_fwd_i (row_self[i][j]),
         .valid_o   (result_valid[SLOT]),
         .result_o  (acc_wr_data_o[SLOT]),
         .overflow_o(overflow[SLOT]),
@@ -337,9 +349,12 @@ module mxu_math_array
   // every dst comes from the newest earlier write to its block, and the combiner's own
   // result only in the same accumulator format
   `MXU_ASSERT(array_dst_newest, nearest == (DISTANCES + 1)'(dst_read) << dst_dist)
-  `MXU_ASSERT(array_self_distance, fwd_self == (dst_dist == DIST_W'(1'b1)))
+  `MXU_ASSERT(array_self_distance, row_self[0][0] == (dst_dist == DIST_W'(1'b1)))
   `MXU_ASSERT(array_self_same_format,
-              fwd_self |-> (source[STAGE_A+1].acc_fmt == stage_q[STAGE_A].acc_fmt))
+              row_self[0][0] |-> (source[STAGE_A+1].acc_fmt == stage_q[STAGE_A].acc_fmt))
+  `MXU_ASSERT(array_rows_agree_read, row_ram_rd == {ROWS{row_ram_rd[0]}})
+  `MXU_ASSERT(array_rows_agree_self, {row_self} == {SLOTS{row_self[0][0]}})
+  `MXU_ASSERT(array_rows_agree_distance, {row_dist} == {ROWS{dst_dist}})
 
   // every write still in flight at the read is forwarded instead
   for (genvar d = 1; d <= DISTANCES; d++) begin : g_read_check
