@@ -10,7 +10,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Issue
      - Reason and state
    * - Stage A timing is a synthesis figure only
-     - Synthesized alone for ASAP7 (``make synth``), the combiner's accumulate loop arrives at 2.09 ns at the slow corner, at the 2.1 ns aim and 340 ps inside the clock, before placement and wires. The Dst input of stage A has 1.84 ns of logic from the combiner's port to the accumulate register, to which the Dst select of the math array adds its own delay. Neither path has been timed inside the engine or after layout. A leading-one predictor beside the adder is not built.
+     - Synthesized alone for ASAP7 (``make synth``), the combiner's accumulate loop arrives at 2.09 ns at the slow corner, at the 2.1 ns aim and 340 ps inside the clock, before placement and wires. The Dst input of stage A has 1.84 ns of logic from the combiner's port to the accumulate register, to which the Dst select of the math array adds 247 ps (about 2.09 ns in all, measured on the netlists of the two units). Neither path has been timed inside the engine or after layout. A leading-one predictor beside the adder is not built.
    * - Reset recovery is not timed in the engine
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - Pack rate
@@ -22,9 +22,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Mutant rows open
      - Rows M007, M012 and M017 survive their tests and are equivalent by inspection, but their eqy proofs did not finish. Row M005 survives the math array tests, the directed forwarded-clamp test of dv/tests/unit/math and test_fp16_clamp of dv/tests/top/test_corners.py (run once by hand against the mutant, which survived), and keeps its waiver until a test kills it or a proof shows it equivalent. Rows M013 and M018 are waived, with their reasons in the Mutation testing chapter, so the table holds three waivers against the limit of two. ``make mutants`` fails on the open rows, and ``make ci`` reports rows that ran and survived without failing, while a row that could not run fails it. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
    * - Full-engine timing after synthesis
-     - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. A timing run of the other units linked with the 384 lane and combiner instances (about 4 million cells) was killed for memory at 6.8 GB, next to the other jobs of the build machine. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result.
-   * - Accumulator read enable fans out to 64 macros
-     - In mxu_acc synthesized alone, the read enable of one half drives the 64 macros of the half from one gate, and the path from math_rd_i misses by 568 ps at the slow corner with the 750 ps input share, 2.04 ns of it on that one unbuffered net. The logic is 5 levels deep. The net is buffered only from placement on, and no layout of mxu_acc at ROWS = 8 has been run to confirm it.
+     - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. A timing run of the other units linked with the 384 lane and combiner instances (about 4 million cells) was killed for memory at 6.8 GB, next to the other jobs of the build machine. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result. The partial engine timing in that chapter was taken before the accumulator requests were registered in mxu_acc and mxu_seq. Its worst paths, from the write request register of the math array to the accumulator macros and to the hazard counters of mxu_seq, now end at those registers and have not been timed again in the engine.
    * - Whole-engine timing of the control path
      - In mxu_cmd synthesized alone for ASAP7 at ROWS = 8, the path from the host semaphore request through the wait grant, the engine start and the refill arbiter to the free list head is 38 cell levels and about 1.67 ns, with 15 ps of slack under the 750 ps input share. Inside the engine the request comes from a register of mxu_csr, which leaves about 1.75 ns of logic, within the 2.1 ns aim. The paths through eng_cmd_ready and eng_done_valid, which start in the engines, await the engine's linked timing.
    * - Unit layouts not finished

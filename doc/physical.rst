@@ -105,17 +105,17 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 1,083 ps
      - address of a requester through the bank arbiters to its grant (input to output, 275 ps), 14 levels
    * - ``mxu_seq``
-     - 3,568
-     - 1,415 ps
-     - 1,217 ps
-     - 920 ps
-     - ``srf_rd_ready_i`` to ``srf_release_o`` (input to output, 722 ps)
+     - 4,445
+     - 1,344 ps
+     - 1,172 ps
+     - 1,009 ps
+     - ``srf_rd_ready_i`` to ``srf_release_o`` (input to output, 820 ps)
    * - ``mxu_acc``
-     - 48,886
-     - 2,074 ps
-     - -568 ps
+     - 49,179
+     - 2,052 ps
+     - 1,433 ps
      - 1,601 ps
-     - ``math_rd_i`` to the read enable of 64 macros, 5 levels, one unbuffered net of 2,041 ps
+     - ``math_rd_i`` to ``pack_rd_gnt_o`` (input to output, 757 ps), 5 levels
    * - ``mxu_lane``
      - 9,000
      - 983 ps
@@ -141,7 +141,7 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 1,599 ps
      - ``raw_i`` to the event register, 14 levels
 
-The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
+The figures come from ``make synth-unit`` (cmd at ROWS = 8, seq, acc, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
 
 A partial timing of the engine was run with ``make synth-timing MXU_PARTIAL=1``, with ``SYN_NETLISTS`` naming the netlists that existed: every unit but those three, and the math array without its lanes and combiners. The report lists the instances it could not link. It covers 567,892 cells.
 
@@ -168,6 +168,35 @@ A partial timing of the engine was run with ``make synth-timing MXU_PARTIAL=1``,
 
 The worst paths run from the write register of the math array (``acc_wr_o``) through 5 cell levels to the read enables of the accumulator macros and arrive at 4.94 ns. Two unbuffered nets, one of 137 loads and one of 64 macro pins, take 4.13 ns of it. Synthesis leaves such nets to placement to buffer, so the figure says little about the logic. The worst endpoints at flip-flops are the hazard counters of ``mxu_seq``, 1.14 ns short, reached from the same register through the same 137-load net and 5 to 7 further levels. Hold at BC is -42.5 ps, on a scratchpad macro address pin.
 
+The accumulator requests are registered in the units that use them. The math array presents a read request one cycle before the RAM access and a write request one cycle before its data. ``mxu_acc`` has one RAM per output row in each half, each with its own copy of the enable and address registers, so that a register drives the pins of 8 macros. ``mxu_seq`` registers the write request for its hazard counters. The register of the math array that drove the 137-load net now drives only these request registers and its own pipeline.
+
+The Dst select of the math array has one selector per output row. Its select registers are decided a cycle before stage A and copied for every slot, and the results at distances 3 and 4 are merged into one held register in that cycle. The select into each combiner is therefore one AO222 level driven by a register with 32 loads.
+
+.. list-table:: Accumulator request and Dst select paths before and after, WC, no wires
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Path
+     - Before
+     - After
+   * - ``mxu_acc`` alone, ``math_rd_i`` to the macro read enables, input to register slack
+     - -568 ps, 704 endpoints failing
+     - 1,433 ps, to the row copies of the enable
+   * - ``mxu_seq`` alone, register to register slack
+     - 1,344 ps
+     - 1,344 ps
+   * - Math array, Dst select register to the ``dst_i`` of a combiner, arrival
+     - 353 ps, 6 levels
+     - 247 ps, 4 levels
+   * - Math array, forwarding register to the ``dst_fwd_i`` of a combiner, arrival
+     - 1,321 ps, one unbuffered net of 129 loads
+     - 132 ps
+   * - Math array, write request register to ``acc_wr_o``, arrival
+     - 248 ps
+     - 171 ps
+
+The ``mxu_acc`` and ``mxu_seq`` figures come from ``make synth-unit``. The math array was synthesized with ``make synth-unit UNIT=mxu_math_array SYNTH_BLACKBOXES='mxu_lane mxu_combine' SYNTH_MINIMUM_KEEP_SIZE=``, whose report stops at the black boxes, so its paths were timed with OpenSTA on that netlist. Every combiner input carries the largest pin load of that port in the combiner's own netlist (3.4 fF on ``dst_i``, 1.5 fF on ``dst_fwd_i``), and the black-box pins are taken as path ends. With the combiner's 1.84 ns from ``dst_i`` to its accumulate register, the Dst path has about 2.09 ns of logic, within the 2.1 ns aim. The engine has not been timed again with the linked netlists since these changes.
+
 Hold at BC before clock tree synthesis and hold repair is between -13 and -80 ps in every unit, on inputs with the 20 ps hold share and on macro pins.
 
 Memories
@@ -185,9 +214,9 @@ The RAM wrappers map to the kit's macros when ``MXU_ASAP7_MACROS`` is defined, w
    * - Scratchpad bank, 1024 x 128
      - ``fakeram_256x128`` (1RW)
      - 4 per bank, 128 in all
-   * - Accumulator half, 32 x (ROWS x 512)
+   * - Accumulator half, one 32 x 512 RAM per output row
      - ``fakeregfile_64x64`` (1R1W)
-     - ROWS x 8 per half, 128 in all
+     - 8 per row, ROWS x 8 per half, 128 in all
    * - Command pool, 64 x 256
      - ``fakeregfile_64x64`` (1R1W)
      - 4
