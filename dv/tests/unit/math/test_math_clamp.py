@@ -68,6 +68,60 @@ async def forwarded_fp16_clamp(dut):
     bench.finish("forwarded_fp16_clamp", started)
 
 
+@cocotb.test()
+async def forwarded_fp16_carry_clamp(dut):
+    """ELWADD pairs whose first sum rounds up from exponent 30 to 31 at the lane exponent."""
+    started = time.perf_counter()
+    bench = await start(dut, 83)
+    bench.forward = True
+    stim = Stimulus(bench.rows, 84)
+    rng = stim.rng
+    shape = (bench.rows, 16)
+    zeros = np.zeros(shape, dtype=np.int64)
+
+    # a and b of exponent 29 put the lane exponent above the Dst's, so the sum keeps a bit
+    # below its fp16 lsb; in units of 16 it is 2048 + a + b + dst, and a total of 4095
+    # rounds up to 2^16 while 4094 stays at 65504
+    firsts = []
+    instructions = []
+    for round_index in range(ROUNDS):
+        half, block = stim.addr()
+        a_tile, _, _ = stim.filler(FP16)
+        a_man = rng.integers(0, 1024, shape)
+        b_man = rng.integers(0, 1024, shape)
+        dst_units = 2047 - a_man - b_man - (1 if round_index % 4 == 3 else 0)
+        dst_units = np.maximum(dst_units, 1)
+        dst_exp = np.floor(np.log2(dst_units)).astype(np.int64)
+        dst_man = (dst_units << (10 - dst_exp)) & 0x3FF
+        signs = rng.integers(0, 2, shape)
+        preload = fp16_slots(signs, dst_exp + 19, dst_man)
+        a_elw = arith.make_operand(signs, a_man, np.full(shape, 29))
+        b_block = arith.make_operand(signs, b_man, np.full(shape, 29))
+        first = Instruction(ELWADD, FP16, ACC_FP16, 0, 0, half, block, a_tile, b_block, a_elw,
+                            label="rounds up to exponent 31 at the lane exponent", preload=preload)
+        second = Instruction(ELWADD, FP16, ACC_FP16, 0, 0, half, block, a_tile, zeros, zeros,
+                             label="adds zero to the forwarded sum")
+        firsts.append(first)
+        instructions += [first, second]
+    bench.submit(instructions)
+    await bench.run()
+    bench.check_completed()
+
+    # the stimulus must reach the case it is for
+    reached = 0
+    for first in firsts:
+        if first.model is None:
+            bench.fail(f"instruction {first.index} has no model result")
+            continue
+        exponent = (first.model.slots >> 26) & 0x1F
+        reached += int(np.count_nonzero(exponent == TOP_EXPONENT))
+    dut._log.info(f"forwarded_fp16_carry_clamp: {reached} datums rounded into exponent {TOP_EXPONENT} and fed "
+                  f"forward, {bench.forward_reads} accumulator reads")
+    if reached < 1000:
+        bench.fail(f"forwarded_fp16_carry_clamp stimulus: only {reached} datums reach exponent {TOP_EXPONENT}")
+    bench.finish("forwarded_fp16_carry_clamp", started)
+
+
 # pytest entry point, on the build of the math array tests
 
 def test_math_forwarded_clamp():
@@ -82,3 +136,17 @@ def test_math_forwarded_clamp():
         build_name="math_array_r8",
         parameters={"ROWS": 8},
         testcase=["forwarded_fp16_clamp"])
+
+
+def test_math_forwarded_carry_clamp():
+    from mxu_runner import BUILD_ROOT, read_filelist, run
+
+    run_dir = BUILD_ROOT / "math_array_r8_carry_clamp"
+    run_dir.mkdir(parents=True, exist_ok=True)
+    run(toplevel="mxu_math_array",
+        sources=read_filelist("math/math.f"),
+        test_module="tests.unit.math.test_math_clamp",
+        test_dir=run_dir,
+        build_name="math_array_r8",
+        parameters={"ROWS": 8},
+        testcase=["forwarded_fp16_carry_clamp"])
