@@ -21,17 +21,18 @@ from pathlib import Path
 from run import TABLE, mutated_text, read_table
 
 REPO = Path(__file__).resolve().parents[2]
+REGISTERS = ("$dff", "$adff", "$aldff")
 
 
-def read_filelist(path):
+def read_filelist(path, repo=REPO):
     """Source paths of a .f file under rtl/, nested -f lines expanded, relative to the repository."""
     sources = []
-    for line in (REPO / path).read_text().splitlines():
+    for line in (repo / path).read_text().splitlines():
         line = line.split("//")[0].strip()
         if not line or line.startswith("+incdir"):
             continue
         if line.startswith("-f "):
-            sources += read_filelist(line[3:].strip())
+            sources += read_filelist(line[3:].strip(), repo)
         else:
             sources.append(line)
     return sources
@@ -45,18 +46,19 @@ def module_at(text, offset):
     return names[-1]
 
 
-def design_script(sources, module):
+def design_script(sources, module, repo=REPO):
     files = " ".join(str(source) for source in sources)
+    include = repo / "rtl" / "common"
     # the instances below the module are the same on both sides, so they stay black boxes
-    return (f"read_slang --keep-hierarchy -DSYNTHESIS -I {REPO / 'rtl' / 'common'} {files} --top {module}\n"
+    return (f"read_slang --keep-hierarchy -DSYNTHESIS -I {include} {files} --top {module}\n"
             f"hierarchy -top {module}\n"
             f"blackbox * {module} %d\n"
             f"prep -top {module}\n"
             "memory_map\nopt_clean\n")
 
 
-def prove(row, work, timeout, jobs, passes=False):
-    path = REPO / row["file"]
+def prove(row, work, timeout, jobs, passes=False, cuts=False, repo=REPO):
+    path = repo / row["file"]
     original = path.read_text()
     placed = mutated_text(original, row)
     if placed is None:
@@ -71,7 +73,7 @@ def prove(row, work, timeout, jobs, passes=False):
     folder.mkdir(parents=True)
     gate_file = folder / Path(row["file"]).name
     gate_file.write_text(mutated)
-    gold = [REPO / source for source in read_filelist("rtl/mxu.f")]
+    gold = [repo / source for source in read_filelist("rtl/mxu.f", repo)]
     gate = [gate_file if source == path else source for source in gold]
     if path not in gold:
         raise SystemExit(f"{row['file']} is not in rtl/mxu.f")
@@ -85,6 +87,8 @@ def prove(row, work, timeout, jobs, passes=False):
 
     if passes:
         return prove_with_passes(folder, module, gold, gate, target, timeout)
+    if cuts:
+        return prove_with_cuts(folder, module, gold, gate, timeout, repo)
 
     config = folder / "equiv.eqy"
     config.write_text(
@@ -136,6 +140,109 @@ def prove_with_passes(folder, module, gold, gate, target, timeout):
     return f"not proved ({module}, log {log})"
 
 
+def cut_registers(text, module):
+    """(the module with every register cut into an input (Q) and an output (D) port, signatures).
+
+    A port is named after the register's Q signal, which is a name from the source, so the
+    two sides of a pair get the same names. The signature of a register holds its type,
+    parameters and other pins (clock, reset and reset value), which must be the same on
+    both sides. Any other stateful cell, or an instance, is refused.
+    """
+    lines = text.split("\n")
+    begin = lines.index(f"module \\{module}")
+    end = lines.index("end", begin)
+    body = lines[begin + 1:end]
+    kept = []
+    wires = []
+    links = []
+    signatures = {}
+    index = 0
+    while index < len(body):
+        cell = re.match(r"\s*cell (\S+) (\S+)$", body[index])
+        if cell and cell.group(1) not in REGISTERS:
+            if not cell.group(1).startswith("$") or re.search(r"ff|latch|mem", cell.group(1)):
+                raise SystemExit(f"{cell.group(1)} {cell.group(2)} left in {module}")
+        if not cell or cell.group(1) not in REGISTERS:
+            kept.append(body[index])
+            index += 1
+            continue
+        fields = []
+        index += 1
+        while body[index].strip() != "end":
+            fields.append(body[index].strip())
+            index += 1
+        index += 1
+        pins = dict(re.match(r"connect \\(\w+) (.*)$", field).groups() for field in fields
+                    if field.startswith("connect"))
+        width = next(int(field.split()[-1]) for field in fields if field.startswith("parameter \\WIDTH"))
+        name = re.sub(r"\W+", "_", pins["Q"]).strip("_")
+        if name in signatures or "$" in pins["Q"]:
+            raise SystemExit(f"register {pins['Q']} of {module} has no name of its own")
+        signatures[name] = (cell.group(1), tuple(sorted(field for field in fields if not field.startswith("attribute")
+                                                        and not re.match(r"connect \\[DQ] ", field))))
+        wires.append((name, width))
+        links.append(f"  connect {pins['Q']} \\cut_q_{name}")
+        links.append(f"  connect \\cut_d_{name} {pins['D']}")
+    number = 100000
+    declared = []
+    for name, width in wires:
+        declared.append(f"  wire width {width} input {number} \\cut_q_{name}")
+        declared.append(f"  wire width {width} output {number + 1} \\cut_d_{name}")
+        number += 2
+    return "\n".join(lines[:begin + 1] + declared + kept + links + lines[end:]), signatures
+
+
+def prove_with_cuts(folder, module, gold, gate, timeout, repo=REPO):
+    """The pair cut at every register and instance, and the logic between proved equal by ABC.
+
+    Each register pair becomes one shared input (its Q) and two compared outputs (its D),
+    and so does each instance below the module. The two sides' logic is then combinational,
+    and ABC proves that every compared output agrees for every input and register value.
+    As the registers reset to the same values, the two modules stay equal from reset on.
+    """
+    log = folder / "cut.log"
+    sides = {}
+    signatures = {}
+    for name, sources in (("gold", gold), ("gate", gate)):
+        script = folder / f"{name}.ys"
+        dump = folder / f"{name}.il"
+        script.write_text(design_script(sources, module, repo)
+                          + f"dffunmap\nexpose -evert {module}/c:* {module}/t:$* %d\nopt_clean\n"
+                          + f"select {module}\nwrite_rtlil -selected {dump}\n")
+        try:
+            code = subprocess.run(["yosys", "-ql", str(folder / f"{name}.log"), str(script)], cwd=folder,
+                                  stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return f"timeout ({module})"
+        if code != 0:
+            return f"not proved ({module}, log {folder / f'{name}.log'})"
+        sides[name] = folder / f"{name}_cut.il"
+        text, signatures[name] = cut_registers(dump.read_text(), module)
+        sides[name].write_text(text.replace(f"module \\{module}", f"module \\{name}"))
+    if signatures["gold"] != signatures["gate"]:
+        return f"not proved ({module}, the registers differ)"
+    miter = folder / "miter.ys"
+    aiger = folder / "miter.aig"
+    miter.write_text(f"read_rtlil {sides['gold']}\nread_rtlil {sides['gate']}\n"
+                     "miter -equiv -flatten gold gate miter\nhierarchy -top miter\n"
+                     "select -assert-none miter/t:$*dff* miter/t:$*latch* miter/t:$mem*\n"
+                     f"techmap\nsetundef -undriven -anyseq\naigmap\nwrite_aiger {aiger}\n")
+    try:
+        code = subprocess.run(["yosys", "-ql", str(log), str(miter)], cwd=folder, stdout=subprocess.DEVNULL,
+                              stderr=subprocess.STDOUT, timeout=timeout).returncode
+        if code != 0:
+            return f"not proved ({module}, log {log})"
+        result = subprocess.run(["yosys-abc", "-c", f"read_aiger {aiger}; strash; iprove"], cwd=folder,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return f"timeout ({module})"
+    (folder / "abc.log").write_text(result.stdout + result.stderr)
+    # iprove prints UNSATISFIABLE when no input sets the miter's output
+    if result.returncode == 0 and re.search(r"^UNSATISFIABLE\b", result.stdout, re.MULTILINE):
+        return f"equivalent ({module}, register cut)"
+    return f"not proved ({module}, log {folder / 'abc.log'})"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("ids", nargs="+")
@@ -145,6 +252,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="partitions proved in parallel")
     parser.add_argument("--passes", action="store_true",
                         help="prove with equiv_make, equiv_simple and equiv_induct instead of eqy's partitions")
+    parser.add_argument("--cut", action="store_true",
+                        help="cut both sides at their registers and instances and prove the logic between with ABC")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in read_table(args.table)}
@@ -154,7 +263,7 @@ def main():
             print(f"{identifier}: no such row")
             failed += 1
             continue
-        result = prove(rows[identifier], args.work.resolve(), args.timeout, args.jobs, args.passes)
+        result = prove(rows[identifier], args.work.resolve(), args.timeout, args.jobs, args.passes, args.cut)
         print(f"{identifier} {rows[identifier]['file']}: {result}")
         failed += not result.startswith("equivalent")
     return 1 if failed else 0

@@ -45,6 +45,7 @@ LINE_GONE = "line gone"
 TIMEOUT = "timeout"
 NOT_RUN = "not run"
 BASELINE_FAILS = "baseline fails"
+NOT_PROVED = "not proved"
 
 print_lock = threading.Lock()
 
@@ -257,6 +258,8 @@ def main():
     parser.add_argument("--relocate", action="store_true",
                         help="move each found row's line number, old and new text to the current file")
     parser.add_argument("--record", action="store_true", help="write the results into the status column")
+    parser.add_argument("--prove", action="store_true", help="only prove the equivalent rows again")
+    parser.add_argument("--no-prove", action="store_true", help="do not prove the equivalent rows again")
     parser.add_argument("--keep", action="store_true", help="keep the copies and their builds")
     parser.add_argument("--no-ccache", action="store_true", help="compile every model in full")
     parser.add_argument("--env", action="append", default=[], metavar="NAME=VALUE",
@@ -312,6 +315,15 @@ def main():
     for row in rows:
         if row["status"].startswith(SETTLED) and row["id"] not in results:
             results[row["id"]] = row["status"]
+
+    # an equivalent row is proved again on the snapshot, so the claim follows the RTL
+    proofs = [] if args.no_prove else [row for row in rows if row["status"].startswith("equivalent")
+                                       and row["id"] not in gone]
+    if args.prove:
+        pending = []
+    if args.prove and not proofs:
+        print("no equivalent rows selected", file=sys.stderr)
+        return 1
 
     # the tests of one file share one baseline run and one model build
     groups = {}
@@ -392,8 +404,19 @@ def main():
         if not args.keep:
             shutil.rmtree(copy, ignore_errors=True)
 
+    def run_proof(row):
+        import equiv
+        took = time.time()
+        outcome = equiv.prove(row, work / "equiv", args.timeout, 1, cuts=True, repo=source)
+        seconds[row["id"]] = time.time() - took
+        results[row["id"]] = "equivalent" if outcome.startswith("equivalent") else NOT_PROVED
+        say(f"{row['id']} {row['file']}: {outcome} in {seconds[row['id']]:.0f} s")
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for job in [pool.submit(worker, number) for number in range(max(1, args.jobs))]:
+        jobs = [pool.submit(run_proof, row) for row in proofs]
+        if pending:
+            jobs += [pool.submit(worker, number) for number in range(max(1, args.jobs))]
+        for job in jobs:
             job.result()
     print(f"total {time.time() - started:.0f} s on {args.jobs} jobs")
 
@@ -407,7 +430,7 @@ def main():
               f"{row['file']}:{row['line']}")
     if args.record:
         write_status(args.table, {key: value for key, value in results.items()
-                                  if not value.startswith(SETTLED)})
+                                  if not value.startswith(SETTLED) and value != NOT_PROVED})
     killed = sum(1 for value in results.values() if value == KILLED)
     failed = sum(1 for value in results.values() if value != KILLED and not value.startswith(SETTLED))
     print(f"{killed} passed, {failed} failed")
