@@ -225,6 +225,8 @@ def prove_with_cuts(folder, module, gold, gate, timeout, repo=REPO):
     aiger = folder / "miter.aig"
     miter.write_text(f"read_rtlil {sides['gold']}\nread_rtlil {sides['gate']}\n"
                      "miter -equiv -flatten gold gate miter\nhierarchy -top miter\n"
+                     # the cells that the two sides share are merged first, which leaves ABC the cone of the fault
+                     "opt_merge -share_all\nopt_expr\nopt_clean\n"
                      "select -assert-none miter/t:$*dff* miter/t:$*latch* miter/t:$mem*\n"
                      f"techmap\nsetundef -undriven -anyseq\naigmap\nwrite_aiger {aiger}\n")
     try:

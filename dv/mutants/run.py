@@ -11,9 +11,10 @@ row is found by its tokens, so whitespace and line breaks do not count, and it m
 exactly once in the file. A mutant that does not build, whose old text is not found
 exactly once, whose test cannot be collected or which runs past the wall-clock limit is
 not killed. Before the mutants, each test file's mapped tests are run once on the
-unmodified copy, and the mutants of a test that fails there are not run. The exit
-status is non-zero when a selected row is neither killed nor marked equivalent or
-waived in the table.
+unmodified copy, and the mutants of a test that fails there are not run. A row marked
+equivalent is proved again on the snapshot with equiv.py's register cut instead of
+being tested. The exit status is non-zero when a selected row is neither killed nor
+marked equivalent or waived in the table, or when an equivalent row's proof fails.
 """
 
 import argparse
