@@ -19,8 +19,8 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - ``.ci/run`` took 2040 s on six cores (``taskset -c 2-7``), over the thirty-minute aim, and its tests, elab and lint stages are each over the ten-minute aim. The longest stage is the tests, whose ROWS = 8 top-level build with coverage and its 29 tests take most of it. A 2-core run started at the same time had not finished when this was written, and the processor time of all stages (about 10,400 s) leaves little margin under 120 minutes on two cores.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
-   * - Mutant rows open
-     - Rows M007, M012 and M017 survive their tests and are equivalent by inspection, but their eqy proofs did not finish. Row M005 survives the math array tests, the directed forwarded-clamp test of dv/tests/unit/math and test_fp16_clamp of dv/tests/top/test_corners.py (run once by hand against the mutant, which survived), and keeps its waiver until a test kills it or a proof shows it equivalent. Rows M013 and M018 are waived, with their reasons in the Mutation testing chapter, so the table holds three waivers against the limit of two. ``make mutants`` fails on the open rows, and ``make ci`` reports rows that ran and survived without failing, while a row that could not run fails it. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
+   * - Mutant runs
+     - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build. The miter of M005 showed that read_slang reads the part select ``position[TOP_W-1:0]`` of the signed argument of at_least in rtl/math/mxu_combine_accum.sv as signed, so the Yosys netlist leaves that bit undefined for positions 16 to 29 (see the Mutation testing chapter). Verilator follows the standard, so simulation does not show it, but a netlist that Yosys builds through read_slang may differ from the RTL there.
    * - Full-engine timing after synthesis
      - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. A timing run of the other units linked with the 384 lane and combiner instances (about 4 million cells) was killed for memory at 6.8 GB, next to the other jobs of the build machine. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result.
    * - Accumulator read enable fans out to 64 macros

@@ -74,12 +74,14 @@ The operator is picked from the fixed list below among those that apply to the l
    * - ternary_swap
      - the two arms of a ``?:`` swapped
 
-The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``. The test column was then set by hand for one row, M025, whose fault only shows in a performance counter that the register test reads after reset. Later it was set to the new test that kills a survivor (M003, M027), and the two test_formats rows (M011, M014) gained MXU_TOP_ROWS=8. The draw depends on the candidate lines at the time, so it is reproduced only from the RTL of the landing that committed the table.
+The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``. The test column was then set by hand for one row, M025, whose fault only shows in a performance counter that the register test reads after reset. Later it was set to the new test that kills a survivor (M003, M005, M027), and the two test_formats rows (M011, M014) gained MXU_TOP_ROWS=8. The draw depends on the candidate lines at the time, so it is reproduced only from the RTL of the landing that committed the table.
 
 Running
 -------
 
 ``run.py`` copies the tree once into ``<work>/source`` and from there into ``<work>/job<n>`` for each parallel job. A job takes the next row, writes its fault into its copy, builds the test's model in ``<work>/job<n>/build`` (MXU_BUILD_DIR), runs the test, and puts the original file back. Every mutant thus gets a Verilator build of its own, but the rows of one job share one copy, so the generated C++ keeps its paths and ccache (used when installed, in ``<work>/ccache``) compiles only the objects that the fault changed. Before the mutants, the tests of each test file run once on the unmodified copy as a baseline. The default work folder is ``build/mutants``.
+
+A row marked equivalent is not run against a test. Its proof (``equiv.py --cut``, described under Survivors) is run again on the snapshot instead, next to the mutants, and a proof that fails counts as a failed row. ``--prove`` runs only these proofs, and ``--no-prove`` skips them.
 
 ``make mutants`` runs every row, three at a time under ``nice``, with MXU_TOP_ROWS=2, which builds the top-level testbench at ROWS = 2. The rows of csr, dma, unpack, pack, srcrf, seq and acc are tested only at the top level and run on that build. The two pack rows mapped to ``test_formats`` set MXU_TOP_ROWS=8 in their test column, because that test's streams are written for 8-row blocks, so CI builds the top level at ROWS = 8 once more for them.
 
@@ -88,6 +90,7 @@ Running
    python dv/mutants/run.py --jobs 3 --env MXU_TOP_ROWS=2
    python dv/mutants/run.py --ids M005 M008 --keep
    python dv/mutants/run.py --check
+   python dv/mutants/run.py --prove
 
 .. list-table:: Results of one mutant
    :header-rows: 1
@@ -109,13 +112,15 @@ Running
      - the mapped test fails without the fault, so its mutants are not run
    * - not run
      - pytest could not collect or start the test
+   * - not proved
+     - the proof of a row marked equivalent failed or did not finish
 
 The summary ends with the line ``N passed, M failed``, in which passed counts the killed mutants and failed every other selected row that is not marked equivalent or waived. The exit status is non-zero when M is not zero. ``--record`` writes the results into the status column.
 
 Results
 -------
 
-Every row was run with ``run.py`` on the shared machine, the unit rows two at a time and the top-level rows three at a time, each against the test that its row named when it was drawn. Every mapped test passed on the unmodified copy. 21 rows were killed and 7 survived, and M005 and M018 were not run, being waived. Of the survivors, M003 and M027 are killed by new tests, which their rows now name, M021 is proved equivalent, M013 is waived, and M007, M012 and M017 are open. M005 survived a new directed test as well and keeps its waiver until it is killed or proved equivalent. ``make mutants`` fails while a row is open.
+Every row was run with ``run.py`` on the shared machine, the unit rows two at a time and the top-level rows three at a time, each against the test that its row named when it was drawn. Every mapped test passed on the unmodified copy. 21 rows were killed and 7 survived, and M005 and M018 were not run at first. Of the survivors, M003 and M027 are killed by new tests, which their rows now name, M007, M012, M017 and M021 are proved equivalent, and M013 is waived. M005 was then run against test_math_array_r8 and test_math_forwarded_clamp and survived both, and test_math_forwarded_carry_clamp kills it. The table thus holds 24 killed rows, 4 equivalent rows and 2 waived rows, and no row is open.
 
 .. list-table:: Results of the 30 rows
    :header-rows: 1
@@ -154,9 +159,9 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
    * - M005
      - math
      - datapath
-     - test_math_array_r8
-     - waived
-     - open, see below
+     - test_math_forwarded_carry_clamp
+     - killed
+     - survived test_math_array_r8 and test_math_forwarded_clamp, whose sums round up outside the forwarded round carry
    * - M006
      - math
      - datapath
@@ -167,8 +172,8 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - pack
      - datapath
      - test_gemm_random
-     - survived
-     - open: every field of acc_rd_o is assigned after the default
+     - equivalent
+     - every field of acc_rd_o is assigned after the default (register cut)
    * - M008
      - math
      - datapath
@@ -197,8 +202,8 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - unpack
      - datapath
      - test_gemm_random
-     - survived
-     - open: the default of a loop variable that is read only after it is assigned
+     - equivalent
+     - the default of a loop variable that is read only after it is assigned (register cut)
    * - M013
      - csr
      - datapath
@@ -227,8 +232,8 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - pack
      - control
      - test_gemm_random
-     - survived
-     - open: 4 - a and 4 + a are zero together in three bits, and ring_free is only compared with zero
+     - equivalent
+     - 4 - a and 4 + a are zero together in three bits, and ring_free is only compared with zero (register cut)
    * - M018
      - spad
      - datapath
@@ -252,7 +257,7 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - datapath
      - test_dma_errors
      - equivalent
-     - every field of r_beat is assigned after the default (two granules)
+     - every field of r_beat is assigned after the default (two granules, eqy and register cut)
    * - M022
      - spad
      - control
@@ -319,9 +324,15 @@ The new tests are these:
 * ``dv/tests/top/test_fp8_steps.py`` runs FP8 GEMMs of two to four K steps and two to four tiles, with a distinct scale byte for every position, and compares the results with the model. It kills M027, which reads the scales of every step after the first from the wrong position.
 * ``dv/tests/unit/math/test_math_clamp.py`` issues 64 pairs of ELWADD into FP16 blocks in consecutive cycles. In three of every four pairs the first adds 16 to 32 to a Dst of 65504, the largest value of exponent 30, so that every sum rounds up into exponent 31, and in the fourth the Dst is a little lower and the sums stay below. The second of each pair adds zero to the forwarded sum. Every result is compared with the model, and the test fails when fewer than 1000 sums reach exponent 31. It was written for M005, which moves the clamp threshold of a forwarded FP16 sum that rounds up by one binade, but M005 survived it with 6137 such sums, every result equal to the model. The test stays in the suite, because it checks that case.
 
-M007, M012 and M017 are equivalent by the reasons in the table, but no proof has finished. eqy split mxu_pack and mxu_unpacker into several thousand partitions and did not finish within its 30-minute limit on the shared machine. ``equiv.py --passes`` proves the same pair with Yosys's equiv_make, equiv_simple and equiv_induct instead, without partitions. After 25 minutes it had proved 5,300 of the 38,374 matched signals of mxu_pack and 6,300 of the 18,918 of mxu_unpacker, and the runs were stopped. For M005 it proved every signal of mxu_combine_accum except the clamp flag of the forwarded Dst and the special-value flag that follows it, so M005 is not shown equivalent either.
+eqy did not finish on mxu_pack and mxu_unpacker, which it split into several thousand partitions, within its 30-minute limit, and neither did ``equiv.py --passes`` (Yosys's equiv_make, equiv_simple and equiv_induct without partitions). ``equiv.py --cut ID ...`` is the proof that finishes. It reads both versions as above, unmaps the enables and synchronous resets of the registers, and turns every instance below the module into ports. Every register is then cut into an input for its output and an output for its next value, named after the register, so that each side is combinational logic between the same inputs. The registers of the two sides must match by name, clock, reset and reset value. A miter of the two sides is written as an AIG, and ABC's ``iprove`` shows that no input makes any compared output differ. The two modules thus compute the same next state and outputs from the same state, and as they leave reset in the same state, they stay equal. A row counts as equivalent only when ``iprove`` reports the miter unsatisfiable. M007, M012, M017 and M021 are proved this way, and the killed row M030 is not, as a check of the flow. On the shared machine under load, the proofs of M007 and M017 took about 8 minutes each, that of M012 5 minutes and that of M021 a few seconds, most of it in reading the RTL. For M007, M012 and M021 the two cut netlists are identical apart from source attributes, because the overwritten default leaves no logic. For M017 the subtractor that drives ring_free becomes an adder, and its one reader compares it with zero.
 
-Besides M005, whose waiver stays only until it is killed or proved equivalent, two rows are waived:
+M005 moves the clamp threshold of a forwarded FP16 sum whose rounding carries into the next binade, so that a sum rounding up from exponent 30 to 65536 is forwarded as the clamp value 131008. Such a carry happens only when the forwarded sum keeps bits below its FP16 lsb, which needs the sum to be formed at a lane exponent at or above the Dst's. In test_math_forwarded_clamp the Dst is above the lanes, so the lane terms are rounded at the Dst's exponent before the sum and the forwarded sum has no bit below its lsb.
+
+``dv/mutants/miter.py M005`` checks the row with a miter (``dv/mutants/mxu_combine_miter.sv``). It feeds the original and the faulty mxu_combine from the same two lanes and asserts that their results and status flags agree, and SymbiYosys runs it for 14 cycles from reset. It is run by hand and is not part of ``make mutants``. The operands are FP16 into an FP16 accumulator, the only format whose clamp the fault moves, and a Dst is forwarded only from the instruction one stage ahead, as the array issues it. A Dst read from the accumulator is an FP16 slot. The first run reported a difference that the RTL does not have. read_slang takes the part select ``position[TOP_W-1:0]`` of at_least's signed argument in mxu_combine_accum as signed and leaves the selected bit undefined from index 16 up, and the solver set that bit differently in the two copies. A run with the fault left out of the copy reported a difference as well. The script therefore rewrites the select with an explicit ``$unsigned`` in both copies, which keeps its meaning. With the rewrite, the run had checked the first 10 cycles without a difference when it ended without a result after 20 minutes on the shared machine, and a run without the fault was stopped in the same cycle after 40 minutes. The miter thus decides nothing about M005, and the test below decides it. The same reading of the select reaches every netlist that Yosys builds from mxu_combine_accum through read_slang.
+
+``test_math_forwarded_carry_clamp`` in ``dv/tests/unit/math/test_math_clamp.py`` issues 64 pairs of ELWADD into FP16 blocks in consecutive cycles. The first of each pair adds A and B of exponent 29 to a Dst of exponent 29 or less, with mantissas drawn so that the sum is 65520 in three of every four pairs and 65504 in the fourth. 65520 is formed at the lane exponent with a round bit below its lsb and rounds up to 65536. The second of each pair adds zero to the forwarded sum. Every result is compared with the model, and the test fails when fewer than 1000 sums reach exponent 31. Without the fault it passes with 6144 sums reaching exponent 31, every result equal to the model. With M005 it fails at the first pair, where the assertion combine_fwd_is_slot of mxu_combine finds that the forwarded Dst (the clamp value) differs from the slot that stage F writes for the same sum (65536).
+
+Two rows are waived, which is the limit:
 
 * M018 changes an argument of the ``$error`` message in the elaboration check of ROWS_PER_BANK. The check's generate block is not elaborated for a legal depth, so the mutated text never reaches a legal design.
 * M013 changes the reset value of prdata_q in mxu_csr. prdata_q and pready_q are loaded at the same clock edges, and pready_q resets to 0, so the reset value of prdata_q is on PRDATA only while PREADY is low. A requester samples PRDATA only with PREADY high, so no read returns the fault. An equivalence check does not apply, because the register's reset value differs.

@@ -322,6 +322,7 @@ def main():
                                        and row["id"] not in gone]
     if args.prove:
         pending = []
+        rows = proofs
     if args.prove and not proofs:
         print("no equivalent rows selected", file=sys.stderr)
         return 1

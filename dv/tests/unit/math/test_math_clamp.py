@@ -79,9 +79,9 @@ async def forwarded_fp16_carry_clamp(dut):
     shape = (bench.rows, 16)
     zeros = np.zeros(shape, dtype=np.int64)
 
-    # a and b of exponent 29 put the lane exponent above the Dst's, so the sum keeps a bit
-    # below its fp16 lsb; in units of 16 it is 2048 + a + b + dst, and a total of 4095
-    # rounds up to 2^16 while 4094 stays at 65504
+    # a and b of exponent 29 hold the lane exponent at or above the Dst's, so the sum is
+    # formed at the lane exponent with a bit below its fp16 lsb. In units of 16 it is
+    # 2048 + a + b + dst, and 4095 rounds up to 2^16 while 4094 stays at 65504
     firsts = []
     instructions = []
     for round_index in range(ROUNDS):
