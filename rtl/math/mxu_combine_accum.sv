@@ -132,7 +132,7 @@ module mxu_combine_accum
     end else if (position >= diff_t'(MAG_W)) begin
       return 1'b0;
     end else begin
-      return ones[position[TOP_W-1:0]];
+      return ones[$unsigned(position[TOP_W-1:0])];
     end
   endfunction
 
