@@ -20,7 +20,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs
-     - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build. The miter of M005 showed that read_slang reads the part select ``position[TOP_W-1:0]`` of the signed argument of at_least in rtl/math/mxu_combine_accum.sv as signed, so the Yosys netlist leaves that bit undefined for positions 16 to 29 (see the Mutation testing chapter). Verilator follows the standard, so simulation does not show it, but a netlist that Yosys builds through read_slang may differ from the RTL there.
+     - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
    * - Full-engine timing after synthesis
      - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. A timing run of the other units linked with the 384 lane and combiner instances (about 4 million cells) was killed for memory at 6.8 GB, next to the other jobs of the build machine. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result. The partial engine timing in that chapter was taken before the accumulator requests were registered in mxu_acc and mxu_seq. Its worst paths, from the write request register of the math array to the accumulator macros and to the hazard counters of mxu_seq, now end at those registers and have not been timed again in the engine.
    * - Whole-engine timing of the control path

@@ -328,7 +328,7 @@ eqy did not finish on mxu_pack and mxu_unpacker, which it split into several tho
 
 M005 moves the clamp threshold of a forwarded FP16 sum whose rounding carries into the next binade, so that a sum rounding up from exponent 30 to 65536 is forwarded as the clamp value 131008. Such a carry happens only when the forwarded sum keeps bits below its FP16 lsb, which needs the sum to be formed at a lane exponent at or above the Dst's. In test_math_forwarded_clamp the Dst is above the lanes, so the lane terms are rounded at the Dst's exponent before the sum and the forwarded sum has no bit below its lsb.
 
-``dv/mutants/miter.py M005`` checks the row with a miter (``dv/mutants/mxu_combine_miter.sv``). It feeds the original and the faulty mxu_combine from the same two lanes and asserts that their results and status flags agree, and SymbiYosys runs it for 14 cycles from reset. It is run by hand and is not part of ``make mutants``. The operands are FP16 into an FP16 accumulator, the only format whose clamp the fault moves, and a Dst is forwarded only from the instruction one stage ahead, as the array issues it. A Dst read from the accumulator is an FP16 slot. The first run reported a difference that the RTL does not have. read_slang takes the part select ``position[TOP_W-1:0]`` of at_least's signed argument in mxu_combine_accum as signed and leaves the selected bit undefined from index 16 up, and the solver set that bit differently in the two copies. A run with the fault left out of the copy reported a difference as well. The script therefore rewrites the select with an explicit ``$unsigned`` in both copies, which keeps its meaning. With the rewrite, the run had checked the first 10 cycles without a difference when it ended without a result after 20 minutes on the shared machine, and a run without the fault was stopped in the same cycle after 40 minutes. The miter thus decides nothing about M005, and the test below decides it. The same reading of the select reaches every netlist that Yosys builds from mxu_combine_accum through read_slang.
+``dv/mutants/miter.py M005`` checks the row with a miter (``dv/mutants/mxu_combine_miter.sv``). It feeds the original and the faulty mxu_combine from the same two lanes and asserts that their results and status flags agree, and SymbiYosys runs it for 14 cycles from reset. It is run by hand and is not part of ``make mutants``. The operands are FP16 into an FP16 accumulator, the only format whose clamp the fault moves, and a Dst is forwarded only from the instruction one stage ahead, as the array issues it. A Dst read from the accumulator is an FP16 slot. The first run reported a difference that the RTL does not have. read_slang takes the part select ``position[TOP_W-1:0]`` of at_least's signed argument in mxu_combine_accum as signed and leaves the selected bit undefined from index 16 up, and the solver set that bit differently in the two copies. A run with the fault left out of the copy reported a difference as well. The select was then written with an explicit ``$unsigned`` in both copies, which keeps its meaning, and the RTL now has it so. With it, the run had checked the first 10 cycles without a difference when it ended without a result after 20 minutes on the shared machine, and a run without the fault was stopped in the same cycle after 40 minutes. The miter thus decides nothing about M005, and the test below decides it.
 
 ``test_math_forwarded_carry_clamp`` in ``dv/tests/unit/math/test_math_clamp.py`` issues 64 pairs of ELWADD into FP16 blocks in consecutive cycles. The first of each pair adds A and B of exponent 29 to a Dst of exponent 29 or less, with mantissas drawn so that the sum is 65520 in three of every four pairs and 65504 in the fourth. 65520 is formed at the lane exponent with a round bit below its lsb and rounds up to 65536. The second of each pair adds zero to the forwarded sum. Every result is compared with the model, and the test fails when fewer than 1000 sums reach exponent 31. Without the fault it passes with 6144 sums reaching exponent 31, every result equal to the model. With M005 it fails at the first pair, where the assertion combine_fwd_is_slot of mxu_combine finds that the forwarded Dst (the clamp value) differs from the slot that stage F writes for the same sum (65536).
 

@@ -28,16 +28,6 @@ SOURCES = ["rtl/pkg/mxu_pkg.sv", "rtl/math/mxu_math_pkg.sv", "rtl/math/mxu_lane.
 COMBINE = "rtl/math/mxu_combine.sv"
 
 
-def frontend_safe(text):
-    """The text with every bit select by a part select of a signed value made explicitly unsigned.
-
-    A part select is unsigned in SystemVerilog, but read_slang takes the select of a signed
-    function argument (at_least's position[TOP_W-1:0]) as signed and leaves indices from 16
-    up undefined. The rewrite keeps the meaning and gives both copies defined bits.
-    """
-    return re.sub(r"(\w+)\[(\w+)\[(TOP_W-1:0)\]\]", r"\1[$unsigned(\2[\3])]", text)
-
-
 def renamed(text, names):
     for name in names:
         text = re.sub(rf"\b{name}\b", f"{name}_mutant", text)
@@ -59,7 +49,7 @@ def gate_sources(row, folder):
     paths = []
     for source, text in copies.items():
         path = folder / ("mutant_" + Path(source).name)
-        path.write_text(frontend_safe(text))
+        path.write_text(text)
         paths.append(path)
     return paths
 
@@ -68,7 +58,7 @@ def gold_sources(folder):
     paths = []
     for source in SOURCES:
         path = folder / Path(source).name
-        path.write_text(frontend_safe((REPO / source).read_text()))
+        path.write_text((REPO / source).read_text())
         paths.append(path)
     return paths
 
