@@ -20,15 +20,20 @@ orfs_results = $(1)/results/asap7/$(2)/base
 
 # full engine: each unit of mxu_top is synthesized once, alone, with the parameters
 # mxu_top gives it at ROWS = 8 (its defaults), and the netlists are linked for timing.
-# The lanes and combiners are synthesized once each as well and linked into the math
-# array, because the SystemVerilog front end gives every instance its own module.
-# Synthesizing the whole engine in one run needs more memory than the machine has
-# next to the layouts.
+# The lanes and combiners are synthesized once each as well, because the SystemVerilog
+# front end gives every instance its own module. Synthesizing the whole engine in one
+# run needs more memory than the machine has next to the layouts.
+# Their 384 instances would add about 3.4 million cells to the linked netlist, more than
+# the timer fits in memory next to the layouts, so they are linked as Liberty timing
+# models extracted from their netlists, and their inner paths are timed on one instance.
 SYN_MATH_UNITS = mxu_lane mxu_combine
 SYN_TOP_UNITS = mxu_csr mxu_cmd mxu_dma mxu_spad mxu_unpack mxu_srcrf mxu_seq mxu_math_array \
   mxu_acc mxu_pack
 SYN_BUILDS = $(SYN_MATH_UNITS) $(SYN_TOP_UNITS) mxu_top
-SYN_NETLISTS = $(foreach unit,$(SYN_BUILDS),$(call orfs_results,$(SYN_WORK),$(unit))/1_2_yosys.v)
+SYN_NETLISTS = $(foreach unit,$(SYN_TOP_UNITS) mxu_top,$(call orfs_results,$(SYN_WORK),$(unit))/1_2_yosys.v)
+SYN_MODEL_DIR = $(SYN_WORK)/models
+STA_MODEL_RUN = OPENROAD_EXE=$$(command -v sta) RUN_SCRIPT=$(MXU_SYN_DIR)/timing_model.tcl \
+  RUN_LOG_NAME_STEM=mxu_model run
 SYN_JOBS ?= 3
 
 # one unit alone: make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 8'
@@ -52,9 +57,15 @@ synth-timing:
 	$(FLOW_CHECK)
 	@echo "timing the engine"
 	@mkdir -p $(SYN_WORK)
-	@rm -f $(SYN_WORK)/summary.txt
+	@rm -f $(SYN_WORK)/summary.txt $(SYN_MODEL_DIR)/*
+	@for unit in $(SYN_MATH_UNITS); do \
+	  $(ORFS) WORK_HOME=$(SYN_WORK) MXU_UNIT=$$unit MXU_PARAMS= MXU_BUILD=$$unit \
+	    MXU_NETLISTS=$(call orfs_results,$(SYN_WORK),$$unit)/1_2_yosys.v \
+	    MXU_MODEL_DIR=$(SYN_MODEL_DIR) $(STA_MODEL_RUN) > $(SYN_WORK)/$$unit.model.log 2>&1; \
+	  test -f $(SYN_MODEL_DIR)/$$unit.figures || { tail -20 $(SYN_WORK)/$$unit.model.log; exit 1; }; \
+	done
 	@$(ORFS) WORK_HOME=$(SYN_WORK) MXU_UNIT=mxu_top MXU_PARAMS= MXU_BUILD=mxu_top \
-	  MXU_NETLISTS='$(SYN_NETLISTS)' MXU_REPEATED='$(SYN_MATH_UNITS)' \
+	  MXU_NETLISTS='$(SYN_NETLISTS)' MXU_MODELS='$(SYN_MATH_UNITS)' MXU_MODEL_DIR=$(SYN_MODEL_DIR) \
 	  MXU_SUMMARY=$(SYN_WORK)/summary.txt $(STA_RUN) > $(SYN_WORK)/timing.log 2>&1
 	@grep -q "^report complete" $(SYN_WORK)/summary.txt 2>/dev/null \
 	  || { tail -20 $(SYN_WORK)/timing.log; exit 1; }
@@ -70,7 +81,7 @@ synth-unit:
 	  > $(UNIT_WORK)/$(UNIT_BUILD).log 2>&1 || { tail -20 $(UNIT_WORK)/$(UNIT_BUILD).log; exit 1; }
 	@$(ORFS) WORK_HOME=$(UNIT_WORK) MXU_UNIT=$(UNIT) MXU_PARAMS='$(UNIT_PARAMS)' \
 	  MXU_BUILD=$(UNIT_BUILD) \
-	  MXU_NETLISTS=$(call orfs_results,$(UNIT_WORK),$(UNIT_BUILD))/1_2_yosys.v MXU_REPEATED= \
+	  MXU_NETLISTS=$(call orfs_results,$(UNIT_WORK),$(UNIT_BUILD))/1_2_yosys.v MXU_MODELS= \
 	  MXU_SUMMARY=$(UNIT_WORK)/$(UNIT_BUILD).summary $(STA_RUN) \
 	  > $(UNIT_WORK)/$(UNIT_BUILD).timing.log 2>&1
 	@grep -q "^report complete" $(UNIT_WORK)/$(UNIT_BUILD).summary 2>/dev/null \

@@ -1,5 +1,6 @@
 # engine timing after synthesis, with the separately synthesized units linked in; runs in
 # OpenSTA, which links without a floorplan database
+source [file join [file dirname [info script]] sta_procs.tcl]
 define_corners WC BC
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty -corner WC $lib
@@ -7,27 +8,22 @@ foreach lib $::env(WC_LIB_FILES) {
 foreach lib $::env(BC_LIB_FILES) {
   read_liberty -corner BC $lib
 }
-# the netlists give parameter values on the instances of black boxes, which the timer's
-# Verilog reader refuses, so a copy without them is read
-proc read_netlist { netlist } {
-  set build [lindex [file split $netlist] end-2]
-  set copy [file join $::env(RESULTS_DIR) "$build.linked.v"]
-  set in [open $netlist r]
-  set out [open $copy w]
-  set head ""
-  while { [gets $in line] >= 0 } {
-    if { $head != "" } {
-      if { [regexp {^\s*\) (.*)$} $line -> rest] } {
-        puts $out "$head $rest"
-        set head ""
-      }
-    } elseif { ![regexp {^(\s*\S+) #\($} $line -> head] } {
-      puts $out $line
+
+# the units repeated in the math array are linked as timing models, see timing_model.tcl
+set models [expr { [info exists ::env(MXU_MODELS)] ? $::env(MXU_MODELS) : "" }]
+set model_figures [dict create]
+foreach unit $models {
+  foreach corner {WC BC} {
+    read_liberty -corner $corner [file join $::env(MXU_MODEL_DIR) $unit.$corner.lib]
+  }
+  set in [open [file join $::env(MXU_MODEL_DIR) $unit.figures] r]
+  dict set model_figures $unit [read $in]
+  close $in
+  foreach key {cells area reg2reg paths hold hold_path} {
+    if { ![dict exists [dict get $model_figures $unit] $key] } {
+      fail "no $key in the figures of $unit"
     }
   }
-  close $in
-  close $out
-  read_verilog $copy
 }
 
 foreach netlist $::env(MXU_NETLISTS) {
@@ -47,31 +43,6 @@ group_path -name reg2out -from $registers -to [all_outputs]
 group_path -name in2out -from $inputs -to [all_outputs]
 set groups {reg2reg in2reg reg2out in2out}
 
-proc fail { message } {
-  puts stderr "synth_report: $message"
-  exit 1
-}
-
-# slacks come in the user unit, ps
-proc ps { value } {
-  if { ![string is double -strict $value] } {
-    fail "unparsed slack $value"
-  }
-  return [format "%.1f" $value]
-}
-
-# cell levels between the start and end points
-proc path_depth { path_end } {
-  set points [get_property $path_end points]
-  set depth 0
-  foreach point [lrange $points 1 end-1] {
-    if { [get_property [get_property $point pin] direction] == "output" } {
-      incr depth
-    }
-  }
-  return $depth
-}
-
 proc add_area { table_name key area } {
   upvar $table_name table
   if { [dict exists $table $key] } {
@@ -80,19 +51,11 @@ proc add_area { table_name key area } {
   dict set table $key $area
 }
 
-# cells and area per unit, and per instance of each repeated unit
-set repeated [expr { [info exists ::env(MXU_REPEATED)] ? $::env(MXU_REPEATED) : "" }]
-set repeated_insts [dict create]
-foreach module $repeated {
-  foreach inst [get_cells -quiet -hierarchical -filter "ref_name == $module"] {
-    dict set repeated_insts [get_full_name $inst] $module
-  }
-}
+# cells and area per unit; an instance of a timing model counts the cells of its netlist
+set model_insts [dict create]
 set missing {}
 set unit_cells [dict create]
 set unit_area [dict create]
-set module_cells [dict create]
-set module_area [dict create]
 foreach inst [get_cells -hierarchical *] {
   if { [get_property $inst is_hierarchical] } {
     continue
@@ -107,20 +70,17 @@ foreach inst [get_cells -hierarchical *] {
     }
     fail "no netlist for [get_full_name $inst]"
   }
+  set cells 1
+  set module [get_property $inst ref_name]
+  if { [dict exists $model_figures $module] } {
+    dict incr model_insts $module
+    set cells [dict get $model_figures $module cells]
+    set area [dict get $model_figures $module area]
+  }
   set path [split [get_full_name $inst] /]
   set unit [expr { [llength $path] > 1 ? [lindex $path 0] : "(top)" }]
-  dict incr unit_cells $unit
+  dict incr unit_cells $unit $cells
   add_area unit_area $unit $area
-  set prefix ""
-  foreach part [lrange $path 0 end-1] {
-    set prefix [expr { $prefix == "" ? $part : "$prefix/$part" }]
-    if { [dict exists $repeated_insts $prefix] } {
-      set module [dict get $repeated_insts $prefix]
-      dict incr module_cells $module
-      add_area module_area $module $area
-      break
-    }
-  }
 }
 
 set out [open $::env(MXU_SUMMARY) w]
@@ -143,51 +103,44 @@ foreach unit [lsort [dict keys $unit_cells]] {
   puts $out [format "  %-16s %-28s %9d cells %11.1f um2" $unit $module $cells $area]
 }
 puts $out [format "  %-45s %9d cells %11.1f um2" total $total_cells $total_area]
-foreach module $repeated {
-  set count [llength [lsearch -all [dict values $repeated_insts] $module]]
-  if { $count == 0 } {
+
+# each repeated unit is linked as a timing model, which holds the paths through its
+# ports only, so its own register-to-register paths are reported from its netlist
+foreach module $models {
+  if { ![dict exists $model_insts $module] } {
     fail "no instance of $module"
   }
-  puts $out [format "  %-16s %4d instances of %7d cells %11.1f um2" $module $count \
-    [expr { [dict get $module_cells $module] / $count }] \
-    [expr { [dict get $module_area $module] / $count }]]
+  set figures [dict get $model_figures $module]
+  puts $out [format "  %-16s %4d instances of %7d cells %11.1f um2, linked as a timing model" \
+    $module [dict get $model_insts $module] [dict get $figures cells] [dict get $figures area]]
 }
 
-# setup per path group at the slow corner
+# setup per path group at the slow corner, and any path the groups above miss
 puts $out ""
-# the aim is 2.1 ns of logic in the 2.5 ns clock, and 50 ps of the 400 ps left for
-# wires is already the clock uncertainty in the slack
-set wire_margin 350
 puts $out "setup at WC, per path group (margin: $wire_margin ps of slack kept for wires)"
+foreach clock [get_clocks *] {
+  lappend groups [get_name $clock]
+}
+set group_line "  %-12s WNS %9s ps  TNS %11s ps  %6d of %6d endpoints failing, %6d under margin"
 foreach group $groups {
   set ends [find_timing_paths -path_delay max -corner WC -path_group $group \
     -group_path_count 1000000 -endpoint_path_count 1]
   if { [llength $ends] == 0 } {
-    puts $out [format "  %-8s no path" $group]
+    puts $out [format "  %-12s no path" $group]
     continue
   }
-  set wns ""
-  set tns 0.0
-  set failing 0
-  set short 0
-  foreach path_end $ends {
-    set slack [ps [get_property $path_end slack]]
-    if { $wns == "" || $slack < $wns } {
-      set wns $slack
-    }
-    if { $slack < 0 } {
-      set tns [expr { $tns + $slack }]
-      incr failing
-    }
-    if { $slack < $wire_margin } {
-      incr short
-    }
-  }
-  puts $out [format "  %-8s WNS %9s ps  TNS %11s ps  %6d of %6d endpoints failing, %6d under margin" \
-    $group $wns [ps $tns] $failing [llength $ends] $short]
+  lassign [group_figures $ends] wns tns failing count short
+  puts $out [format $group_line $group $wns $tns $failing $count $short]
+}
+if { [llength $models] > 0 } {
+  puts $out "register to register inside one instance of each timing model"
+}
+foreach module $models {
+  lassign [dict get $model_figures $module reg2reg] wns tns failing count short
+  puts $out [format $group_line $module $wns $tns $failing $count $short]
 }
 
-# worst setup paths, one per endpoint
+# worst setup paths, one per endpoint, with those inside the repeated units
 puts $out ""
 puts $out "worst setup paths at WC"
 puts $out [format "  %9s %5s  %s" "slack ps" depth "start -> end"]
@@ -196,10 +149,29 @@ set worst [find_timing_paths -path_delay max -corner WC -group_path_count 20 \
 if { [llength $worst] == 0 } {
   fail "no setup path"
 }
+set rows {}
+# the levels inside a timing model are not counted, so its end of a path is marked
+proc path_point { pin } {
+  global model_figures
+  set module [get_property [get_cells -of_objects $pin] ref_name]
+  if { [dict exists $model_figures $module] } {
+    return "[get_full_name $pin] (in the $module model)"
+  }
+  return [get_full_name $pin]
+}
 foreach path_end [lrange $worst 0 19] {
-  puts $out [format "  %9s %5d  %s -> %s" [ps [get_property $path_end slack]] \
-    [path_depth $path_end] [get_full_name [get_property $path_end startpoint]] \
-    [get_full_name [get_property $path_end endpoint]]]
+  lappend rows [list [ps [get_property $path_end slack]] [path_depth $path_end] \
+    "[path_point [get_property $path_end startpoint]] -> [path_point [get_property $path_end endpoint]]"]
+}
+foreach module $models {
+  foreach path [dict get $model_figures $module paths] {
+    lassign $path slack depth start end
+    lappend rows [list $slack $depth "$start -> $end (inside every $module)"]
+  }
+}
+foreach row [lrange [lsort -real -index 0 $rows] 0 19] {
+  lassign $row slack depth text
+  puts $out [format "  %9s %5d  %s" $slack $depth $text]
 }
 
 # hold at the fast corner
@@ -221,6 +193,12 @@ puts $out [format "hold at BC  WNS %s ps  TNS %s ps" [ps [get_property $hold_wor
   [ps $hold_tns]]
 puts $out "  [get_full_name [get_property $hold_worst startpoint]] ->\
   [get_full_name [get_property $hold_worst endpoint]]"
+foreach module $models {
+  lassign [dict get $model_figures $module hold] wns tns
+  lassign [dict get $model_figures $module hold_path] start end
+  puts $out [format "  inside one %s  WNS %s ps  TNS %s ps" $module $wns $tns]
+  puts $out "    $start -> $end"
+}
 puts $out ""
 puts $out "report complete"
 close $out
