@@ -64,6 +64,25 @@ Synthesis
 
 ``make synth`` synthesizes every unit that ``mxu_top`` instantiates once, alone, with the parameters that ``mxu_top`` gives it at ROWS = 8. The lane and the combiner are synthesized once each and are black boxes in the math array, and every unit is a black box in ``mxu_top``. The netlists are then linked into one hierarchical netlist and timed with OpenSTA, setup at WC and hold at BC. One synthesis of the whole engine at once needs more memory than is left next to the layouts that share the build machine.
 
+The 384 lanes and combiners are linked as timing models, not as netlists. As netlists they would add about 3.4 million cells, and a timing run that linked them was killed for memory at 6.8 GB next to the other jobs. ``make synth-timing`` first has OpenSTA extract a Liberty model of each of the two units from its netlist (``write_timing_model``, run by ``syn/timing_model.tcl``), one for WC and one for BC, and every instance in the math array is linked as that cell. A model holds the setup and hold time of each input against the clock, the clock-to-output delay of each output as a table of its load, and the capacitance of each input pin. The paths into and out of every lane and combiner are therefore timed at each instance, with the fanout and loads of the array as built.
+
+.. list-table:: What the timing models leave out, and where it is timed instead
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Left out of the linked timing
+     - Timed instead
+   * - Register-to-register paths inside a lane or a combiner
+     - On the unit's own netlist, once, in the same run. The summary gives their WNS, TNS and endpoint counts under the engine's path groups, and the 20 worst setup paths include them. These paths begin and end at the unit's own registers and drive only its own cells, so they are the same in every instance.
+   * - The dependence of setup and hold at a model input on the transition arriving there
+     - Not timed. The extracted values are single numbers per pin and edge.
+   * - Hold paths inside a lane or a combiner
+     - On the unit's own netlist, printed under the engine's hold figure.
+   * - Cell levels inside a model
+     - A path that starts or ends in a model is marked so in the list of worst paths, and its depth counts the levels outside the model only.
+
+The cell count and area of a model instance are those of the unit's netlist, so the figures per unit include the lanes and combiners in full.
+
 Inside a unit the flow flattens modules below 1,000 gate equivalents and keeps the others. A build that holds black boxes (``mxu_top`` and ``mxu_math_array``) keeps every module, because the flow has no size figure for a black box and stops.
 
 The timing is taken before placement, with ideal clocks and no wires. The aim is 2.1 ns of logic between registers, which leaves 400 ps for wires and clock skew. Of this, 50 ps is the clock uncertainty already in the slack, so the report counts the endpoints with less than 350 ps of setup slack as under margin. Hold before clock tree synthesis and hold repair is reported for information only.
