@@ -160,11 +160,51 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 1,599 ps
      - ``raw_i`` to the event register, 14 levels
 
-The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
+The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic.
 
-A partial timing of the engine was run with ``make synth-timing MXU_PARTIAL=1``, with ``SYN_NETLISTS`` naming the netlists that existed: every unit but those three, and the math array without its lanes and combiners. The report lists the instances it could not link. It covers 567,892 cells.
+Engine timing
+~~~~~~~~~~~~~
 
-.. list-table:: Partial engine timing after synthesis, WC setup
+The engine figures come from ``make synth-timing MXU_PARTIAL=1`` with ``SYN_NETLISTS`` naming the netlists that existed, because the syntheses of ``mxu_acc``, ``mxu_pack``, ``mxu_srcrf`` and ``mxu_unpack`` had not finished. Those four units are black boxes in this run, so the paths into, out of and inside them are not in the figures. Linked are ``mxu_csr``, ``mxu_cmd``, ``mxu_dma``, ``mxu_seq``, ``mxu_spad``, ``mxu_math_array`` with its 256 lanes and 128 combiners as timing models, and ``mxu_top``. This is 3,930,050 cells, with each model counted at the cells of its netlist. The run took 26 minutes and 2.9 GB on the shared machine.
+
+.. list-table:: Engine timing after synthesis, WC setup, lanes and combiners as timing models
+   :header-rows: 1
+   :widths: 30 14 16 40
+
+   * - Path group
+     - WNS
+     - TNS
+     - Endpoints failing, under margin, timed
+   * - Register to register
+     - -500 ps
+     - -1,418,125 ps
+     - 4,976, 6,436, 67,892
+   * - Input to register
+     - 816 ps
+     - 0
+     - 0, 0, 3,220
+   * - Register to output
+     - 1,508 ps
+     - 0
+     - 0, 0, 425
+   * - Inside one lane, register to register
+     - 983 ps
+     - 0
+     - 0, 0, 608
+   * - Inside one combiner, register to register
+     - 340 ps
+     - 0
+     - 0, 30, 323
+
+The worst paths start at one phase register of the math array (``stage_q[8]``), whose output drives ``phase_i`` of all 256 lanes on one unbuffered net of 257 loads, 1,861 ps long. The lane model asks for 1,088 ps of setup at ``phase_i``, which is the lane's own logic from that port to its first registers. The path has no cell level outside the model, so it is a fanout and distribution problem of the math array rather than deep logic. Hold at BC is -2.5 ps (TNS -43,262 ps), on an address pin of a scratchpad macro, and 38 ps inside a lane and 21 ps inside a combiner.
+
+The control units meet the margin. A run that linked ``mxu_csr``, ``mxu_cmd``, ``mxu_dma``, ``mxu_seq`` and ``mxu_top`` only (74,105 cells) has no endpoint under margin. Its worst paths are inside the command pool, from the held count to the free count (475 ps, 36 levels), and the engine handshake from the DMA's command tracker through ``eng_cmd_ready``, the start rule and the refill arbiter to the free list head (509 ps, 41 levels). The semaphore path from ``mxu_csr`` through the wait grant has more slack than either. No RTL of the control units was changed for timing, because none of their paths is under margin.
+
+Recovery and removal are not timed in the engine run either, and the SDC's only exception is the false path on ``rst_ni``, the input of the reset synchronizer.
+
+An earlier partial timing linked every unit but ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack``, with the lanes and combiners left out (black boxes), 567,892 cells.
+
+.. list-table:: Earlier partial engine timing after synthesis, WC setup, without lanes and combiners
    :header-rows: 1
    :widths: 22 18 18 42
 
