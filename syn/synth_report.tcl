@@ -174,6 +174,42 @@ foreach row [lrange [lsort -real -index 0 $rows] 0 19] {
   puts $out [format "  %9s %5d  %s" $slack $depth $text]
 }
 
+# worst setup path per pair of units, by the unit of the start and of the end point
+proc point_unit { pin } {
+  set path [split [get_full_name $pin] /]
+  if { [llength $path] == 1 } {
+    return "(port)"
+  }
+  set inst [get_cells -quiet [lindex $path 0]]
+  if { [llength $inst] == 1 && ![get_property $inst is_hierarchical] } {
+    return "(top)"
+  }
+  return [lindex $path 0]
+}
+set ends [find_timing_paths -path_delay max -corner WC -group_path_count 1000000 \
+  -endpoint_path_count 1 -sort_by_slack]
+set pairs [dict create]
+foreach path_end $ends {
+  set slack [ps [get_property $path_end slack]]
+  set key [list [point_unit [get_property $path_end startpoint]] \
+    [point_unit [get_property $path_end endpoint]]]
+  if { ![dict exists $pairs $key] } {
+    dict set pairs $key [list $slack [path_depth $path_end] 0]
+  }
+  if { $slack < $wire_margin } {
+    dict set pairs $key [lreplace [dict get $pairs $key] 2 2 \
+      [expr { [lindex [dict get $pairs $key] 2] + 1 }]]
+  }
+}
+puts $out ""
+puts $out "worst setup path at WC per pair of units, one path per endpoint"
+puts $out [format "  %-16s %-16s %9s %5s %s" start end "slack ps" depth "endpoints under margin"]
+foreach key [lsort [dict keys $pairs]] {
+  lassign $key start end
+  lassign [dict get $pairs $key] slack depth short
+  puts $out [format "  %-16s %-16s %9s %5d %d" $start $end $slack $depth $short]
+}
+
 # hold at the fast corner
 puts $out ""
 set hold [find_timing_paths -path_delay min -corner BC -group_path_count 1000000 \
