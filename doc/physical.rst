@@ -196,9 +196,56 @@ The engine figures come from ``make synth-timing MXU_PARTIAL=1`` with ``SYN_NETL
      - 0
      - 0, 30, 323
 
-The worst paths start at one phase register of the math array (``stage_q[8]``), whose output drives ``phase_i`` of all 256 lanes on one unbuffered net of 257 loads, 1,861 ps long. The lane model asks for 1,088 ps of setup at ``phase_i``, which is the lane's own logic from that port to its first registers. The path has no cell level outside the model, so it is a fanout and distribution problem of the math array rather than deep logic. Hold at BC is -2.5 ps (TNS -43,262 ps), on an address pin of a scratchpad macro, and 38 ps inside a lane and 21 ps inside a combiner.
+Every endpoint under margin lies in the math array, between its own registers and the inputs of its lane and combiner models. The worst paths start at one phase register of the math array (``stage_q[8]``), whose output drives ``phase_i`` of all 256 lanes on one unbuffered net of 257 loads, 1,861 ps long. The lane model asks for 1,088 ps of setup at ``phase_i``, which is the lane's own logic from that port to its first registers. The path has no cell level outside the model, so it is a fanout and distribution problem of the math array rather than deep logic. Hold at BC is -2.5 ps (TNS -43,262 ps), on an address pin of a scratchpad macro, and 38 ps inside a lane and 21 ps inside a combiner.
 
-The control units meet the margin. A run that linked ``mxu_csr``, ``mxu_cmd``, ``mxu_dma``, ``mxu_seq`` and ``mxu_top`` only (74,105 cells) has no endpoint under margin. Its worst paths are inside the command pool, from the held count to the free count (475 ps, 36 levels), and the engine handshake from the DMA's command tracker through ``eng_cmd_ready``, the start rule and the refill arbiter to the free list head (509 ps, 41 levels). The semaphore path from ``mxu_csr`` through the wait grant has more slack than either. No RTL of the control units was changed for timing, because none of their paths is under margin.
+The report also gives the worst setup path for each pair of units, by the unit of its start and end point. The paths that start or end in the control units all meet the margin.
+
+.. list-table:: Worst setup slack at WC of the paths through the control units in the engine timing
+   :header-rows: 1
+   :widths: 50 16 10 24
+
+   * - Start unit to end unit
+     - Slack
+     - Levels
+     - Path
+   * - ``mxu_cmd`` to ``mxu_cmd``
+     - 475 ps
+     - 36
+     - held count to free count in the command pool
+   * - ``mxu_dma`` to ``mxu_cmd``
+     - 509 ps
+     - 41
+     - DMA command tracker through ``eng_cmd_ready``, the start rule and the refill arbiter to the free list head
+   * - ``mxu_math_array`` to ``mxu_csr``
+     - 725 ps
+     - 36
+     - combiner flush flag to the flush status of ``mxu_csr``
+   * - top-level inputs to ``mxu_csr``
+     - 816 ps
+     - 19
+     - APB address to the DMA error log
+   * - ``mxu_dma`` to ``mxu_dma``
+     - 1,239 ps
+     - 25
+     - scratchpad request through the bank arbiters and the grant back to the DMA
+   * - ``mxu_dma`` to ``mxu_spad``
+     - 1,295 ps
+     - 24
+     - request to a bank's write data register
+   * - ``mxu_csr`` to ``mxu_csr``
+     - 1,762 ps
+     - 13
+     - busy flag to the DMA error log write pointer
+   * - ``mxu_spad`` to ``mxu_spad``
+     - 1,814 ps
+     - 9
+     - macro read data to the read return register
+   * - ``mxu_csr`` to ``mxu_cmd``
+     - 1,912 ps
+     - 12
+     - semaphore request to a semaphore's maximum
+
+The semaphore request from ``mxu_csr`` through the wait grant ends at the free list head too, where the DMA handshake is the worst path. Timed from the command unit's port with no input delay, it has 765 ps. No RTL of the control units was changed for timing, because none of their paths is under margin. The scratchpad grants to ``mxu_unpack`` and ``mxu_pack`` and their ``eng_cmd_ready`` paths into the command unit are not in this run.
 
 Recovery and removal are not timed in the engine run either, and the SDC's only exception is the false path on ``rst_ni``, the input of the reset synchronizer.
 
