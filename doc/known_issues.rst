@@ -22,11 +22,11 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Mutant rows open
      - Rows M007, M012 and M017 survive their tests and are equivalent by inspection, but their eqy proofs did not finish. Row M005 survives the math array tests, the directed forwarded-clamp test of dv/tests/unit/math and test_fp16_clamp of dv/tests/top/test_corners.py (run once by hand against the mutant, which survived), and keeps its waiver until a test kills it or a proof shows it equivalent. Rows M013 and M018 are waived, with their reasons in the Mutation testing chapter, so the table holds three waivers against the limit of two. ``make mutants`` fails on the open rows, and ``make ci`` reports rows that ran and survived without failing, while a row that could not run fails it. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
    * - Full-engine timing after synthesis
-     - ``make synth-timing`` links the lanes and combiners as timing models extracted from their netlists, which keeps the engine's timing within 2.9 GB (the netlists of all 384 instances, about 4 million cells, were killed for memory at 6.8 GB). The syntheses of mxu_acc, mxu_pack, mxu_srcrf and mxu_unpack had not finished on the shared machine when the figures were taken, so the engine was timed with those four as black boxes (``MXU_PARTIAL=1``), and the paths into, out of and inside them are not covered. That run fails setup by 500 ps at the slow corner, and every endpoint under the 350 ps margin is inside the math array. The worst are the phase inputs of the lanes, which one register of the math array drives over one unbuffered net of 257 loads. A complete ``make synth`` has not been run to its end.
+     - ``make synth-timing`` links the lanes and combiners as timing models extracted from their netlists, which keeps the engine's timing within 2.9 GB (the netlists of all 384 instances, about 4 million cells, were killed for memory at 6.8 GB). The syntheses of mxu_pack and mxu_srcrf had not finished on the shared machine when the figures were taken, so the engine was timed with those two as black boxes (``MXU_PARTIAL=1``), and the paths into, out of and inside them are not covered. That run fails setup by 2,528 ps at the slow corner, and every endpoint under the 350 ps margin is reached from the math array: its accumulator write register into the macro enables of mxu_acc (-2,528 ps) and the hazard counters of mxu_seq (-747 ps) over one 133-load net, and its phase register into all 256 lanes over one 257-load net (-500 ps). A complete ``make synth`` has not been run to its end.
    * - Accumulator read enable fans out to 64 macros
      - In mxu_acc synthesized alone, the read enable of one half drives the 64 macros of the half from one gate, and the path from math_rd_i misses by 568 ps at the slow corner with the 750 ps input share, 2.04 ns of it on that one unbuffered net. The logic is 5 levels deep. The net is buffered only from placement on, and no layout of mxu_acc at ROWS = 8 has been run to confirm it.
    * - Whole-engine timing of the control path
-     - In the linked engine timing, every path through mxu_cmd, mxu_csr, mxu_dma and mxu_spad meets the 350 ps margin. The worst control paths are inside the command pool (475 ps) and the engine handshake from the DMA through eng_cmd_ready, the start rule and the refill arbiter to the free list head (509 ps, 41 levels). The same handshake from mxu_unpack and mxu_pack, and the scratchpad grants that those two use in the cycle they receive them, are not timed, because their netlists were missing from the run.
+     - In the linked engine timing, every path through mxu_cmd, mxu_csr, mxu_dma and mxu_spad meets the 350 ps margin. The worst control paths are inside the command pool (475 ps) and the engine handshake from the DMA through eng_cmd_ready, the start rule and the refill arbiter to the free list head (487 ps, 41 levels). The paths of mxu_unpack through the scratchpad grants meet the margin too (859 ps or more). The handshake and grant paths of mxu_pack are not timed, because its netlist was missing from the run.
    * - Unit layouts not finished
      - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. Both failed their first attempt in clock tree synthesis, where hold repair hit the buffer limit, and passed at the second attempt with a 10 ps hold uncertainty. ``mxu_acc_r2`` and ``mxu_dma`` were in progress, and the other builds were not started, because the shared machine allowed one or two layouts at a time. The figures are in the Physical design chapter.
    * - Operand file laid out at full A size

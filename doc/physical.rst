@@ -165,9 +165,9 @@ The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, pack and unpac
 Engine timing
 ~~~~~~~~~~~~~
 
-The engine figures come from ``make synth-timing MXU_PARTIAL=1`` with ``SYN_NETLISTS`` naming the netlists that existed, because the syntheses of ``mxu_acc``, ``mxu_pack``, ``mxu_srcrf`` and ``mxu_unpack`` had not finished. Those four units are black boxes in this run, so the paths into, out of and inside them are not in the figures. Linked are ``mxu_csr``, ``mxu_cmd``, ``mxu_dma``, ``mxu_seq``, ``mxu_spad``, ``mxu_math_array`` with its 256 lanes and 128 combiners as timing models, and ``mxu_top``. This is 3,930,050 cells, with each model counted at the cells of its netlist. The run took 26 minutes and 2.9 GB on the shared machine.
+The engine figures come from ``make synth-timing MXU_PARTIAL=1`` with ``SYN_NETLISTS`` naming the netlists that existed, because the syntheses of ``mxu_pack`` and ``mxu_srcrf`` had not finished. Those two units are black boxes in this run, so the paths into, out of and inside them are not in the figures. Linked are ``mxu_csr``, ``mxu_cmd``, ``mxu_dma``, ``mxu_seq``, ``mxu_spad``, ``mxu_unpack``, ``mxu_acc``, ``mxu_math_array`` with its 256 lanes and 128 combiners as timing models, and ``mxu_top``. This is 4,175,534 cells, with each model counted at the cells of its netlist. The timing took 5 minutes and about 4 GB.
 
-.. list-table:: Engine timing after synthesis, WC setup, lanes and combiners as timing models
+.. list-table:: Engine timing after synthesis, WC setup, lanes and combiners as timing models, without mxu_pack and mxu_srcrf
    :header-rows: 1
    :widths: 30 14 16 40
 
@@ -176,9 +176,9 @@ The engine figures come from ``make synth-timing MXU_PARTIAL=1`` with ``SYN_NETL
      - TNS
      - Endpoints failing, under margin, timed
    * - Register to register
-     - -500 ps
-     - -1,418,125 ps
-     - 4,976, 6,436, 67,892
+     - -2,528 ps
+     - -2,007,010 ps
+     - 6,066, 8,166, 105,086
    * - Input to register
      - 816 ps
      - 0
@@ -196,7 +196,30 @@ The engine figures come from ``make synth-timing MXU_PARTIAL=1`` with ``SYN_NETL
      - 0
      - 0, 30, 323
 
-Every endpoint under margin lies in the math array, between its own registers and the inputs of its lane and combiner models. The worst paths start at one phase register of the math array (``stage_q[8]``), whose output drives ``phase_i`` of all 256 lanes on one unbuffered net of 257 loads, 1,861 ps long. The lane model asks for 1,088 ps of setup at ``phase_i``, which is the lane's own logic from that port to its first registers. The path has no cell level outside the model, so it is a fanout and distribution problem of the math array rather than deep logic. Hold at BC is -2.5 ps (TNS -43,262 ps), on an address pin of a scratchpad macro, and 38 ps inside a lane and 21 ps inside a combiner.
+Every endpoint under margin is reached from the math array. Three groups remain.
+
+.. list-table:: Paths under margin in the engine timing
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Start unit to end unit
+     - WNS
+     - Endpoints under margin
+     - Path
+   * - ``mxu_math_array`` to ``mxu_acc``
+     - -2,528 ps
+     - 1,410
+     - The write register ``acc_wr_o`` drives 133 loads through one buffer (2,085 ps), and after 3 levels in ``mxu_acc`` one gate drives the enables of 64 macros (2,041 ps). 5 levels.
+   * - ``mxu_math_array`` to ``mxu_seq``
+     - -747 ps
+     - 320
+     - The same 133-load net into the hazard counters of ``mxu_seq``, 10 levels.
+   * - ``mxu_math_array`` to ``mxu_math_array``
+     - -500 ps
+     - 6,436
+     - The phase register ``stage_q[8]`` drives ``phase_i`` of all 256 lanes on one unbuffered net of 257 loads (1,861 ps), against the 1,088 ps of setup that the lane model asks for at that port. No level outside the model.
+
+All three are fanout of one register on an unbuffered net, which synthesis leaves to placement, with little logic. Hold at BC is -2.5 ps (TNS -43,262 ps), on an address pin of a scratchpad macro, and 38 ps inside a lane and 21 ps inside a combiner.
 
 The report also gives the worst setup path for each pair of units, by the unit of its start and end point. The paths that start or end in the control units all meet the margin.
 
@@ -213,7 +236,7 @@ The report also gives the worst setup path for each pair of units, by the unit o
      - 36
      - held count to free count in the command pool
    * - ``mxu_dma`` to ``mxu_cmd``
-     - 509 ps
+     - 487 ps
      - 41
      - DMA command tracker through ``eng_cmd_ready``, the start rule and the refill arbiter to the free list head
    * - ``mxu_math_array`` to ``mxu_csr``
@@ -224,14 +247,18 @@ The report also gives the worst setup path for each pair of units, by the unit o
      - 816 ps
      - 19
      - APB address to the DMA error log
-   * - ``mxu_dma`` to ``mxu_dma``
-     - 1,239 ps
+   * - ``mxu_unpack`` to ``mxu_unpack``
+     - 859 ps
+     - 30
+     - from and to the unpackers, which covers their requests through the scratchpad grants
+   * - ``mxu_unpack`` to ``mxu_spad``
+     - 1,243 ps
      - 25
-     - scratchpad request through the bank arbiters and the grant back to the DMA
-   * - ``mxu_dma`` to ``mxu_spad``
-     - 1,295 ps
-     - 24
-     - request to a bank's write data register
+     - request to a bank register
+   * - ``mxu_dma`` to ``mxu_dma``
+     - 1,304 ps
+     - 25
+     - from and to the DMA, which covers its requests through the scratchpad grants
    * - ``mxu_csr`` to ``mxu_csr``
      - 1,762 ps
      - 13
@@ -245,7 +272,7 @@ The report also gives the worst setup path for each pair of units, by the unit o
      - 12
      - semaphore request to a semaphore's maximum
 
-The semaphore request from ``mxu_csr`` through the wait grant ends at the free list head too, where the DMA handshake is the worst path. Timed from the command unit's port with no input delay, it has 765 ps. No RTL of the control units was changed for timing, because none of their paths is under margin. The scratchpad grants to ``mxu_unpack`` and ``mxu_pack`` and their ``eng_cmd_ready`` paths into the command unit are not in this run.
+The semaphore request from ``mxu_csr`` through the wait grant ends at the free list head too, where the DMA handshake is the worst path. Timed from the command unit's port with no input delay, it has 765 ps. No RTL of the control units was changed for timing, because none of their paths is under margin. The paths of ``mxu_pack`` (its scratchpad grants and its ``eng_cmd_ready`` into the command unit) and of ``mxu_srcrf`` are not in this run.
 
 Recovery and removal are not timed in the engine run either, and the SDC's only exception is the false path on ``rst_ni``, the input of the reset synchronizer.
 

@@ -58,7 +58,7 @@ Each figure names the make target or test that produced it on this repository's 
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.5% branch over the RTL, every unit at 91% or more (target 90%) | `make coverage` |
 | test plan cover points | 39 of 39 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 23 of 30 killed, 1 proved equivalent with eqy, 3 waived, 3 surviving (equivalent by reading, proofs unfinished) | `make mutants` |
-| engine timing after synthesis, ASAP7 slow corner, lanes and combiners as timing models, mxu_acc, mxu_pack, mxu_srcrf and mxu_unpack not linked | register to register WNS -500 ps, 4,976 of 67,892 endpoints failing, all inside the math array (worst on the lane phase inputs, one 257-load net); every path through mxu_cmd, mxu_csr, mxu_dma and mxu_spad at 475 ps or more (margin 350 ps) | `make synth-timing MXU_PARTIAL=1` |
+| engine timing after synthesis, ASAP7 slow corner, lanes and combiners as timing models, mxu_pack and mxu_srcrf not linked | register to register WNS -2,528 ps, 6,066 of 105,086 endpoints failing, every one reached from the math array over single-register fanout nets (to mxu_acc, mxu_seq and the lanes); every path through mxu_cmd, mxu_csr, mxu_dma and mxu_spad at 475 ps or more (margin 350 ps) | `make synth-timing MXU_PARTIAL=1` |
 | reset of the synthesized netlists of mxu_csr, mxu_seq, mxu_acc, mxu_dma and mxu_cmd in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
 
 Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for two builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. The other builds and the gate-level GEMM on the synthesized `mxu_top` have no result yet, and the engine's linked timing after synthesis is partial (above). What exists is in `doc/physical.rst`.
