@@ -22,9 +22,9 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Mutant runs
      - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
    * - Full-engine timing after synthesis
-     - ``make synth`` synthesizes the units of mxu_top one by one and times the linked netlists. The syntheses of mxu_srcrf, mxu_unpack and mxu_pack had not finished when the figures of the Physical design chapter were taken, so the engine's linked timing, with the paths between units, has no result yet. A timing run of the other units linked with the 384 lane and combiner instances (about 4 million cells) was killed for memory at 6.8 GB, next to the other jobs of the build machine. The units' own figures are in that chapter. ``make pnr`` (unit layouts at ROWS = 2) has not produced a complete result. The partial engine timing in that chapter was taken before the accumulator requests were registered in mxu_acc and mxu_seq. Its worst paths, from the write request register of the math array to the accumulator macros and to the hazard counters of mxu_seq, now end at those registers and have not been timed again in the engine.
+     - ``make synth-timing`` links the lanes and combiners as timing models extracted from their netlists, which keeps the engine's timing within 2.9 GB (the netlists of all 384 instances, about 4 million cells, were killed for memory at 6.8 GB). The syntheses of mxu_pack and mxu_srcrf had not finished on the shared machine when the figures were taken, so the engine was timed with those two as black boxes (``MXU_PARTIAL=1``), and the paths into, out of and inside them are not covered. That run fails setup by 2,528 ps at the slow corner, and every endpoint under the 350 ps margin is reached from the math array: its accumulator write register into the macro enables of mxu_acc (-2,528 ps) and the hazard counters of mxu_seq (-747 ps) over one 133-load net, and its phase register into all 256 lanes over one 257-load net (-500 ps). A complete ``make synth`` has not been run to its end. The accumulator requests have since been registered in mxu_acc, one copy per RAM row, and in mxu_seq, so the first two paths now end at those registers. They have not been timed again in the engine.
    * - Whole-engine timing of the control path
-     - In mxu_cmd synthesized alone for ASAP7 at ROWS = 8, the path from the host semaphore request through the wait grant, the engine start and the refill arbiter to the free list head is 38 cell levels and about 1.67 ns, with 15 ps of slack under the 750 ps input share. Inside the engine the request comes from a register of mxu_csr, which leaves about 1.75 ns of logic, within the 2.1 ns aim. The paths through eng_cmd_ready and eng_done_valid, which start in the engines, await the engine's linked timing.
+     - In the linked engine timing, every path through mxu_cmd, mxu_csr, mxu_dma and mxu_spad meets the 350 ps margin. The worst control paths are inside the command pool (475 ps) and the engine handshake from the DMA through eng_cmd_ready, the start rule and the refill arbiter to the free list head (487 ps, 41 levels). The paths of mxu_unpack through the scratchpad grants meet the margin too (859 ps or more). The handshake and grant paths of mxu_pack are not timed, because its netlist was missing from the run.
    * - Unit layouts not finished
      - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. Both failed their first attempt in clock tree synthesis, where hold repair hit the buffer limit, and passed at the second attempt with a 10 ps hold uncertainty. ``mxu_acc_r2`` and ``mxu_dma`` were in progress, and the other builds were not started, because the shared machine allowed one or two layouts at a time. The figures are in the Physical design chapter.
    * - Operand file laid out at full A size

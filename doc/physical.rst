@@ -64,6 +64,25 @@ Synthesis
 
 ``make synth`` synthesizes every unit that ``mxu_top`` instantiates once, alone, with the parameters that ``mxu_top`` gives it at ROWS = 8. The lane and the combiner are synthesized once each and are black boxes in the math array, and every unit is a black box in ``mxu_top``. The netlists are then linked into one hierarchical netlist and timed with OpenSTA, setup at WC and hold at BC. One synthesis of the whole engine at once needs more memory than is left next to the layouts that share the build machine.
 
+The 384 lanes and combiners are linked as timing models, not as netlists. As netlists they would add about 3.4 million cells, and a timing run that linked them was killed for memory at 6.8 GB next to the other jobs. ``make synth-timing`` first has OpenSTA extract a Liberty model of each of the two units from its netlist (``write_timing_model``, run by ``syn/timing_model.tcl``), one for WC and one for BC, and every instance in the math array is linked as that cell. A model holds the setup and hold time of each input against the clock, the clock-to-output delay of each output as a table of its load, and the capacitance of each input pin. The paths into and out of every lane and combiner are therefore timed at each instance, with the fanout and loads of the array as built.
+
+.. list-table:: What the timing models leave out, and where it is timed instead
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Left out of the linked timing
+     - Timed instead
+   * - Register-to-register paths inside a lane or a combiner
+     - On the unit's own netlist, once, in the same run. The summary gives their WNS, TNS and endpoint counts under the engine's path groups, and the 20 worst setup paths include them. These paths begin and end at the unit's own registers and drive only its own cells, so they are the same in every instance.
+   * - The dependence of setup and hold at a model input on the transition arriving there
+     - Not timed. The extracted values are single numbers per pin and edge.
+   * - Hold paths inside a lane or a combiner
+     - On the unit's own netlist, printed under the engine's hold figure.
+   * - Cell levels inside a model
+     - A path that starts or ends in a model is marked so in the list of worst paths, and its depth counts the levels outside the model only.
+
+The cell count and area of a model instance are those of the unit's netlist, so the figures per unit include the lanes and combiners in full.
+
 Inside a unit the flow flattens modules below 1,000 gate equivalents and keeps the others. A build that holds black boxes (``mxu_top`` and ``mxu_math_array``) keeps every module, because the flow has no size figure for a black box and stops.
 
 The timing is taken before placement, with ideal clocks and no wires. The aim is 2.1 ns of logic between registers, which leaves 400 ps for wires and clock skew. Of this, 50 ps is the clock uncertainty already in the slack, so the report counts the endpoints with less than 350 ps of setup slack as under margin. Hold before clock tree synthesis and hold repair is reported for information only.
@@ -141,11 +160,125 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 1,599 ps
      - ``raw_i`` to the event register, 14 levels
 
-The figures come from ``make synth-unit`` (cmd at ROWS = 8, seq, acc, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
+The figures come from ``make synth-unit`` (cmd at ROWS = 8, seq, acc, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic.
 
-A partial timing of the engine was run with ``make synth-timing MXU_PARTIAL=1``, with ``SYN_NETLISTS`` naming the netlists that existed: every unit but those three, and the math array without its lanes and combiners. The report lists the instances it could not link. It covers 567,892 cells.
+Engine timing
+~~~~~~~~~~~~~
 
-.. list-table:: Partial engine timing after synthesis, WC setup
+The engine figures come from ``make synth-timing MXU_PARTIAL=1`` with ``SYN_NETLISTS`` naming the netlists that existed, because the syntheses of ``mxu_pack`` and ``mxu_srcrf`` had not finished. Those two units are black boxes in this run, so the paths into, out of and inside them are not in the figures. Linked are ``mxu_csr``, ``mxu_cmd``, ``mxu_dma``, ``mxu_seq``, ``mxu_spad``, ``mxu_unpack``, ``mxu_acc``, ``mxu_math_array`` with its 256 lanes and 128 combiners as timing models, and ``mxu_top``. This is 4,175,534 cells, with each model counted at the cells of its netlist. The timing took 5 minutes and about 4 GB.
+
+.. list-table:: Engine timing after synthesis, WC setup, lanes and combiners as timing models, without mxu_pack and mxu_srcrf
+   :header-rows: 1
+   :widths: 30 14 16 40
+
+   * - Path group
+     - WNS
+     - TNS
+     - Endpoints failing, under margin, timed
+   * - Register to register
+     - -2,528 ps
+     - -2,007,010 ps
+     - 6,066, 8,166, 105,086
+   * - Input to register
+     - 816 ps
+     - 0
+     - 0, 0, 3,220
+   * - Register to output
+     - 1,508 ps
+     - 0
+     - 0, 0, 425
+   * - Inside one lane, register to register
+     - 983 ps
+     - 0
+     - 0, 0, 608
+   * - Inside one combiner, register to register
+     - 340 ps
+     - 0
+     - 0, 30, 323
+
+Every endpoint under margin is reached from the math array. Three groups remain.
+
+.. list-table:: Paths under margin in the engine timing
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Start unit to end unit
+     - WNS
+     - Endpoints under margin
+     - Path
+   * - ``mxu_math_array`` to ``mxu_acc``
+     - -2,528 ps
+     - 1,410
+     - The write register ``acc_wr_o`` drives 133 loads through one buffer (2,085 ps), and after 3 levels in ``mxu_acc`` one gate drives the enables of 64 macros (2,041 ps). 5 levels.
+   * - ``mxu_math_array`` to ``mxu_seq``
+     - -747 ps
+     - 320
+     - The same 133-load net into the hazard counters of ``mxu_seq``, 10 levels.
+   * - ``mxu_math_array`` to ``mxu_math_array``
+     - -500 ps
+     - 6,436
+     - The phase register ``stage_q[8]`` drives ``phase_i`` of all 256 lanes on one unbuffered net of 257 loads (1,861 ps), against the 1,088 ps of setup that the lane model asks for at that port. No level outside the model.
+
+All three are fanout of one register on an unbuffered net, which synthesis leaves to placement, with little logic. Hold at BC is -2.5 ps (TNS -43,262 ps), on an address pin of a scratchpad macro, and 38 ps inside a lane and 21 ps inside a combiner.
+
+The report also gives the worst setup path for each pair of units, by the unit of its start and end point. The paths that start or end in the control units all meet the margin.
+
+.. list-table:: Worst setup slack at WC of the paths through the control units in the engine timing
+   :header-rows: 1
+   :widths: 50 16 10 24
+
+   * - Start unit to end unit
+     - Slack
+     - Levels
+     - Path
+   * - ``mxu_cmd`` to ``mxu_cmd``
+     - 475 ps
+     - 36
+     - held count to free count in the command pool
+   * - ``mxu_dma`` to ``mxu_cmd``
+     - 487 ps
+     - 41
+     - DMA command tracker through ``eng_cmd_ready``, the start rule and the refill arbiter to the free list head
+   * - ``mxu_math_array`` to ``mxu_csr``
+     - 725 ps
+     - 36
+     - combiner flush flag to the flush status of ``mxu_csr``
+   * - top-level inputs to ``mxu_csr``
+     - 816 ps
+     - 19
+     - APB address to the DMA error log
+   * - ``mxu_unpack`` to ``mxu_unpack``
+     - 859 ps
+     - 30
+     - from and to the unpackers, which covers their requests through the scratchpad grants
+   * - ``mxu_unpack`` to ``mxu_spad``
+     - 1,243 ps
+     - 25
+     - request to a bank register
+   * - ``mxu_dma`` to ``mxu_dma``
+     - 1,304 ps
+     - 25
+     - from and to the DMA, which covers its requests through the scratchpad grants
+   * - ``mxu_csr`` to ``mxu_csr``
+     - 1,762 ps
+     - 13
+     - busy flag to the DMA error log write pointer
+   * - ``mxu_spad`` to ``mxu_spad``
+     - 1,814 ps
+     - 9
+     - macro read data to the read return register
+   * - ``mxu_csr`` to ``mxu_cmd``
+     - 1,912 ps
+     - 12
+     - semaphore request to a semaphore's maximum
+
+The semaphore request from ``mxu_csr`` through the wait grant ends at the free list head too, where the DMA handshake is the worst path. Timed from the command unit's port with no input delay, it has 765 ps. No RTL of the control units was changed for timing, because none of their paths is under margin. The paths of ``mxu_pack`` (its scratchpad grants and its ``eng_cmd_ready`` into the command unit) and of ``mxu_srcrf`` are not in this run.
+
+Recovery and removal are not timed in the engine run either, and the SDC's only exception is the false path on ``rst_ni``, the input of the reset synchronizer.
+
+An earlier partial timing linked every unit but ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack``, with the lanes and combiners left out (black boxes), 567,892 cells.
+
+.. list-table:: Earlier partial engine timing after synthesis, WC setup, without lanes and combiners
    :header-rows: 1
    :widths: 22 18 18 42
 
