@@ -63,10 +63,12 @@ module mxu_srcrf_fv
       if (a_wr_i[p].valid) begin
         assume (a_free);
         assume (a_wr_i[p].slot < 3'(A_TILES));
+        assume (a_wr_i[p].index[2:0] == 3'(p));
       end
       if (b_wr_i[p].valid) begin
         assume (b_free);
         assume (!b_wr_i[p].column && (32'(b_wr_i[p].index) < ROWS));
+        assume (b_wr_i[p].index[2:0] == 3'(p));
       end
       for (int unsigned q = p + 1; q < UNPACK_WR_ROWS; q++) begin
         if (a_wr_i[p].valid && a_wr_i[q].valid && (a_wr_i[p].slot == a_wr_i[q].slot)) begin

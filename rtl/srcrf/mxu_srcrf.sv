@@ -4,6 +4,7 @@ module mxu_srcrf
   import mxu_pkg::*;
 #(
   parameter int unsigned ROWS = 8,
+  parameter int unsigned A_TILE_COUNT = A_TILES,
   localparam int unsigned TILE_W = $clog2(A_TILES),
   localparam int unsigned BLOCK_W = $clog2(B_BLOCKS),
   localparam int unsigned ROW_W = $clog2(KDIM)
@@ -34,11 +35,17 @@ module mxu_srcrf
 );
 
   localparam int unsigned BANK_W = $clog2(SRC_BANKS);
+  localparam int unsigned PORTS = UNPACK_WR_ROWS;
+  localparam int unsigned PORT_W = $clog2(PORTS);
   localparam int unsigned WR_SLOT_W = $bits(a_wr_i[0].slot);
   localparam int unsigned INDEX_W = $bits(a_wr_i[0].index);
 
   if ((ROWS & (ROWS - 1)) != 0 || ROWS > KDIM) begin : g_rows_check
     $error("ROWS must be a power of two no larger than %0d", KDIM);
+  end
+
+  if (A_TILE_COUNT < 1 || A_TILE_COUNT > A_TILES) begin : g_tiles_check
+    $error("A_TILE_COUNT must be between 1 and %0d", A_TILES);
   end
 
   typedef logic [BANK_W-1:0] bank_t;
@@ -97,55 +104,64 @@ module mxu_srcrf
   assign b_free_next_o = !b_valid_q[b_wr_bank_q+1'b1];
   assign rd_ready_o    = a_valid_q[rd_bank_q] && b_valid_q[rd_bank_q];
 
-  // A write decode, rows or columns of a tile
-  logic     [A_TILES-1:0][KDIM-1:0][COLS-1:0] a_we;
-  operand_t [A_TILES-1:0][KDIM-1:0][COLS-1:0] a_wdata;
+  // A write decode; row k comes only on port k mod PORTS and column j only on port j mod
+  // PORTS, so each element chooses between two ports instead of all of them
+  logic     [A_TILE_COUNT-1:0][KDIM-1:0]           a_row_we;
+  logic     [A_TILE_COUNT-1:0][COLS-1:0]           a_col_we;
+  logic     [A_TILE_COUNT-1:0][KDIM-1:0][COLS-1:0] a_we;
+  operand_t [        KDIM-1:0][COLS-1:0]           a_wdata;
 
-  for (genvar t = 0; t < A_TILES; t++) begin : g_a_tile
-    for (genvar k = 0; k < KDIM; k++) begin : g_a_row
-      localparam logic [WR_SLOT_W-1:0] TILE = WR_SLOT_W'(unsigned'(t));
-      localparam logic [INDEX_W-1:0] ROW = INDEX_W'(unsigned'(k));
+  for (genvar t = 0; t < A_TILE_COUNT; t++) begin : g_a_tile
+    localparam logic [WR_SLOT_W-1:0] TILE = WR_SLOT_W'(unsigned'(t));
 
-      always_comb begin
-        logic row_hit;
-        logic col_hit;
+    for (genvar k = 0; k < KDIM; k++) begin : g_row
+      localparam int unsigned PORT = k % PORTS;
+
+      assign a_row_we[t][k] = a_wr_i[PORT].valid && !a_wr_i[PORT].column
+          && (a_wr_i[PORT].slot == TILE) && (a_wr_i[PORT].index == INDEX_W'(unsigned'(k)));
+    end
+
+    for (genvar j = 0; j < COLS; j++) begin : g_col
+      localparam int unsigned PORT = j % PORTS;
+
+      assign a_col_we[t][j] = a_wr_i[PORT].valid && a_wr_i[PORT].column
+          && (a_wr_i[PORT].slot == TILE) && (a_wr_i[PORT].index == INDEX_W'(unsigned'(j)));
+    end
+
+    always_comb begin
+      for (int unsigned k = 0; k < KDIM; k++) begin
         for (int unsigned j = 0; j < COLS; j++) begin
-          a_we[t][k][j]    = 1'b0;
-          a_wdata[t][k][j] = '0;
-          for (int unsigned p = 0; p < UNPACK_WR_ROWS; p++) begin
-            row_hit = !a_wr_i[p].column && (a_wr_i[p].index == ROW);
-            col_hit = a_wr_i[p].column && (a_wr_i[p].index == INDEX_W'(j));
-            if (a_wr_i[p].valid && (a_wr_i[p].slot == TILE) && (row_hit || col_hit)) begin
-              a_we[t][k][j] = 1'b1;
-              a_wdata[t][k][j] = a_wdata[t][k][j] | (row_hit ? a_wr_i[p].data[j] : a_wr_i[p].data[k]);
-            end
-          end
+          a_we[t][k][j] = a_row_we[t][k] || a_col_we[t][j];
         end
       end
     end
   end
 
-  // B write decode, whole rows of a block
-  logic     [B_BLOCKS-1:0][ROWS-1:0]           b_we;
-  operand_t [B_BLOCKS-1:0][ROWS-1:0][COLS-1:0] b_wdata;
+  for (genvar k = 0; k < KDIM; k++) begin : g_a_data
+    for (genvar j = 0; j < COLS; j++) begin : g_col
+      localparam int unsigned ROW_PORT = k % PORTS;
+      localparam int unsigned COL_PORT = j % PORTS;
 
-  for (genvar b = 0; b < B_BLOCKS; b++) begin : g_b_block
-    localparam logic [WR_SLOT_W-1:0] BLOCK = WR_SLOT_W'(unsigned'(b));
-
-    always_comb begin
-      logic hit;
-      for (int unsigned i = 0; i < ROWS; i++) begin
-        b_we[b][i]    = 1'b0;
-        b_wdata[b][i] = '0;
-        for (int unsigned p = 0; p < UNPACK_WR_ROWS; p++) begin
-          hit = b_wr_i[p].valid && (b_wr_i[p].slot == BLOCK) && (b_wr_i[p].index == INDEX_W'(i));
-          if (hit) begin
-            b_we[b][i]    = 1'b1;
-            b_wdata[b][i] = b_wdata[b][i] | b_wr_i[p].data;
-          end
-        end
-      end
+      assign a_wdata[k][j] = (a_wr_i[COL_PORT].valid && a_wr_i[COL_PORT].column) ?
+          a_wr_i[COL_PORT].data[k] : a_wr_i[ROW_PORT].data[j];
     end
+  end
+
+  // B write decode, whole rows of a block
+  logic     [B_BLOCKS-1:0][ROWS-1:0] b_we;
+  operand_t [    ROWS-1:0][COLS-1:0] b_wdata;
+
+  for (genvar i = 0; i < ROWS; i++) begin : g_b_row
+    localparam int unsigned PORT = i % PORTS;
+
+    for (genvar b = 0; b < B_BLOCKS; b++) begin : g_block
+      localparam logic [WR_SLOT_W-1:0] BLOCK = WR_SLOT_W'(unsigned'(b));
+
+      assign b_we[b][i] = b_wr_i[PORT].valid && (b_wr_i[PORT].slot == BLOCK)
+          && (b_wr_i[PORT].index == INDEX_W'(unsigned'(i)));
+    end
+
+    assign b_wdata[i] = b_wr_i[PORT].data;
   end
 
   // banks
@@ -153,16 +169,16 @@ module mxu_srcrf
   operand_t [SRC_BANKS-1:0][ROWS-1:0][COLS-1:0] bank_b_block;
 
   for (genvar g = 0; g < SRC_BANKS; g++) begin : g_bank
-    logic                                    a_sel;
-    logic                                    b_sel;
-    logic [ A_TILES-1:0][KDIM-1:0][COLS-1:0] a_we_bank;
-    logic [B_BLOCKS-1:0][ROWS-1:0]           b_we_bank;
+    logic                                        a_sel;
+    logic                                        b_sel;
+    logic [A_TILE_COUNT-1:0][KDIM-1:0][COLS-1:0] a_we_bank;
+    logic [    B_BLOCKS-1:0][ROWS-1:0]           b_we_bank;
 
     assign a_sel = (a_wr_bank_q == bank_t'(g));
     assign b_sel = (b_wr_bank_q == bank_t'(g));
 
     always_comb begin
-      for (int unsigned t = 0; t < A_TILES; t++) begin
+      for (int unsigned t = 0; t < A_TILE_COUNT; t++) begin
         for (int unsigned k = 0; k < KDIM; k++) begin
           a_we_bank[t][k] = a_we[t][k] & {COLS{a_sel}};
         end
@@ -173,7 +189,8 @@ module mxu_srcrf
     end
 
     mxu_srcrf_bank #(
-      .ROWS(ROWS)
+      .ROWS(ROWS),
+      .A_TILE_COUNT(A_TILE_COUNT)
     ) u_bank (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -229,18 +246,24 @@ module mxu_srcrf
   logic b_wr_bad;
   logic a_overlap;
   logic b_overlap;
+  logic a_wr_port_bad;
+  logic b_wr_port_bad;
 
   always_comb begin
-    a_wr_any  = 1'b0;
-    b_wr_any  = 1'b0;
-    a_wr_bad  = 1'b0;
-    b_wr_bad  = 1'b0;
-    a_overlap = 1'b0;
-    b_overlap = 1'b0;
+    a_wr_any      = 1'b0;
+    b_wr_any      = 1'b0;
+    a_wr_bad      = 1'b0;
+    b_wr_bad      = 1'b0;
+    a_overlap     = 1'b0;
+    b_overlap     = 1'b0;
+    a_wr_port_bad = 1'b0;
+    b_wr_port_bad = 1'b0;
     for (int unsigned p = 0; p < UNPACK_WR_ROWS; p++) begin
       a_wr_any |= a_wr_i[p].valid;
       b_wr_any |= b_wr_i[p].valid;
-      a_wr_bad |= a_wr_i[p].valid && (32'(a_wr_i[p].slot) >= A_TILES);
+      a_wr_port_bad |= a_wr_i[p].valid && (a_wr_i[p].index[PORT_W-1:0] != PORT_W'(p));
+      b_wr_port_bad |= b_wr_i[p].valid && (b_wr_i[p].index[PORT_W-1:0] != PORT_W'(p));
+      a_wr_bad |= a_wr_i[p].valid && (32'(a_wr_i[p].slot) >= A_TILE_COUNT);
       b_wr_bad |= b_wr_i[p].valid && (b_wr_i[p].column || (32'(b_wr_i[p].index) >= ROWS));
       for (int unsigned q = p + 1; q < UNPACK_WR_ROWS; q++) begin
         a_overlap |= a_wr_i[p].valid && a_wr_i[q].valid && (a_wr_i[p].slot == a_wr_i[q].slot)
@@ -257,6 +280,8 @@ module mxu_srcrf
   `MXU_ASSERT(srcrf_b_write_owned, b_wr_any |-> b_free_o)
   `MXU_ASSERT(srcrf_a_step_free, a_step_done_i |-> a_free_o)
   `MXU_ASSERT(srcrf_b_step_free, b_step_done_i |-> b_free_o)
+  `MXU_ASSERT(srcrf_a_write_port, !a_wr_port_bad)
+  `MXU_ASSERT(srcrf_b_write_port, !b_wr_port_bad)
   `MXU_ASSERT(srcrf_a_write_range, !a_wr_bad)
   `MXU_ASSERT(srcrf_b_write_range, !b_wr_bad)
   `MXU_ASSERT(srcrf_a_write_once, !a_overlap)
@@ -264,6 +289,7 @@ module mxu_srcrf
   `MXU_ASSERT(srcrf_read_ready, rd_en_i |-> rd_ready_o)
   `MXU_ASSERT(srcrf_release_ready, release_i |-> rd_ready_o)
   `MXU_ASSERT(srcrf_read_known, rd_en_i |-> !$isunknown({rd_a_tile_i, rd_b_block_i, rd_a_row_i}))
+  `MXU_ASSERT(srcrf_read_tile_range, rd_en_i |-> (32'(rd_a_tile_i) < A_TILE_COUNT))
   `MXU_ASSERT(srcrf_elw_row_aligned, rd_en_i |-> ((rd_a_row_i & ROW_W'(ROWS - 1)) == '0))
 
 endmodule

@@ -3,18 +3,19 @@
 module mxu_srcrf_bank
   import mxu_pkg::*;
 #(
-  parameter int unsigned ROWS = 8,
-  localparam int unsigned TILE_W = $clog2(A_TILES),
+  parameter  int unsigned ROWS    = 8,
+  parameter  int unsigned A_TILE_COUNT   = A_TILES,
+  localparam int unsigned TILE_W  = $clog2(A_TILES),
   localparam int unsigned BLOCK_W = $clog2(B_BLOCKS)
 ) (
   input logic clk_i,
   input logic rst_ni,
 
-  // writes, one enable per A element and per B row
-  input logic     [ A_TILES-1:0][KDIM-1:0][COLS-1:0] a_we_i,
-  input operand_t [ A_TILES-1:0][KDIM-1:0][COLS-1:0] a_wdata_i,
-  input logic     [B_BLOCKS-1:0][ROWS-1:0]           b_we_i,
-  input operand_t [B_BLOCKS-1:0][ROWS-1:0][COLS-1:0] b_wdata_i,
+  // writes, one enable per A element and per B row, data shared by all tiles and blocks
+  input logic     [A_TILE_COUNT-1:0][KDIM-1:0][COLS-1:0] a_we_i,
+  input operand_t [        KDIM-1:0][COLS-1:0]           a_wdata_i,
+  input logic     [    B_BLOCKS-1:0][ROWS-1:0]           b_we_i,
+  input operand_t [        ROWS-1:0][COLS-1:0]           b_wdata_i,
 
   // read selection
   input  logic     [ TILE_W-1:0]           rd_a_tile_i,
@@ -24,15 +25,15 @@ module mxu_srcrf_bank
 );
 
   // operand storage, flops without reset
-  operand_t [ A_TILES-1:0][KDIM-1:0][COLS-1:0] a_q;
-  operand_t [B_BLOCKS-1:0][ROWS-1:0][COLS-1:0] b_q;
+  operand_t [A_TILE_COUNT-1:0][KDIM-1:0][COLS-1:0] a_q;
+  operand_t [    B_BLOCKS-1:0][ROWS-1:0][COLS-1:0] b_q;
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned t = 0; t < A_TILES; t++) begin
+    for (int unsigned t = 0; t < A_TILE_COUNT; t++) begin
       for (int unsigned k = 0; k < KDIM; k++) begin
         for (int unsigned j = 0; j < COLS; j++) begin
           if (a_we_i[t][k][j]) begin
-            a_q[t][k][j] <= a_wdata_i[t][k][j];
+            a_q[t][k][j] <= a_wdata_i[k][j];
           end
         end
       end
@@ -43,14 +44,35 @@ module mxu_srcrf_bank
     for (int unsigned b = 0; b < B_BLOCKS; b++) begin
       for (int unsigned i = 0; i < ROWS; i++) begin
         if (b_we_i[b][i]) begin
-          b_q[b][i] <= b_wdata_i[b][i];
+          b_q[b][i] <= b_wdata_i[i];
         end
       end
     end
   end
 
-  assign a_tile_o  = a_q[rd_a_tile_i];
-  assign b_block_o = b_q[rd_b_block_i];
+  // read multiplexers, and-or trees with decoded selects
+  typedef operand_t [KDIM-1:0][COLS-1:0] a_tile_t;
+  typedef operand_t [ROWS-1:0][COLS-1:0] b_block_t;
+
+  localparam int unsigned A_TILE_BITS = $bits(a_tile_o);
+  localparam int unsigned B_BLOCK_BITS = $bits(b_block_o);
+
+  logic [ A_TILE_BITS-1:0] a_tile;
+  logic [B_BLOCK_BITS-1:0] b_block;
+
+  always_comb begin
+    a_tile = '0;
+    for (int unsigned t = 0; t < A_TILE_COUNT; t++) begin
+      a_tile |= A_TILE_BITS'(a_q[t]) & {A_TILE_BITS{rd_a_tile_i == TILE_W'(t)}};
+    end
+    b_block = '0;
+    for (int unsigned b = 0; b < B_BLOCKS; b++) begin
+      b_block |= B_BLOCK_BITS'(b_q[b]) & {B_BLOCK_BITS{rd_b_block_i == BLOCK_W'(b)}};
+    end
+  end
+
+  assign a_tile_o  = a_tile_t'(a_tile);
+  assign b_block_o = b_block_t'(b_block);
 
   `MXU_ASSERT_KNOWN(srcrf_bank_we_known, {a_we_i, b_we_i})
 

@@ -54,6 +54,8 @@ module mxu_unpacker
   localparam int unsigned DONE_CNT_W = $clog2(DONE_DEPTH + 1);
   localparam int unsigned ROW_BYTES = 4 * COLS;
   localparam int unsigned BANK_W = SPAD_BANK_W;
+  localparam int unsigned PORT_W = $clog2(UNPACK_WR_ROWS);
+  localparam int unsigned INDEX_W = $bits(srf_wr_o[0].index);
 
   // offsets are kept one bit wider than a byte address because fp8 scale positions count
   // half bytes of the scale array
@@ -240,10 +242,13 @@ module mxu_unpacker
   logic                                              can_write;
   logic                                              pop;
   logic                                              step_end;
+  logic        [UNPACK_WR_ROWS-1:0]                  wr_valid_d;
   logic        [UNPACK_WR_ROWS-1:0]                  wr_valid_q;
   logic                                              wr_column_q;
   logic        [               2:0]                  wr_slot_q;
-  logic        [               3:0]                  wr_row_q;
+  logic        [INDEX_W-PORT_W-1:0]                  wr_upper_q;
+  logic        [        PORT_W-1:0]                  wr_mask_q;
+  logic        [        PORT_W-1:0]                  head_mask;
   logic                                              step_done_q;
   logic                                              complete_q;
   logic        [UNPACK_WR_ROWS-1:0][8*ROW_BYTES-1:0] row_raw;
@@ -504,6 +509,20 @@ module mxu_unpacker
   assign pop       = (ready_count_q != '0) && can_write;
   assign step_end  = pop && head.step_last && head.release_step;
 
+  // write ports; a beat of 2^n rows starts at a multiple of 2^n, and its operand row i
+  // leaves on port i mod 8, so the operand file decodes each row from one port only
+  always_comb begin
+    for (int unsigned b = 0; b < PORT_W; b++) begin
+      head_mask[b] = head.rows[1<<b];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < UNPACK_WR_ROWS; q++) begin
+      wr_valid_d[q] = pop && (((PORT_W'(q) ^ head.row[PORT_W-1:0]) & ~head_mask) == '0);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q     <= 1'b0;
@@ -512,7 +531,7 @@ module mxu_unpacker
       complete_q  <= 1'b0;
     end else begin
       armed_q     <= !step_end && can_write;
-      wr_valid_q  <= pop ? head.rows : '0;
+      wr_valid_q  <= wr_valid_d;
       step_done_q <= step_end;
       complete_q  <= pop && head.cmd_last;
     end
@@ -522,7 +541,8 @@ module mxu_unpacker
     if (pop) begin
       wr_column_q <= head.transpose;
       wr_slot_q   <= head.slot;
-      wr_row_q    <= head.row;
+      wr_upper_q  <= head.row[INDEX_W-1:PORT_W];
+      wr_mask_q   <= head_mask;
     end
   end
 
@@ -567,12 +587,16 @@ module mxu_unpacker
       .row_o  (row_operand[d]),
       .evt_o  (row_evt[d])
     );
+  end
 
-    assign srf_wr_o[d].valid  = wr_valid_q[d];
-    assign srf_wr_o[d].column = wr_column_q;
-    assign srf_wr_o[d].slot   = wr_slot_q;
-    assign srf_wr_o[d].index  = wr_row_q + 4'(unsigned'(d));
-    assign srf_wr_o[d].data   = row_operand[d];
+  for (genvar q = 0; q < UNPACK_WR_ROWS; q++) begin : g_port
+    localparam logic [PORT_W-1:0] PORT = PORT_W'(q);
+
+    assign srf_wr_o[q].valid  = wr_valid_q[q];
+    assign srf_wr_o[q].column = wr_column_q;
+    assign srf_wr_o[q].slot   = wr_slot_q;
+    assign srf_wr_o[q].index  = {wr_upper_q, PORT};
+    assign srf_wr_o[q].data   = row_operand[PORT&wr_mask_q];
   end
 
   always_comb begin
