@@ -30,7 +30,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Unit layouts not finished
      - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. Both failed their first attempt in clock tree synthesis, where hold repair hit the buffer limit, and passed at the second attempt with a 10 ps hold uncertainty. ``mxu_acc_r2`` and ``mxu_dma`` were in progress, and the other builds were not started, because the shared machine allowed one or two layouts at a time. The figures are in the Physical design chapter.
    * - Operand file laid out at full A size
-     - ``mxu_srcrf`` has no parameter for the number of A tiles, so its build (``mxu_srcrf_r2``) keeps all 2,048 A operands and stays well past 40,000 cells. A reduced build needs that parameter in the RTL.
+     - ``mxu_srcrf`` has the parameter ``A_TILE_COUNT`` (A tiles per bank), but the build ``mxu_srcrf_r2`` does not set it yet and keeps all 2,048 A operands. Even at one tile the unit stays far past 40,000 cells. Synthesized with ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'`` it has 150,897 cells, of which 60,063 are outside the banks, mostly the read register of a full 16 x 16 tile with its multiplexers. Every stored bit costs a flop and its hold multiplexer, since the kit has no enable flop and no clock gate is used.
    * - Gate-level GEMM not run
      - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2, with the lanes and combiners as black boxes, was stopped by the out-of-memory killer after 57 minutes at 3.8 GB on the shared machine. The Verilator run of ``syn/gls/test_gls_top.py`` on the netlist has not been tried.
    * - Gate-level reset check of five units only

@@ -140,8 +140,20 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 976 ps
      - 1,599 ps
      - ``raw_i`` to the event register, 14 levels
+   * - ``mxu_srcrf``
+     - 430,268
+     - 1,872 ps
+     - 1,227 ps
+     - 1,360 ps
+     - ``a_wr_i`` through the write decode to the A operand flops, 11 levels
+   * - ``mxu_unpack``
+     - 211,235
+     - 786 ps
+     - 1,034 ps
+     - 1,154 ps
+     - read pointer of the beat buffer through the head multiplexer and the conversion to the operand row register, 28 levels
 
-The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
+The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, srcrf, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). ``mxu_unpack`` and ``mxu_pack`` were synthesized with their conversion module as a black box (the flow's ``SYNTH_BLACKBOXES``) and timed linked with the netlist of that module synthesized alone, as ``make synth`` does for the lanes, because the front end gives each of the 16 and 64 conversion instances its own module and a plain synthesis maps every copy again. Their cell counts include the conversions. Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
 
 A partial timing of the engine was run with ``make synth-timing MXU_PARTIAL=1``, with ``SYN_NETLISTS`` naming the netlists that existed: every unit but those three, and the math array without its lanes and combiners. The report lists the instances it could not link. It covers 567,892 cells.
 
@@ -233,7 +245,7 @@ Unit layouts
      - none
    * - ``mxu_srcrf_r2``
      - ``mxu_srcrf``
-     - ROWS = 2. The A tiles do not depend on ROWS, so the unit keeps all 2,048 A operands (four 16 x 16 tiles in each of two banks). A smaller build needs an A tile count parameter, which the RTL does not have.
+     - ROWS = 2. The A tiles do not depend on ROWS, so the unit keeps all 2,048 A operands (four 16 x 16 tiles in each of two banks). The parameter ``A_TILE_COUNT`` (1 to 4, 4 in ``mxu_top``) keeps fewer tiles per bank with the same write decode and read multiplexers, and the build does not use it yet.
    * - ``mxu_spad_d256``
      - ``mxu_spad``
      - ROWS_PER_BANK = 256. All 32 banks, the arbiters and the crossbar are kept, with one ``fakeram_256x128`` per bank instead of four.
