@@ -56,7 +56,7 @@ module mxu_pack
   localparam int unsigned JOB_IDX_W = $clog2(JOBS);
   localparam int unsigned JOB_PTR_W = JOB_IDX_W + 1;
   localparam int unsigned JOB_CNT_W = $clog2(JOBS + 1);
-  localparam int unsigned WRITE_DEPTH = 2;
+  localparam int unsigned PAIRS = GRANULES * (GRANULES - 1) / 2;
   localparam int unsigned SCALE_COLS = 4 * COLS;
   localparam int unsigned COUNT_W = 6;
 
@@ -98,107 +98,113 @@ module mxu_pack
   // command capture
   // verilator lint_off UNUSEDSIGNAL
   // reserved command bits are ignored
-  pack_cmd_t                                  cmd;
-  pack_spec_t                                 spec;
+  pack_cmd_t                               cmd;
+  pack_spec_t                              spec;
   // verilator lint_on UNUSEDSIGNAL
-  job_t                                       job_in;
+  job_t                                    job_in;
 
-  job_t       [       JOBS-1:0]               jobs_q;
-  done_t      [       JOBS-1:0]               done_q;
-  logic       [  JOB_PTR_W-1:0]               job_wr_ptr_q;
-  logic       [  JOB_PTR_W-1:0]               reader_ptr_q;
-  logic       [  JOB_PTR_W-1:0]               beat_ptr_q;
-  logic       [  JOB_PTR_W-1:0]               done_ptr_q;
-  logic       [  JOB_CNT_W-1:0]               job_count_q;
-  logic       [  JOB_CNT_W-1:0]               done_count_q;
-  logic                                       done_pop;
-  logic                                       complete;
+  job_t       [       JOBS-1:0]            jobs_q;
+  done_t      [       JOBS-1:0]            done_q;
+  logic       [  JOB_PTR_W-1:0]            job_wr_ptr_q;
+  logic       [  JOB_PTR_W-1:0]            reader_ptr_q;
+  logic       [  JOB_PTR_W-1:0]            beat_ptr_q;
+  logic       [  JOB_PTR_W-1:0]            done_ptr_q;
+  logic       [  JOB_CNT_W-1:0]            job_count_q;
+  logic       [  JOB_CNT_W-1:0]            done_count_q;
+  logic                                    done_pop;
+  logic                                    complete;
 
   // each walker reads only its own fields of the shared command record
   // verilator lint_off UNUSEDSIGNAL
-  job_t                                       rd_job;
-  job_t                                       bg_job;
+  job_t                                    rd_job;
+  job_t                                    bg_job;
   // verilator lint_on UNUSEDSIGNAL
 
   // accumulator reader
-  logic                                       rd_active;
-  logic       [    COUNT_W-1:0]               rd_m_q;
-  logic       [    COUNT_W-1:0]               rd_n_q;
-  logic       [ACC_BLOCK_W-1:0]               rd_row_off_q;
-  logic       [ACC_BLOCK_W-1:0]               rd_col_off_q;
-  logic                                       rd_take;
+  logic                                    rd_active;
+  logic       [    COUNT_W-1:0]            rd_m_q;
+  logic       [    COUNT_W-1:0]            rd_n_q;
+  logic       [ACC_BLOCK_W-1:0]            rd_row_off_q;
+  logic       [ACC_BLOCK_W-1:0]            rd_col_off_q;
+  logic                                    rd_take;
 
   // block ring
-  slot_t      [       RING-1:0][   SLOTS-1:0] ring_q;
-  logic       [ RING_IDX_W-1:0]               ring_land_ptr_q;
-  logic       [ RING_IDX_W-1:0]               ring_read_ptr_q;
-  logic       [ RING_CNT_W-1:0]               ring_alloc_q;
-  logic       [ RING_CNT_W-1:0]               ring_landed_q;
-  logic       [ RING_CNT_W-1:0]               ring_consumed;
-  logic       [ RING_CNT_W-1:0]               ring_free;
+  slot_t      [       RING-1:0][SLOTS-1:0] ring_q;
+  logic       [ RING_IDX_W-1:0]            ring_land_ptr_q;
+  logic       [ RING_IDX_W-1:0]            ring_read_ptr_q;
+  logic       [ RING_CNT_W-1:0]            ring_alloc_q;
+  logic       [ RING_CNT_W-1:0]            ring_landed_q;
+  logic       [ RING_CNT_W-1:0]            ring_consumed;
+  logic       [ RING_CNT_W-1:0]            ring_free;
 
   // beat generator
-  logic                                       bg_active;
-  logic       [    COUNT_W-1:0]               bg_m_q;
-  logic       [    COUNT_W-1:0]               bg_n_q;
-  logic       [            2:0]               bg_beat_q;
-  gaddr_t                                     bg_mrow_off_q;
-  gaddr_t                                     bg_beat_off_q;
-  logic                                       bg_scale_sent_q;
-  logic                                       bg_pair;
-  logic       [ RING_CNT_W-1:0]               bg_blocks;
-  logic       [            2:0]               bg_rows_log;
-  logic       [            2:0]               bg_beat_last;
-  logic                                       bg_beat_last_hit;
-  logic                                       bg_n_last_hit;
-  logic                                       bg_m_last_hit;
-  logic                                       bg_needs_scale;
-  logic                                       bg_emit_read;
-  logic                                       bg_emit_data;
-  logic                                       bg_valid;
-  logic       [            2:0]               bg_rows;
-  stage_t                                     bg_stage;
-  slot_t      [      LANES-1:0]               bg_slot;
-  scale_t     [      LANES-1:0]               bg_scale;
+  logic                                    bg_active;
+  logic       [    COUNT_W-1:0]            bg_m_q;
+  logic       [    COUNT_W-1:0]            bg_n_q;
+  logic       [            2:0]            bg_beat_q;
+  gaddr_t                                  bg_mrow_off_q;
+  gaddr_t                                  bg_beat_off_q;
+  logic                                    bg_scale_sent_q;
+  logic                                    bg_pair;
+  logic       [ RING_CNT_W-1:0]            bg_blocks;
+  logic       [            2:0]            bg_rows_log;
+  logic       [            2:0]            bg_beat_last;
+  logic                                    bg_beat_last_hit;
+  logic                                    bg_n_last_hit;
+  logic                                    bg_m_last_hit;
+  logic                                    bg_needs_scale;
+  logic                                    bg_emit_read;
+  logic                                    bg_emit_data;
+  logic                                    bg_valid;
+  logic       [            2:0]            bg_rows;
+  stage_t                                  bg_stage;
+  slot_t      [      LANES-1:0]            bg_slot;
+  scale_t     [      LANES-1:0]            bg_scale;
 
   // int8 scales
-  scale_t     [ SCALE_COLS-1:0]               scale_q;
-  logic       [   GRANULES-1:0]               scale_need_q;
-  logic       [   GRANULES-1:0]               scale_got_q;
-  logic                                       scale_loaded_q;
+  scale_t     [ SCALE_COLS-1:0]            scale_q;
+  logic       [   GRANULES-1:0]            scale_need_q;
+  logic       [   GRANULES-1:0]            scale_got_q;
+  logic                                    scale_loaded_q;
 
   // conversion pipeline
-  logic                                       pipe_en;
-  logic                                       p0_valid_q;
-  logic                                       p1_valid_q;
-  logic                                       p2_valid_q;
-  logic       [            2:0]               p0_rows_q;
-  stage_t                                     p0_q;
-  stage_t                                     p1_q;
-  stage_t                                     p2_q;
-  acc_fmt_e                                   p0_slot_fmt_q;
-  logic                                       p0_relu_q;
-  slot_t      [      LANES-1:0]               p0_slot_q;
-  scale_t     [      LANES-1:0]               p0_scale_q;
-  logic       [      LANES-1:0][        31:0] lane_result;
-  logic       [      LANES-1:0]               lane_sat;
-  granule_t   [   GRANULES-1:0]               p2_data;
-  logic                                       p2_sat;
+  logic                                    pipe_en;
+  logic                                    p0_valid_q;
+  logic                                    p1_valid_q;
+  logic                                    p2_valid_q;
+  logic       [            2:0]            p0_rows_q;
+  stage_t                                  p0_q;
+  stage_t                                  p1_q;
+  stage_t                                  p2_q;
+  acc_fmt_e                                p0_slot_fmt_q;
+  logic                                    p0_relu_q;
+  slot_t      [      LANES-1:0]            p0_slot_q;
+  scale_t     [      LANES-1:0]            p0_scale_q;
+  logic       [      LANES-1:0][     31:0] lane_result;
+  logic       [      LANES-1:0]            lane_sat;
+  granule_t   [   GRANULES-1:0]            p2_data;
+  logic                                    p2_sat;
 
   // scratchpad writer
-  beat_t      [WRITE_DEPTH-1:0]               wq_beat_q;
-  granule_t   [WRITE_DEPTH-1:0][GRANULES-1:0] wq_data_q;
-  logic       [WRITE_DEPTH-1:0][GRANULES-1:0] wq_pend_q;
-  logic       [            0:0]               wq_wr_ptr_q;
-  logic       [            0:0]               wq_rd_ptr_q;
-  logic       [            1:0]               wq_count_q;
-  logic                                       wq_push;
-  logic                                       wq_pop;
-  beat_t                                      wq_head;
-  logic       [   GRANULES-1:0]               wq_pend;
-  logic       [   GRANULES-1:0]               present;
-  logic       [   GRANULES-1:0]               granted;
-  logic                                       sat_q;
+  logic       [      PAIRS-1:0]            p2_clash;
+  logic                                    wq_head_valid_q;
+  logic                                    wq_tail_valid_q;
+  beat_t                                   wq_head_q;
+  beat_t                                   wq_tail_q;
+  granule_t   [   GRANULES-1:0]            wq_head_data_q;
+  granule_t   [   GRANULES-1:0]            wq_tail_data_q;
+  logic       [   GRANULES-1:0]            wq_head_pend_q;
+  logic       [   GRANULES-1:0]            wq_tail_pend_q;
+  logic       [      PAIRS-1:0]            wq_head_clash_q;
+  logic       [      PAIRS-1:0]            wq_tail_clash_q;
+  logic                                    wq_push;
+  logic                                    wq_pop;
+  logic                                    head_from_input;
+  logic                                    head_from_tail;
+  logic                                    tail_from_input;
+  logic       [   GRANULES-1:0]            present;
+  logic       [   GRANULES-1:0]            granted;
+  logic                                    sat_q;
 
   assign cmd  = pack_cmd_t'(cmd_i);
   assign spec = pack_spec_t'(cmd.head.spec);
@@ -464,7 +470,7 @@ module mxu_pack
 
   // conversion pipeline; every stage holds while the write queue may fill, and the hold
   // comes from registered state so that the scratchpad grant never reaches the lanes
-  assign pipe_en = (wq_count_q < 2'(WRITE_DEPTH));
+  assign pipe_en = !wq_tail_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -531,59 +537,91 @@ module mxu_pack
     end
   end
 
-  assign p2_sat  = |lane_sat;
+  assign p2_sat = |lane_sat;
 
-  // scratchpad write queue
-  assign wq_push = pipe_en && p2_valid_q;
-  assign wq_head = wq_beat_q[wq_rd_ptr_q];
-  assign wq_pend = (wq_count_q != '0) ? wq_pend_q[wq_rd_ptr_q] : '0;
-
+  // granule pairs of a beat that share a bank, found before the beat enters the queue
   always_comb begin
+    int unsigned pair;
+    pair = 0;
     for (int unsigned p = 0; p < GRANULES; p++) begin
-      present[p] = wq_pend[p];
       for (int unsigned q = 0; q < p; q++) begin
-        if (wq_pend[q] && wq_head.addr[q][BANK_W-1:0] == wq_head.addr[p][BANK_W-1:0]) begin
-          present[p] = 1'b0;
-        end
+        p2_clash[pair] = (p2_q.beat.addr[q][BANK_W-1:0] == p2_q.beat.addr[p][BANK_W-1:0]);
+        pair++;
       end
     end
   end
 
-  assign spad_valid_o = present;
-  assign spad_we_o    = wq_head.we;
-  assign spad_addr_o  = wq_head.addr;
-  assign spad_wdata_o = wq_data_q[wq_rd_ptr_q];
-  assign granted      = present & spad_gnt_i;
-  assign wq_pop       = (wq_count_q != '0) && ((wq_pend & ~granted) == '0);
-  assign complete     = wq_pop && wq_head.we && wq_head.last;
+  // scratchpad write queue of two beats with the head in fixed registers, so that the
+  // scratchpad requests come from flops and a lower pending granule of the same bank
+  // holds a granule back
+  assign wq_push = pipe_en && p2_valid_q;
+
+  always_comb begin
+    int unsigned pair;
+    pair = 0;
+    for (int unsigned p = 0; p < GRANULES; p++) begin
+      present[p] = wq_head_pend_q[p];
+      for (int unsigned q = 0; q < p; q++) begin
+        if (wq_head_pend_q[q] && wq_head_clash_q[pair]) begin
+          present[p] = 1'b0;
+        end
+        pair++;
+      end
+    end
+  end
+
+  assign spad_valid_o    = present;
+  assign spad_we_o       = wq_head_q.we;
+  assign spad_addr_o     = wq_head_q.addr;
+  assign spad_wdata_o    = wq_head_data_q;
+  assign granted         = present & spad_gnt_i;
+  assign wq_pop          = wq_head_valid_q && ((wq_head_pend_q & ~granted) == '0);
+  assign complete        = wq_pop && wq_head_q.we && wq_head_q.last;
+
+  // a push goes to the head when it is free or leaves in this cycle, and a push only
+  // happens while the tail is free
+  assign head_from_input = wq_push && (!wq_head_valid_q || wq_pop);
+  assign head_from_tail  = wq_pop && wq_tail_valid_q;
+  assign tail_from_input = wq_push && wq_head_valid_q && !wq_pop;
 
   always_ff @(posedge clk_i) begin
-    if (wq_push) begin
-      wq_beat_q[wq_wr_ptr_q] <= p2_q.beat;
-      wq_data_q[wq_wr_ptr_q] <= p2_data;
+    if (head_from_input) begin
+      wq_head_q       <= p2_q.beat;
+      wq_head_data_q  <= p2_data;
+      wq_head_clash_q <= p2_clash;
+    end else if (head_from_tail) begin
+      wq_head_q       <= wq_tail_q;
+      wq_head_data_q  <= wq_tail_data_q;
+      wq_head_clash_q <= wq_tail_clash_q;
+    end
+    if (tail_from_input) begin
+      wq_tail_q       <= p2_q.beat;
+      wq_tail_data_q  <= p2_data;
+      wq_tail_clash_q <= p2_clash;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wq_wr_ptr_q <= '0;
-      wq_rd_ptr_q <= '0;
-      wq_count_q  <= '0;
-      wq_pend_q   <= '0;
-      sat_q       <= 1'b0;
+      wq_head_valid_q <= 1'b0;
+      wq_tail_valid_q <= 1'b0;
+      wq_head_pend_q  <= '0;
+      wq_tail_pend_q  <= '0;
+      sat_q           <= 1'b0;
     end else begin
-      if (wq_count_q != '0) begin
-        wq_pend_q[wq_rd_ptr_q] <= wq_pend & ~granted;
+      wq_head_valid_q <= head_from_input || head_from_tail || (wq_head_valid_q && !wq_pop);
+      wq_tail_valid_q <= tail_from_input || (wq_tail_valid_q && !wq_pop);
+      if (head_from_input) begin
+        wq_head_pend_q <= p2_q.mask;
+      end else if (head_from_tail) begin
+        wq_head_pend_q <= wq_tail_pend_q;
+      end else begin
+        wq_head_pend_q <= wq_head_pend_q & ~granted;
       end
-      if (wq_push) begin
-        wq_pend_q[wq_wr_ptr_q] <= p2_q.mask;
-        wq_wr_ptr_q            <= wq_wr_ptr_q + 1'b1;
+      if (tail_from_input) begin
+        wq_tail_pend_q <= p2_q.mask;
       end
-      if (wq_pop) begin
-        wq_rd_ptr_q <= wq_rd_ptr_q + 1'b1;
-      end
-      wq_count_q <= wq_count_q + 2'(wq_push) - 2'(wq_pop);
-      sat_q      <= wq_push && p2_sat;
+      sat_q <= wq_push && p2_sat;
     end
   end
 
@@ -609,7 +647,9 @@ module mxu_pack
   `MXU_ASSERT(pack_done_bound, done_count_q <= job_count_q)
   `MXU_ASSERT(pack_ring_bound, ring_alloc_q <= RING_CNT_W'(RING) && ring_landed_q <= ring_alloc_q)
   `MXU_ASSERT(pack_rvalid_allocated, acc_rvalid_i |-> (ring_alloc_q > ring_landed_q))
-  `MXU_ASSERT(pack_write_queue_bound, wq_count_q <= 2'(WRITE_DEPTH))
+  `MXU_ASSERT(pack_write_queue_order, wq_tail_valid_q |-> wq_head_valid_q)
+  `MXU_ASSERT(pack_write_queue_idle, !wq_head_valid_q |-> (wq_head_pend_q == '0))
+  `MXU_ASSERT(pack_write_queue_push, wq_push |-> !wq_tail_valid_q)
   `MXU_ASSERT(pack_scale_reads_only, (spad_rvalid_i & ~scale_need_q) == '0)
   `MXU_ASSERT(pack_int8_columns, bg_active && bg_needs_scale |-> bg_job.n_last < COUNT_W'(3'd4))
   `MXU_ASSERT_KNOWN(pack_ctrl_known, {spad_valid_o, acc_rd_o.valid, done_valid_o, cmd_ready_o})
