@@ -141,7 +141,7 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 1,599 ps
      - ``raw_i`` to the event register, 14 levels
    * - ``mxu_srcrf``
-     - 430,268
+     - 437,626
      - 1,872 ps
      - 1,227 ps
      - 1,360 ps
@@ -152,6 +152,12 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 1,034 ps
      - 1,154 ps
      - read pointer of the beat buffer through the head multiplexer and the conversion to the operand row register, 28 levels
+   * - ``mxu_pack``
+     - 600,375
+     - 466 ps
+     - 1,125 ps
+     - 1,044 ps
+     - tail valid flag of the write queue through the pipeline hold to the first pipeline register, 13 levels
 
 The figures come from ``make synth-unit`` (cmd at ROWS = 8, spad, srcrf, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). ``mxu_unpack`` and ``mxu_pack`` were synthesized with their conversion module as a black box (the flow's ``SYNTH_BLACKBOXES``) and timed linked with the netlist of that module synthesized alone, as ``make synth`` does for the lanes, because the front end gives each of the 16 and 64 conversion instances its own module and a plain synthesis maps every copy again. Their cell counts include the conversions. Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic. The engine figures of the linked netlists (``make synth``) are not yet available, because the synthesis of ``mxu_srcrf``, ``mxu_unpack`` and ``mxu_pack`` had not finished.
 
