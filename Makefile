@@ -48,8 +48,13 @@ elab:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
 	  check -assert"
 
+# cores this make may use, fewer than the machine's under taskset
+NPROC := $(shell nproc)
+
+# every simulated test in a pytest process of its own, one per core, each testbench's
+# first test alone so that it builds the models that the others share
 test: venv
-	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) -m pytest -q -p no:cacheprovider dv/tests
+	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/mxu_runner.py --jobs $(NPROC) dv/tests
 
 formal:
 	MXU_FORMAL_DIR=$(abspath $(BUILD))/formal bash formal/run.sh
@@ -61,7 +66,8 @@ coverage: coverage-tests
 
 coverage-tests: venv
 	rm -f $(BUILD)/coverage/*.dat
-	MXU_COVERAGE=1 MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) -m pytest -q -p no:cacheprovider dv/tests
+	MXU_COVERAGE=1 MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/mxu_runner.py --jobs $(NPROC) \
+	  --times $(BUILD)/test-times.txt dv/tests
 
 coverage-report: venv
 	MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) dv/coverage_report.py
@@ -82,30 +88,27 @@ mutants: venv
 
 # the CI stages are independent, so they run side by side, and each one's wall-clock and
 # processor seconds go to build/ci-times.txt
+# formal and mutants, which have the longer time budget, run at a lower priority
 # the coverage report, which fails below the target or on a cover point never hit,
 # runs on the data of the tests stage
 CI_STAGES := lint elab formal tests mutants
+CI_LOW_PRIORITY := formal mutants
+CI_JOBS := $(shell n=$(NPROC); echo $$((n > $(words $(CI_STAGES)) ? n : $(words $(CI_STAGES)))))
 ci: venv
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci-times.txt
-	@status=0; $(MAKE) -k -j$(words $(CI_STAGES)) --output-sync=target MUTANTS_SURVIVORS=report \
+	@status=0; $(MAKE) -k -j$(CI_JOBS) --output-sync=target MUTANTS_SURVIVORS=report \
 	  $(addprefix ci-,$(CI_STAGES)) || status=1; \
 	  cat $(BUILD)/ci-times.txt; exit $$status
 	$(MAKE) --no-print-directory coverage-report
 
-# the run of coverage-tests, with each testbench in a pytest run of its own so that their
-# model builds overlap
-TESTBENCHES := $(patsubst dv/tests/%/,%,$(sort $(dir $(wildcard dv/tests/*/test_*.py dv/tests/unit/*/test_*.py))))
-tests: venv
-	rm -f $(BUILD)/coverage/*.dat
-	@$(MAKE) --no-print-directory --output-sync=target $(addprefix testbench-,$(subst /,.,$(TESTBENCHES)))
-
-testbench-%:
-	MXU_COVERAGE=1 MXU_BUILD_DIR=$(abspath $(BUILD)) $(PY) -m pytest -q -p no:cacheprovider dv/tests/$(subst .,/,$*)
+# the coverage run of every test
+tests: coverage-tests
 
 ci-%:
 	@TIMEFORMAT="$* %0R s wall, %0U s user, %0S s system"; \
-	  { time $(MAKE) --no-print-directory $* 2>&3; } 3>&2 2>>$(BUILD)/ci-times.txt
+	  { time $(if $(filter $*,$(CI_LOW_PRIORITY)),nice -n 10) $(MAKE) --no-print-directory $* 2>&3; } \
+	  3>&2 2>>$(BUILD)/ci-times.txt
 
 include syn/flow.mk
 

@@ -1,17 +1,68 @@
 """Builds a Verilator model of one RTL top and runs cocotb tests against it."""
 
+import argparse
+import concurrent.futures
+import fcntl
 import os
+import subprocess
+import sys
+import time
+from contextlib import contextmanager
 from pathlib import Path
 
 import cocotb_tools.runner
-from cocotb_tools.runner import get_runner
-
-# the runner compiles a model with at most four jobs; the top level has hundreds of files
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
 
 REPO = Path(__file__).resolve().parents[1]
 BUILD_ROOT = Path(os.environ.get("MXU_BUILD_DIR", REPO / "build"))
 COVERAGE_DIR = BUILD_ROOT / "coverage"
+
+
+def cores():
+    """The cores this process may run on, which is fewer than os.cpu_count() under taskset."""
+    return len(os.sched_getaffinity(0))
+
+
+# gcc at -O1 compiles the generated model about 2.5 times faster than Verilator's default
+# -Os, which matters most for the mutants, each of which recompiles part of a model
+OPT_FAST = os.environ.get("MXU_OPT_FAST", "-O1")
+BUILD_JOBS = int(os.environ.get("MXU_BUILD_JOBS", 0)) or cores()
+
+
+class Verilator(cocotb_tools.runner.Verilator):
+    """The cocotb Verilator runner with the repository's paths given relative to the build folder.
+
+    A model built from relative paths holds no trace of where the tree lies, so ccache
+    serves its objects to a build of the same sources in another copy of the tree.
+    """
+
+    relative = False
+
+    def _build_command(self):
+        verilate, compile_model = super()._build_command()
+        if self.relative:
+            verilate = [self._relative(word) for word in verilate]
+        compile_model = [word for word in compile_model if not word.isdigit() and word != "-j"]
+        compile_model[1:1] = ["-j", str(BUILD_JOBS)]
+        return [verilate, [*compile_model, f"OPT_FAST={OPT_FAST}"]]
+
+    def _relative(self, word):
+        prefix = "-I" if word.startswith("-I") else ""
+        path = Path(word.removeprefix(prefix))
+        if not path.is_absolute() or not any(path.resolve().is_relative_to(root) for root in (REPO, BUILD_ROOT)):
+            return word
+        return prefix + os.path.relpath(path.resolve(), self.build_dir)
+
+
+@contextmanager
+def build_lock(build_dir):
+    """Holds the build folder's lock, so that one of several parallel runs builds the model."""
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(lock, fcntl.LOCK_UN)
 
 
 def read_filelist(name):
@@ -56,7 +107,9 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
         COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
         data.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{data}")
-    runner = get_runner("verilator")
+    runner = Verilator()
+    # the coverage report locates its points by the absolute paths of the sources
+    runner.relative = not coverage
     # the cocotb runner marks every signal public, which keeps Verilator from optimizing
     # the lanes; only the toplevel's ports are needed, so the rest is turned back off
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -79,16 +132,17 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
         *coverage_args,
         *extra_args,
     ]
-    runner.build(
-        sources=[str(s) for s in sources],
-        includes=[str(REPO / "rtl" / "common")],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=build_args,
-        build_dir=str(build_dir),
-        always=False,
-    )
+    with build_lock(build_dir):
+        runner.build(
+            sources=[str(s) for s in sources],
+            includes=[str(REPO / "rtl" / "common")],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            defines=defines or {},
+            build_args=build_args,
+            build_dir=str(build_dir),
+            always=False,
+        )
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -122,3 +176,90 @@ def run_top_level(test_module, testcase, seed, rows):
         coverage_off=["*rtl/math/*"],
         public_modules=["mxu_cover"],
     )
+
+
+# parallel test runs
+
+def collect(paths):
+    """The pytest node ids under paths, one per test."""
+    command = [sys.executable, "-m", "pytest", "--collect-only", "-q", "-p", "no:cacheprovider", *paths]
+    listing = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
+    nodes = [line.strip() for line in listing.stdout.splitlines() if "::" in line]
+    if listing.returncode != 0 or not nodes:
+        sys.exit(f"pytest could not collect {' '.join(paths)}:\n{listing.stdout}{listing.stderr}")
+    return nodes
+
+
+def plan(nodes):
+    """[[item, ...], ...] per testbench folder; an item is a node id or a whole test file.
+
+    A test that builds a Verilator model runs in a pytest process of its own, so that the
+    tests of one build run side by side. The tests of a file that simulates nothing share
+    one process.
+    """
+    folders = {}
+    for node in nodes:
+        path = node.split("::")[0]
+        items = folders.setdefault(str(Path(path).parent), [])
+        item = node if "mxu_runner" in (REPO / path).read_text() else path
+        if item not in items:
+            items.append(item)
+    return sorted(folders.values(), key=len, reverse=True)
+
+
+def run_item(item, logs):
+    """(passed, wall seconds, processor seconds) of one pytest process, its output in logs."""
+    log = logs / (item.replace("/", ".").replace("::", "-").replace("[", "-").replace("]", "") + ".log")
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", item]
+    started = time.time()
+    with log.open("w") as out:
+        process = subprocess.Popen(command, cwd=REPO, stdout=out, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    return (process.returncode == 0, time.time() - started, usage.ru_utime + usage.ru_stime, log)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Runs pytest tests side by side, one process per simulated test.")
+    parser.add_argument("paths", nargs="+", help="test folders or files, relative to the repository")
+    parser.add_argument("--jobs", type=int, default=cores(), help="pytest processes at a time")
+    parser.add_argument("--times", type=Path, help="file for each test's wall-clock and processor seconds")
+    args = parser.parse_args()
+
+    folders = plan(collect(args.paths))
+    logs = BUILD_ROOT / "test-logs"
+    logs.mkdir(parents=True, exist_ok=True)
+
+    # the first test of a folder runs alone and builds its models, which the others then share
+    ready = [items[0] for items in folders]
+    waiting = {items[0]: items[1:] for items in folders}
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        running = {}
+        while ready or running:
+            while ready and len(running) < max(1, args.jobs):
+                item = ready.pop(0)
+                running[pool.submit(run_item, item, logs)] = item
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                item = running.pop(future)
+                results[item] = future.result()
+                passed, wall, processor, log = results[item]
+                print(f"{'PASS' if passed else 'FAIL'} {item}: {wall:.0f} s wall, {processor:.0f} s processor",
+                      flush=True)
+                if not passed:
+                    print("".join(log.read_text(errors="replace").splitlines(keepends=True)[-40:]), flush=True)
+                ready += waiting.pop(item, [])
+
+    lines = [f"{item} {wall:.0f} s wall, {processor:.0f} s processor"
+             for item, (_, wall, processor, _) in sorted(results.items(), key=lambda entry: -entry[1][2])]
+    if args.times:
+        args.times.write_text("\n".join(lines) + "\n")
+    failed = [item for item, result in results.items() if not result[0]]
+    print(f"{len(results) - len(failed)} passed, {len(failed)} failed, "
+          f"{sum(result[2] for result in results.values()):.0f} s processor")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

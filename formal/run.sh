@@ -11,25 +11,44 @@ for tool in sby yosys yosys-smtbmc bitwuzla; do
 done
 
 shopt -s nullglob
-jobs=("${here}"/*.sby)
-if ((${#jobs[@]} == 0)); then
+files=("${here}"/*.sby)
+if ((${#files[@]} == 0)); then
   echo "no .sby files in ${here}" >&2
   exit 1
 fi
 
+# the jobs run side by side, at most one per core
+cores=$(nproc)
 mkdir -p "${out}"
 cd "${here}"
+
+run_job() {
+  local name="$1"
+  local log="${out}/${name}.log"
+  local start=${SECONDS}
+  rm -f "${out}/${name}.result"
+  sby -f "${here}/${name}.sby" --prefix "${out}/${name}" >"${log}" 2>&1
+  echo "$? $((SECONDS - start))" >"${out}/${name}.result"
+}
+
+names=()
+for file in "${files[@]}"; do
+  names+=("$(basename "${file}" .sby)")
+  while (($(jobs -rp | wc -l) >= cores)); do
+    wait -n
+  done
+  run_job "${names[-1]}" &
+done
+wait
+
 status=0
-for job in "${jobs[@]}"; do
-  name="$(basename "${job}" .sby)"
+for name in "${names[@]}"; do
   log="${out}/${name}.log"
-  start=${SECONDS}
-  sby -f "${job}" --prefix "${out}/${name}" >"${log}" 2>&1
-  rc=$?
+  read -r rc seconds <"${out}/${name}.result" || { rc=1; seconds=0; }
   tasks=$(grep -c "DONE (" "${log}")
   passed=$(grep -c "DONE (PASS" "${log}")
   if ((rc == 0 && tasks > 0 && passed == tasks)); then
-    echo "PASS ${name}: ${passed} task(s), $((SECONDS - start)) s"
+    echo "PASS ${name}: ${passed} task(s), ${seconds} s"
   else
     echo "FAIL ${name}: ${passed} of ${tasks} task(s) passed, rc ${rc}, log ${log}"
     grep -E "failed assertion|ERROR|DONE" "${log}" | head -n 10

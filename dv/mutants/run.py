@@ -330,7 +330,14 @@ def main():
         say("ccache not used: every mutant compiles its model in full")
 
     baseline = {name: concurrent.futures.Future() for name in groups}
-    queue = [("baseline", name) for name in sorted(groups)] + [("mutant", row) for row in pending]
+    # the test files of one folder and settings share a model, so one baseline of each
+    # builds first and ccache serves that model to the others
+    def build_of(name):
+        return tuple(settings(name).items()), str(Path(node(name)).parent)
+
+    firsts = {build_of(name): name for name in sorted(groups, reverse=True)}
+    order = sorted(groups, key=lambda name: (firsts[build_of(name)] != name, name))
+    queue = [("baseline", name) for name in order] + [("mutant", row) for row in pending]
     queue_lock = threading.Lock()
 
     def next_job(built):
