@@ -93,7 +93,8 @@ mutants: venv
 # runs on the data of the tests stage
 CI_STAGES := lint elab formal tests mutants
 CI_LOW_PRIORITY := formal mutants
-CI_JOBS := $(shell n=$(NPROC); echo $$((n > $(words $(CI_STAGES)) ? n : $(words $(CI_STAGES)))))
+# one job slot per stage and one per core, which the model builds of all stages share
+CI_JOBS := $(shell echo $$(($(NPROC) + $(words $(CI_STAGES)))))
 ci: venv
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci-times.txt

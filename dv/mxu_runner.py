@@ -25,7 +25,11 @@ def cores():
 # gcc at -O1 compiles the generated model about 2.5 times faster than Verilator's default
 # -Os, which matters most for the mutants, each of which recompiles part of a model
 OPT_FAST = os.environ.get("MXU_OPT_FAST", "-O1")
-BUILD_JOBS = int(os.environ.get("MXU_BUILD_JOBS", 0)) or cores()
+
+# under make -j the compilers take the job slots of the calling make, shared with every
+# other build it runs, which keeps parallel builds from running out of memory
+BUILD_JOBS = os.environ.get("MXU_BUILD_JOBS") or ("" if "jobserver-auth" in os.environ.get("MAKEFLAGS", "")
+                                                  else str(cores()))
 
 
 class Verilator(cocotb_tools.runner.Verilator):
@@ -42,7 +46,7 @@ class Verilator(cocotb_tools.runner.Verilator):
         if self.relative:
             verilate = [self._relative(word) for word in verilate]
         compile_model = [word for word in compile_model if not word.isdigit() and word != "-j"]
-        compile_model[1:1] = ["-j", str(BUILD_JOBS)]
+        compile_model[1:1] = ["-j", BUILD_JOBS] if BUILD_JOBS else []
         return [verilate, [*compile_model, f"OPT_FAST={OPT_FAST}"]]
 
     def _relative(self, word):
