@@ -199,8 +199,10 @@ def run_tests(copy, tests, log, timeout, python, extra_env):
     with log.open("w") as out:
         out.write(" ".join(command) + "\n")
         out.flush()
+        # a process group for the time-out, in the caller's session, because with the kernel's
+        # autogroup scheduling a session of its own takes a full share of the machine despite nice
         process = subprocess.Popen(command, cwd=copy, env=env, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   process_group=0)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
