@@ -284,7 +284,9 @@ The RTL has four cover properties of its own (pool_list_takes_all, pool_back_to_
 CI run time
 -----------
 
-``.ci/run`` installs the system packages and the Python environment and runs ``make ci``. Its five stages do not depend on one another, so make runs them side by side, and each appends its wall-clock and processor seconds to build/ci-times.txt. The coverage report follows once all five have passed. The targets are ten minutes for lint, tests and elab and thirty minutes for the whole of ``.ci/run`` on the 8-core machine. A machine with 2 cores must finish well inside 120 minutes, because a run past that never lands.
+``.ci/run`` installs the system packages and the Python environment and runs ``make ci``. Its five stages do not depend on one another, so make runs them side by side, and each appends its wall-clock and processor seconds to build/ci-times.txt. The coverage report follows once all five have passed. The targets are ten minutes for lint, tests and elab and thirty minutes for the whole of ``.ci/run`` on the 8-core machine. A machine with 2 cores must finish well inside 120 minutes, because a run past that never lands. On two cores the processor seconds of all stages, divided by two, set the least wall-clock time.
+
+Every job count follows from ``nproc``, which counts only the cores that ``taskset`` leaves to the run. ``make ci`` has one job slot per stage and one per core, and the C++ compiles of every model build take their slots from it, so parallel builds never start more compilers than that. Formal and mutants, which have the longer budget, run under ``nice``. Their processes stay in the session of make, because the kernel's autogroup scheduling gives each session an equal share of the machine whatever its nice value.
 
 .. list-table::
    :header-rows: 1
@@ -295,45 +297,57 @@ CI run time
    * - lint
      - The format check and Verilator and slang at ROWS = 8 and 2 are five make targets that run in parallel.
    * - elab
-     - One Yosys run reads the full design at ROWS = 8. It needs about 5 GB of memory.
+     - One Yosys run reads the full design at ROWS = 8 and runs ``proc``, the latch check and ``check -assert``. It needs about three minutes of processor time and 5 GB of memory, so it stays at ROWS = 8.
    * - formal
-     - The three SymbiYosys jobs, one after another (see above).
+     - The SymbiYosys jobs run side by side, at most one per core.
    * - tests
-     - Every testbench runs in a pytest process of its own with coverage on, so the model builds overlap. The tests of one Verilator configuration share its build.
+     - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The 29 top-level tests thus share the ROWS = 8 coverage build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt.
    * - mutants
-     - Each mutant needs a Verilator build of its own. Three jobs each keep one copy of the tree, so ccache recompiles only the objects that the fault changes, and the top-level rows use the ROWS = 2 build (:doc:`mutants`).
+     - Three jobs, or one per core on a smaller machine, each keep one copy of the tree. The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. One baseline of each build runs before the other baselines of that build, which then compile from the cache. The top-level rows use the ROWS = 2 build, except the two rows of test_formats (:doc:`mutants`).
 
-The whole of ``.ci/run`` was timed on a clean clone with an empty HOME, once pinned to six of the machine's eight cores (``taskset -c 2-7``) and once, at the same time, pinned to the other two (``taskset -c 0,1``). The two runs shared the machine's memory and disks, so both figures are upper bounds. The command was::
+Every model is compiled at ``-O1`` (MXU_OPT_FAST in dv/mxu_runner.py) instead of Verilator's default ``-Os``. On the largest file of the top-level ROWS = 8 coverage build (4.5 MB of C++), gcc took 33 s of processor time at ``-Os``, 12 s at ``-O1`` and 8 s at ``-O0``. The unit cmd test simulated in 21 s at both ``-Os`` and ``-O1``.
 
-   rm -rf build && /usr/bin/time -f "ci %e s wall" .ci/run > ci.log 2>&1; tail -n 1 ci.log; cat build/ci-times.txt
+The whole of ``.ci/run`` is timed on a clean clone with ``../shared`` beside it and an empty HOME, pinned to six cores and, in a second clone at the same time, to the other two. From the top of each clone::
+
+   rm -rf build && HOME=$(mktemp -d) taskset -c 2-7 /usr/bin/time -f "ci %e s wall" .ci/run > ci.log 2>&1; tail -n 1 ci.log; cat build/ci-times.txt build/test-times.txt
+   rm -rf build && HOME=$(mktemp -d) taskset -c 0,1 /usr/bin/time -f "ci %e s wall" .ci/run > ci.log 2>&1; tail -n 1 ci.log; cat build/ci-times.txt build/test-times.txt
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 42 42
+   :widths: 16 28 28 28
 
    * - Stage
-     - 6 cores, wall (processor)
-     - 2 cores, wall (processor)
+     - 6 cores, before these changes
+     - 6 cores
+     - 2 cores
    * - lint
      - 674 s (134 s)
-     - 2130 s (135 s)
+     - not run
+     - not run
    * - elab
      - 955 s (173 s)
-     - not finished when this was written
+     - not run
+     - not run
    * - formal
      - 1604 s (372 s)
-     - not finished when this was written
+     - not run
+     - not run
    * - tests
      - 2022 s (3308 s)
-     - not finished when this was written
+     - not run
+     - not run
    * - mutants
      - 1553 s (6403 s)
-     - not finished when this was written
+     - not run
+     - not run
    * - .ci/run
      - 2040 s, passed
-     - not finished when this was written
+     - not run
+     - not run
 
-The stages run side by side, so the run takes as long as its longest stage, the tests. The 6-core run is over the thirty-minute aim, and lint, tests and elab are over the ten-minute aim. The processor seconds of all stages add up to about 10,400 s, so a 2-core machine needs at least 87 minutes, inside the 120-minute limit only by a small margin.
+Each figure is wall-clock time with processor time in parentheses. The run before these changes was a clean clone on ``taskset -c 2-7``, with a 2-core run beside it that did not finish. Its processor seconds add up to about 10,400 s, so two cores would need at least 87 minutes. The largest parts were the mutant builds, each a Verilator run of 60 s to 70 s of processor time at ROWS = 2 (about 100 s at ROWS = 8) followed by C++ compiles at ``-Os``, the top-level ROWS = 2 model, which each mutant job compiled in full in its own copy, and the top-level ROWS = 8 coverage build. Its 29 top-level tests ran one after another once that build was done, which made the tests stage the longest.
+
+The formal stage alone, with its jobs side by side, passed in 375 s wall-clock time and 344 s of processor time on the shared machine. The other stages have not been timed since these changes.
 
 Results
 -------
