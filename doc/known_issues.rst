@@ -16,7 +16,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Pack rate
      - Pack takes two cycles per block for every output format. BF16 and FP16 outputs could run at one block per cycle with more conversion lanes.
    * - CI run time
-     - The last complete ``.ci/run`` took 2040 s on six cores (``taskset -c 2-7``), over the thirty-minute aim, and its tests, elab and lint stages were each over the ten-minute aim. Its processor time (about 10,400 s) left little margin under 120 minutes on two cores. Of the changes described under CI run time in the Verification chapter, only the formal stage has been timed since (375 s), so whether ``.ci/run`` now meets the aims on six and on two cores is not known.
+     - The last complete ``.ci/run`` took 2040 s on six cores (``taskset -c 2-7``), over the thirty-minute aim, and its tests, elab and lint stages were each over the ten-minute aim. Its processor time (about 10,400 s) left little margin under 120 minutes on two cores. Of the changes described under CI run time in the Verification chapter, only the formal stage (375 s) and the processor time of the tests stage (2614 s, against 3308 s) have been measured since, so whether ``.ci/run`` now meets the aims on six and on two cores is not known.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant rows open

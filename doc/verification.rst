@@ -347,7 +347,7 @@ The whole of ``.ci/run`` is timed on a clean clone with ``../shared`` beside it 
 
 Each figure is wall-clock time with processor time in parentheses. The run before these changes was a clean clone on ``taskset -c 2-7``, with a 2-core run beside it that did not finish. Its processor seconds add up to about 10,400 s, so two cores would need at least 87 minutes. The largest parts were the mutant builds, each a Verilator run of 60 s to 70 s of processor time at ROWS = 2 (about 100 s at ROWS = 8) followed by C++ compiles at ``-Os``, the top-level ROWS = 2 model, which each mutant job compiled in full in its own copy, and the top-level ROWS = 8 coverage build. Its 29 top-level tests ran one after another once that build was done, which made the tests stage the longest.
 
-The formal stage alone, with its jobs side by side, passed in 375 s wall-clock time and 344 s of processor time on the shared machine. The other stages have not been timed since these changes.
+Since these changes, two stages have been run alone on the shared machine. Formal passed in 375 s wall-clock time with 344 s of processor time. The tests stage, with three processes at a time (``make -j3 ci-tests NPROC=3``), passed all 37 tests in 2614 s of processor time, against 3308 s before. The top-level coverage build with its first test took 694 s of it, the other 28 top-level tests 639 s, and test_math_forwarded_clamp, which builds the math array at ROWS = 8 with coverage for itself, 466 s. Its wall-clock time (3659 s) does not count, because the shared machine held the run back for minutes at a time while memory was short. The coverage report on its data matched the figures below. Lint, elab and mutants have not been run since these changes.
 
 Results
 -------
