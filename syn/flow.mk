@@ -27,10 +27,12 @@ orfs_results = $(1)/results/asap7/$(2)/base
 # the timer fits in memory next to the layouts, so they are linked as Liberty timing
 # models extracted from their netlists, and their inner paths are timed on one instance.
 SYN_MATH_UNITS = mxu_lane mxu_combine
+# so are the unpack and pack conversions, which are linked as netlists
+SYN_CONV_UNITS = mxu_unpack_conv mxu_pack_conv
 SYN_TOP_UNITS = mxu_csr mxu_cmd mxu_dma mxu_spad mxu_unpack mxu_srcrf mxu_seq mxu_math_array \
   mxu_acc mxu_pack
-SYN_BUILDS = $(SYN_MATH_UNITS) $(SYN_TOP_UNITS) mxu_top
-SYN_NETLISTS = $(foreach unit,$(SYN_TOP_UNITS) mxu_top,$(call orfs_results,$(SYN_WORK),$(unit))/1_2_yosys.v)
+SYN_BUILDS = $(SYN_MATH_UNITS) $(SYN_CONV_UNITS) $(SYN_TOP_UNITS) mxu_top
+SYN_NETLISTS = $(foreach unit,$(SYN_TOP_UNITS) $(SYN_CONV_UNITS) mxu_top,$(call orfs_results,$(SYN_WORK),$(unit))/1_2_yosys.v)
 SYN_MODEL_DIR = $(SYN_WORK)/models
 STA_MODEL_RUN = OPENROAD_EXE=$$(command -v sta) RUN_SCRIPT=$(MXU_SYN_DIR)/timing_model.tcl \
   RUN_LOG_NAME_STEM=mxu_model run
@@ -92,6 +94,8 @@ synth-unit:
 # build with black boxes keeps every module
 synth-mxu_top: SYN_ARGS = SYNTH_BLACKBOXES='$(SYN_TOP_UNITS)' SYNTH_MINIMUM_KEEP_SIZE=
 synth-mxu_math_array: SYN_ARGS = SYNTH_BLACKBOXES='$(SYN_MATH_UNITS)' SYNTH_MINIMUM_KEEP_SIZE=
+synth-mxu_unpack: SYN_ARGS = SYNTH_BLACKBOXES=mxu_unpack_conv SYNTH_MINIMUM_KEEP_SIZE=
+synth-mxu_pack: SYN_ARGS = SYNTH_BLACKBOXES=mxu_pack_conv SYNTH_MINIMUM_KEEP_SIZE=
 
 synth-mxu_%:
 	@echo "synthesizing mxu_$*"
