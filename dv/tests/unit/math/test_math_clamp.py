@@ -122,7 +122,8 @@ async def forwarded_fp16_carry_clamp(dut):
     bench.finish("forwarded_fp16_carry_clamp", started)
 
 
-# pytest entry point, on the build of the math array tests
+# pytest entry points, on the ROWS = 8 build of the math array tests, which has no
+# coverage (the math array's coverage is measured at ROWS = 2)
 
 def test_math_forwarded_clamp():
     from mxu_runner import BUILD_ROOT, read_filelist, run
@@ -135,7 +136,8 @@ def test_math_forwarded_clamp():
         test_dir=run_dir,
         build_name="math_array_r8",
         parameters={"ROWS": 8},
-        testcase=["forwarded_fp16_clamp"])
+        testcase=["forwarded_fp16_clamp"],
+        coverage=False)
 
 
 def test_math_forwarded_carry_clamp():
@@ -149,4 +151,5 @@ def test_math_forwarded_carry_clamp():
         test_dir=run_dir,
         build_name="math_array_r8",
         parameters={"ROWS": 8},
-        testcase=["forwarded_fp16_carry_clamp"])
+        testcase=["forwarded_fp16_carry_clamp"],
+        coverage=False)
