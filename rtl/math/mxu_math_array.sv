@@ -138,19 +138,67 @@ module mxu_math_array
 
   assign dst_read = stage_valid_q[STAGE_A] && !stage_q[STAGE_A].clear;
 
-  // element-wise lane r0 reads the element-wise A rows and the B block at (i, j)
-  logic is_elw;
+  // lanes hand their sums to the combiners at the read stage, with one copy of the
+  // combiner controls per row
+  combine_ctrl_t [ROWS-1:0] combine_ctrl_q;
 
-  assign is_elw = (stage_q[STAGE_R].op != MOP_MATMUL);
+  for (genvar i = 0; i < ROWS; i++) begin : g_combine_ctrl
+    // keep stops synthesis from merging the copies back into one register
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (stage_valid_q[STAGE_RD-1]) begin
+        combine_ctrl_q[i].op       <= stage_q[STAGE_RD-1].op;
+        combine_ctrl_q[i].opnd_fmt <= stage_q[STAGE_RD-1].opnd_fmt;
+        combine_ctrl_q[i].acc_fmt  <= stage_q[STAGE_RD-1].acc_fmt;
+        combine_ctrl_q[i].clear    <= stage_q[STAGE_RD-1].clear;
+      end
+    end
 
-  // lanes hand their sums to the combiners at the read stage
-  combine_ctrl_t combine_ctrl;
+    `MXU_ASSERT(math_combine_ctrl_copy,
+                stage_valid_q[STAGE_RD] |-> (combine_ctrl_q[i] == combine_ctrl_t'(
+                    {stage_q[STAGE_RD].op, stage_q[STAGE_RD].opnd_fmt, stage_q[STAGE_RD].acc_fmt,
+                     stage_q[STAGE_RD].clear})))
+  end
 
-  always_comb begin
-    combine_ctrl.op       = stage_q[STAGE_RD].op;
-    combine_ctrl.opnd_fmt = stage_q[STAGE_RD].opnd_fmt;
-    combine_ctrl.acc_fmt  = stage_q[STAGE_RD].acc_fmt;
-    combine_ctrl.clear    = stage_q[STAGE_RD].clear;
+  // lane controls, one copy per row so that each drives only the row's lanes
+  typedef struct packed {
+    math_op_e   op;
+    opnd_fmt_e  opnd_fmt;
+    acc_fmt_e   acc_fmt;
+    logic [1:0] phase;
+  } lane_ctrl_t;
+
+  logic       [ROWS-1:0] lane_valid_q;
+  lane_ctrl_t [ROWS-1:0] lane_ctrl_q;
+  logic       [ROWS-1:0] lane_elw_q;
+
+  for (genvar i = 0; i < ROWS; i++) begin : g_lane_ctrl
+    // keep stops synthesis from merging the copies back into one register
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_valid_q[i] <= 1'b0;
+      end else begin
+        lane_valid_q[i] <= issue_i.valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (issue_i.valid) begin
+        lane_ctrl_q[i].op       <= issue_i.op;
+        lane_ctrl_q[i].opnd_fmt <= issue_i.opnd_fmt;
+        lane_ctrl_q[i].acc_fmt  <= issue_i.acc_fmt;
+        lane_ctrl_q[i].phase    <= issue_i.phase;
+        lane_elw_q[i]           <= (issue_i.op != MOP_MATMUL);
+      end
+    end
+
+    `MXU_ASSERT(math_lane_valid_copy, lane_valid_q[i] == stage_valid_q[STAGE_R])
+    `MXU_ASSERT(math_lane_ctrl_copy,
+                lane_valid_q[i] |-> (lane_ctrl_q[i] == lane_ctrl_t'(
+                    {stage_q[STAGE_R].op, stage_q[STAGE_R].opnd_fmt, stage_q[STAGE_R].acc_fmt,
+                     stage_q[STAGE_R].phase})))
   end
 
   logic [SLOTS-1:0] lane0_valid;
@@ -169,9 +217,10 @@ module mxu_math_array
       operand_t [LANE_PRODUCTS-1:0] b1;
 
       for (genvar k = 0; k < LANE_PRODUCTS; k++) begin : g_k
+        // element-wise lane 0 reads the element-wise A rows and the B block at (i, j)
         if (k == 0) begin : g_first
-          assign a0[k] = is_elw ? a_elw_i[i][j] : a_tile_i[k][j];
-          assign b0[k] = is_elw ? b_block_i[i][j] : b_block_i[i][k];
+          assign a0[k] = lane_elw_q[i] ? a_elw_i[i][j] : a_tile_i[k][j];
+          assign b0[k] = lane_elw_q[i] ? b_block_i[i][j] : b_block_i[i][k];
         end else begin : g_rest
           assign a0[k] = a_tile_i[k][j];
           assign b0[k] = b_block_i[i][k];
@@ -186,11 +235,11 @@ module mxu_math_array
       mxu_lane u_lane0 (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .valid_i   (stage_valid_q[STAGE_R]),
-        .op_i      (stage_q[STAGE_R].op),
-        .opnd_fmt_i(stage_q[STAGE_R].opnd_fmt),
-        .acc_fmt_i (stage_q[STAGE_R].acc_fmt),
-        .phase_i   (stage_q[STAGE_R].phase),
+        .valid_i   (lane_valid_q[i]),
+        .op_i      (lane_ctrl_q[i].op),
+        .opnd_fmt_i(lane_ctrl_q[i].opnd_fmt),
+        .acc_fmt_i (lane_ctrl_q[i].acc_fmt),
+        .phase_i   (lane_ctrl_q[i].phase),
         .a_i       (a0),
         .b_i       (b0),
         .valid_o   (lane0_valid[SLOT]),
@@ -200,11 +249,11 @@ module mxu_math_array
       mxu_lane u_lane1 (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .valid_i   (stage_valid_q[STAGE_R]),
-        .op_i      (stage_q[STAGE_R].op),
-        .opnd_fmt_i(stage_q[STAGE_R].opnd_fmt),
-        .acc_fmt_i (stage_q[STAGE_R].acc_fmt),
-        .phase_i   (stage_q[STAGE_R].phase),
+        .valid_i   (lane_valid_q[i]),
+        .op_i      (lane_ctrl_q[i].op),
+        .opnd_fmt_i(lane_ctrl_q[i].opnd_fmt),
+        .acc_fmt_i (lane_ctrl_q[i].acc_fmt),
+        .phase_i   (lane_ctrl_q[i].phase),
         .a_i       (a1),
         .b_i       (b1),
         .valid_o   (lane1_valid[SLOT]),
@@ -215,7 +264,7 @@ module mxu_math_array
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .valid_i   (lane0_valid[SLOT]),
-        .ctrl_i    (combine_ctrl),
+        .ctrl_i    (combine_ctrl_q[i]),
         .r0_i      (sum0),
         .r1_i      (sum1),
         .dst_i     (row_dst[i][j]),
