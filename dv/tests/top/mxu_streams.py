@@ -154,6 +154,24 @@ class Gemm:
         return matrix_image(b_bits, mm.IN_BYTES[self.in_fmt], self.b_stride)
 
 
+def dma_gemm_stream(gemm, a_axi, b_axi, c_axi, tags=(10, 11, 12)):
+    """One GEMM from AXI memory back to it, the steps ordered through semaphores 0 to 3."""
+    a_rows = gemm.n if gemm.transpose else gemm.k
+    c_bytes = gemm.n * mm.OUT_BYTES[gemm.out_fmt]
+    return [
+        mm.dma(dir_store=0, axi_addr=a_axi, spad_addr=gemm.a_addr, row_bytes=gemm.a_stride, rows=a_rows,
+               axi_stride=gemm.a_stride, spad_stride=gemm.a_stride, post_en=1, post_sem=0, tag=tags[0]),
+        mm.dma(dir_store=0, axi_addr=b_axi, spad_addr=gemm.b_addr, row_bytes=gemm.b_stride, rows=gemm.m,
+               axi_stride=gemm.b_stride, spad_stride=gemm.b_stride, post_en=1, post_sem=1, tag=tags[1]),
+        gemm.unpack_a(wait_en=1, wait_sem=0),
+        gemm.unpack_b(wait_en=1, wait_sem=1),
+        gemm.math(post_en=1, post_sem=2),
+        gemm.pack(wait_en=1, wait_sem=2, post_en=1, post_sem=3),
+        mm.dma(dir_store=1, axi_addr=c_axi, spad_addr=gemm.c_addr, row_bytes=c_bytes, rows=gemm.m,
+               axi_stride=gemm.c_stride, spad_stride=gemm.c_stride, wait_en=1, wait_sem=3, tag=tags[2]),
+    ]
+
+
 def gemm_stream(gemm, math_wait=None, math_post=None, pack_wait=None, pack_post=None):
     """The four commands of a GEMM; math and pack are ordered through the given semaphores."""
     def head(wait, post):

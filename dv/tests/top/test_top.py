@@ -48,18 +48,7 @@ async def gemm_64_bf16(dut):
     b_bits = float_bits(env.np_rng, (64, 64), mm.IN_BF16, spread=12)
     env.stage_axi(0x000000, gemm.a_image(a_bits))
     env.stage_axi(0x004000, gemm.b_image(b_bits))
-    commands = [
-        mm.dma(dir_store=0, axi_addr=0x000000, spad_addr=gemm.a_addr, row_bytes=128, rows=64, axi_stride=128,
-               spad_stride=128, post_en=1, post_sem=0, tag=10),
-        mm.dma(dir_store=0, axi_addr=0x004000, spad_addr=gemm.b_addr, row_bytes=128, rows=64, axi_stride=128,
-               spad_stride=128, post_en=1, post_sem=1, tag=11),
-        gemm.unpack_a(wait_en=1, wait_sem=0),
-        gemm.unpack_b(wait_en=1, wait_sem=1),
-        gemm.math(post_en=1, post_sem=2),
-        gemm.pack(wait_en=1, wait_sem=2, post_en=1, post_sem=3),
-        mm.dma(dir_store=1, axi_addr=AXI_OUT, spad_addr=gemm.c_addr, row_bytes=256, rows=64, axi_stride=256,
-               spad_stride=256, wait_en=1, wait_sem=3, tag=12),
-    ]
+    commands = streams.dma_gemm_stream(gemm, 0x000000, 0x004000, AXI_OUT)
     cycles = await env.run_stream(commands)
     env.log.info("gemm 64x64x64 BF16 end to end: %d cycles", cycles)
     dma_bytes = await env.read(reg("PERF", env_module.PERF_DMA_BYTES))
