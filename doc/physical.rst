@@ -245,7 +245,7 @@ Gate-level checks
 
 ``make gls`` runs two checks on synthesized netlists (``1_2_yosys.v`` of each build, with the macro models of ``syn/macros``).
 
-``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements.
+``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements. Outputs that are qualified by a valid flag and not reset, such as the overflow and flush flags of ``mxu_combine``, are data and are not checked.
 
 .. list-table::
    :header-rows: 1
@@ -270,7 +270,7 @@ Gate-level checks
    * - ``mxu_lane``
      - ``valid_o``
    * - ``mxu_combine``
-     - ``valid_o``, ``overflow_o``, ``flush_o``
+     - ``valid_o``
    * - ``mxu_srcrf``
      - ``a_free_o``, ``b_free_o``, ``rd_ready_o``
    * - ``mxu_spad``

@@ -146,7 +146,7 @@ GLS_OUTPUTS.mxu_acc := pack_rd_gnt_o pack_rvalid_o
 GLS_OUTPUTS.mxu_unpack := cmd_ready_o done_valid_o busy_o spad_valid_o srf_wr_o/16 srf_step_done_o evt_o
 GLS_OUTPUTS.mxu_pack := cmd_ready_o done_valid_o busy_o acc_rd_o/1 spad_valid_o spad_we_o sat_o
 GLS_OUTPUTS.mxu_lane := valid_o
-GLS_OUTPUTS.mxu_combine := valid_o overflow_o flush_o
+GLS_OUTPUTS.mxu_combine := valid_o
 GLS_OUTPUTS.mxu_srcrf := a_free_o b_free_o rd_ready_o
 GLS_OUTPUTS.mxu_spad := up_gnt_o up_rvalid_o pk_gnt_o pk_rvalid_o dma_gnt_o dma_rvalid_o conflict_o
 
