@@ -152,8 +152,11 @@ GLS_OUTPUTS.mxu_spad := up_gnt_o up_rvalid_o pk_gnt_o pk_rvalid_o dma_gnt_o dma_
 
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_TOP_NETLISTS = $(call orfs_results,$(GLS_WORK),mxu_top_r2)/1_2_yosys.v \
-  $(foreach unit,$(SYN_MATH_UNITS),$(call orfs_results,$(PNR_WORK),$(unit))/1_2_yosys.v)
+# the units of mxu_top at two rows whose layout builds have the parameters mxu_top gives them
+GLS_TOP_LAYOUTS = mxu_csr_r2 mxu_cmd_r2 mxu_dma mxu_unpack_r2 mxu_srcrf_r2 mxu_seq_r2 mxu_acc_r2 \
+  mxu_pack_r2 mxu_lane mxu_combine
+GLS_TOP_NETLISTS = $(foreach part,$(GLS_PARTS),$(call orfs_results,$(GLS_WORK),$(part))/1_2_yosys.v) \
+  $(foreach build,$(GLS_TOP_LAYOUTS),$(call orfs_results,$(PNR_WORK),$(build))/1_2_yosys.v)
 GLS_PYTHON ?= $(abspath $(BUILD))/venv/bin/python
 
 .PHONY: gls-top
@@ -166,13 +169,17 @@ gls:
 	$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) gls-top || status=1; \
 	exit $$status
 
-gls-%:
+# the synthesized netlist of a layout build, shared with its layout
+gls-synth-%:
 	$(FLOW_CHECK)
 	@test -n "$(PNR_UNIT.$*)" || { echo "no layout build named $*"; exit 1; }
 	@mkdir -p $(GLS_WORK) $(PNR_WORK)
 	@$(ORFS) WORK_HOME=$(PNR_WORK) MXU_UNIT=$(PNR_UNIT.$*) MXU_PARAMS='$(PNR_PARAMS.$*)' MXU_BUILD=$* \
 	  $(call orfs_results,$(PNR_WORK),$*)/1_2_yosys.v > $(GLS_WORK)/$*.synth.log 2>&1 \
 	  || { tail -20 $(GLS_WORK)/$*.synth.log; exit 1; }
+
+gls-%:
+	@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) gls-synth-$*
 	python3 $(MXU_SYN_DIR)/gls/reset_tb.py $(call orfs_results,$(PNR_WORK),$*)/1_2_yosys.v \
 	  $(PNR_UNIT.$*) $(GLS_OUTPUTS.$(PNR_UNIT.$*)) > $(GLS_WORK)/$*_tb.sv
 	iverilog -g2012 -gno-specify -o $(GLS_WORK)/$*.vvp -s $(PNR_UNIT.$*)_gls_tb $(GLS_WORK)/$*_tb.sv \
@@ -181,19 +188,36 @@ gls-%:
 	vvp -n $(GLS_WORK)/$*.vvp > $(GLS_WORK)/$*.gls.log 2>&1; tail -3 $(GLS_WORK)/$*.gls.log
 	@grep -q "^PASS" $(GLS_WORK)/$*.gls.log
 
-# mxu_top links the lane and combiner netlists of their layout builds as black boxes;
-# it is flattened, because the hierarchy pass cannot size a black box
+# mxu_top at two rows is synthesized in parts and linked, because one flattened synthesis
+# runs out of memory next to the other jobs of the machine: the top and the math array
+# hold their units as black boxes, the scratchpad is synthesized at full depth, and the
+# other units come from their layout builds
+define gls_part
+GLS_PARTS += $(1)
+GLS_UNIT.$(1) := $(2)
+GLS_PARAMS.$(1) := $(3)
+GLS_BLACKBOXES.$(1) := $(4)
+endef
+
+$(eval $(call gls_part,mxu_top_r2,mxu_top,ROWS 2,$(SYN_TOP_UNITS)))
+$(eval $(call gls_part,mxu_math_array_r2,mxu_math_array,ROWS 2,$(SYN_MATH_UNITS)))
+$(eval $(call gls_part,mxu_spad,mxu_spad,,))
+
+gls-part-%:
+	$(FLOW_CHECK)
+	@test -n "$(GLS_UNIT.$*)" || { echo "no gate-level part named $*"; exit 1; }
+	@mkdir -p $(GLS_WORK)
+	@echo "synthesizing $*"
+	@$(ORFS) WORK_HOME=$(GLS_WORK) MXU_UNIT=$(GLS_UNIT.$*) MXU_PARAMS='$(GLS_PARAMS.$*)' MXU_BUILD=$* \
+	  $(if $(GLS_BLACKBOXES.$*),SYNTH_BLACKBOXES='$(GLS_BLACKBOXES.$*)' SYNTH_MINIMUM_KEEP_SIZE=) \
+	  $(call orfs_results,$(GLS_WORK),$*)/1_2_yosys.v > $(GLS_WORK)/$*.synth.log 2>&1 \
+	  || { tail -20 $(GLS_WORK)/$*.synth.log; exit 1; }
+
 gls-top:
 	$(FLOW_CHECK)
 	@mkdir -p $(GLS_WORK) $(PNR_WORK)
-	@$(ORFS) WORK_HOME=$(GLS_WORK) MXU_UNIT=mxu_top MXU_PARAMS='ROWS 2' MXU_BUILD=mxu_top_r2 \
-	  SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES='$(SYN_MATH_UNITS)' \
-	  $(call orfs_results,$(GLS_WORK),mxu_top_r2)/1_2_yosys.v \
-	  > $(GLS_WORK)/mxu_top_r2.synth.log 2>&1 || { tail -20 $(GLS_WORK)/mxu_top_r2.synth.log; exit 1; }
-	@for unit in $(SYN_MATH_UNITS); do \
-	  $(ORFS) WORK_HOME=$(PNR_WORK) MXU_UNIT=$$unit MXU_PARAMS= MXU_BUILD=$$unit \
-	    $(call orfs_results,$(PNR_WORK),$$unit)/1_2_yosys.v > $(GLS_WORK)/$$unit.synth.log 2>&1 \
-	    || { tail -20 $(GLS_WORK)/$$unit.synth.log; exit 1; }; \
+	@for target in $(addprefix gls-part-,$(GLS_PARTS)) $(addprefix gls-synth-,$(GLS_TOP_LAYOUTS)); do \
+	  $(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) $$target || exit 1; \
 	done
 	MXU_BUILD_DIR=$(abspath $(BUILD)) MXU_GLS_NETLISTS='$(GLS_TOP_NETLISTS)' $(GLS_PYTHON) -m pytest -q \
 	  -p no:cacheprovider $(MXU_SYN_DIR)/gls/test_gls_top.py

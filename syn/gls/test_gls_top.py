@@ -63,6 +63,7 @@ def test_gemm_bf16_gls():
         test_dir=Path(__file__).resolve().parent,
         build_name="mxu_top_gls",
         parameters={"ROWS": ROWS},
+        defines={"MXU_GLS": 1},
         testcase="gemm_bf16_gls",
         seed=SEED,
         extra_args=["-Wno-PINNOTFOUND", "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD", "-Wno-lint", "-Wno-style",

@@ -125,8 +125,15 @@ module mxu_tb_top
   );
 
   // design probes
+`ifdef MXU_GLS
+  // a synthesized netlist keeps no internal net names
+  assign probe_dst_valid = 1'b0;
+  assign probe_dst_dist  = '0;
+  assign probe_pack_hold = 1'b0;
+`else
   assign probe_dst_valid = u_top.u_math_array.dst_read;
   assign probe_dst_dist  = u_top.u_math_array.dst_dist;
   assign probe_pack_hold = u_top.u_acc.pack_hold;
+`endif
 
 endmodule
