@@ -276,12 +276,14 @@ Gate-level checks
    * - ``mxu_spad``
      - ``up_gnt_o``, ``up_rvalid_o``, ``pk_gnt_o``, ``pk_rvalid_o``, ``dma_gnt_o``, ``dma_rvalid_o``, ``conflict_o``
 
-``make gls-top`` synthesizes ``mxu_top`` at ROWS = 2 flattened, with the lanes and combiners linked in from their own builds' netlists, and runs ``syn/gls/test_gls_top.py`` on it in Verilator through ``dv/tests/top/mxu_tb_top.sv``. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives.
+``make gls-top`` runs ``syn/gls/test_gls_top.py`` in Verilator on ``mxu_top`` at ROWS = 2 synthesized in parts and linked, through ``dv/tests/top/mxu_tb_top.sv`` (with ``MXU_GLS`` defined, which ties off its design probes). ``mxu_top`` is synthesized with its units as black boxes, and ``mxu_math_array`` with its lanes and combiners as black boxes. The scratchpad is synthesized at full depth, and every other unit is the netlist of its layout build, whose parameters are those that ``mxu_top`` gives it at ROWS = 2. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives.
 
 Layout results
 --------------
 
-``mxu_csr_r2`` and ``mxu_seq_r2`` have passed. The other builds had not completed when this was written. The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation. Both then routed with no violation after six router iterations and passed sign-off. The machine was shared with other builds and ran out of memory at times, so the layouts ran one at a time and slowly. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
+``mxu_csr_r2`` and ``mxu_seq_r2`` have passed. The first attempt at both stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation, routed with no violation after six router iterations and passed sign-off. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
+
+The later builds ran two at a time on a machine shared with syntheses and simulations, with a load of 30 to 80 on eight cores and, at times, no free memory. Each stage took several times its usual run time, so most builds had not finished when this was written.
 
 .. list-table::
    :header-rows: 1
@@ -296,24 +298,27 @@ Layout results
    * - ``mxu_seq_r2``
      - 3,642
      - Passed, figures below.
-   * - ``mxu_acc_r2``
-     - 12,267 (32 macros)
-     - Layout started, not finished.
-   * - ``mxu_dma``
-     - 38,280
-     - Layout started, not finished.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
-     - Synthesized, not laid out.
+     - Layout running. Clock tree synthesis repaired hold on 258 endpoints with 1,092 buffers, and global routing left no antenna violation. Detailed routing was in progress.
+   * - ``mxu_dma``
+     - 40,379
+     - Layout running. Clock tree synthesis repaired hold on 273 endpoints with 153 buffers. Global routing was in progress.
    * - ``mxu_lane``
      - 9,000
-     - Synthesized, not laid out.
+     - Synthesized, queued for layout.
    * - ``mxu_combine``
      - 8,799
-     - Synthesized, not laid out.
-   * - ``mxu_pack_r2``, ``mxu_unpack_r2``, ``mxu_srcrf_r2``, ``mxu_spad_d256``
+     - Synthesized, queued for layout.
+   * - ``mxu_unpack_r2``
+     - not known
+     - Synthesis running for more than an hour.
+   * - ``mxu_pack_r2``, ``mxu_acc_r2``
      - not run
-     - Not started.
+     - Not started. An earlier synthesis of ``mxu_acc_r2`` had 12,267 cells and 32 macros.
+   * - ``mxu_srcrf_r2``, ``mxu_spad_d256``
+     - not run
+     - Not started. The A tile count parameter that a smaller ``mxu_srcrf`` build needs is not yet in the RTL.
 
 The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, are below. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
 
@@ -362,6 +367,6 @@ Gate-level results
    * - Check
      - Result
    * - ``make gls-<build>``
-     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_dma`` and ``mxu_cmd_r2``: every listed output was unknown before reset and known on all 32 sampled edges after it. The other builds had not been run.
+     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane`` and ``mxu_combine``: every listed output was unknown before reset and known on all 32 sampled edges after it. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_unpack_r2``, ``mxu_pack_r2``, ``mxu_srcrf_r2`` and ``mxu_spad_d256`` had not been synthesized. The first run of ``mxu_combine`` failed on its overflow and flush flags, which are data qualified by ``valid_o`` and are no longer checked.
    * - ``make gls-top``
-     - Not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was stopped by the kernel's out-of-memory killer after 57 minutes, in technology mapping, at 3.8 GB, while the machine was out of memory. The GEMM test has not run on a netlist.
+     - Not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was stopped by the kernel's out-of-memory killer three times, once after 57 minutes in technology mapping at 3.8 GB and twice after 16 to 20 minutes at 2.3 and 2.5 GB, each time while the machine had no free memory. The target now synthesizes the design in parts. The top and math array parts synthesize (``mxu_top`` with its units as black boxes, ``mxu_math_array`` at ROWS = 2 with its lanes and combiners as black boxes). The synthesis of the scratchpad at full depth was running. The GEMM test has not run on a netlist.
