@@ -58,7 +58,7 @@ Each figure names the make target or test that produced it on this repository's 
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.5% branch over the RTL, every unit at 91% or more (target 90%) | `make coverage` |
 | test plan cover points | 39 of 39 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 23 of 30 killed, 1 proved equivalent with eqy, 3 waived, 3 surviving (equivalent by reading, proofs unfinished) | `make mutants` |
-| reset of the synthesized netlists of mxu_csr, mxu_seq, mxu_cmd, mxu_dma, mxu_lane and mxu_combine in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
+| reset of the synthesized netlists of mxu_csr, mxu_seq, mxu_cmd, mxu_dma, mxu_lane, mxu_combine and mxu_unpack in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
 
 Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for two builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. The other builds, the engine's linked timing after synthesis and the gate-level GEMM on the synthesized `mxu_top` have no result yet. What exists is in `doc/physical.rst`.
 
