@@ -28,7 +28,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Whole-engine timing of the control path
      - In mxu_cmd synthesized alone for ASAP7 at ROWS = 8, the path from the host semaphore request through the wait grant, the engine start and the refill arbiter to the free list head is 38 cell levels and about 1.67 ns, with 15 ps of slack under the 750 ps input share. Inside the engine the request comes from a register of mxu_csr, which leaves about 1.75 ns of logic, within the 2.1 ns aim. The paths through eng_cmd_ready and eng_done_valid, which start in the engines, await the engine's linked timing.
    * - Unit layouts not finished
-     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` were being routed, ``mxu_lane`` and ``mxu_combine`` were queued, and ``mxu_pack_r2``, ``mxu_acc_r2``, ``mxu_srcrf_r2`` and ``mxu_spad_d256`` were not started. ``mxu_unpack_r2`` synthesizes to 196,830 cells at ROWS = 2 and has no parameter that reduces it, so it was not laid out. The shared machine ran at a load of 30 to 80 on eight cores with little or no free memory, so each layout stage took several times its usual run time. The figures are in the Physical design chapter.
+     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` were in detailed routing, ``mxu_lane`` and ``mxu_combine`` were queued, and ``mxu_pack_r2``, ``mxu_acc_r2``, ``mxu_srcrf_r2`` and ``mxu_spad_d256`` were not started. ``mxu_unpack_r2`` synthesizes to 196,830 cells at ROWS = 2 and has no parameter that reduces it, so it was not laid out. The shared machine ran at a load of 30 to 80 on eight cores with little or no free memory, so each layout stage took several times its usual run time. The figures are in the Physical design chapter.
    * - Operand file laid out at full A size
      - ``mxu_srcrf`` has no parameter for the number of A tiles, so its build (``mxu_srcrf_r2``) keeps all 2,048 A operands and stays well past 40,000 cells. A reduced build needs that parameter in the RTL.
    * - Gate-level GEMM not run

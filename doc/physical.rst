@@ -300,10 +300,10 @@ The later builds ran two at a time on a machine shared with syntheses and simula
      - Passed, figures below.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
-     - Layout running. Clock tree synthesis repaired hold on 258 endpoints with 1,092 buffers. After global routing the flow's estimate at WC was +1.6 ps of setup slack and +17.0 ps of hold slack, with no antenna violation. Detailed routing was in progress.
+     - Layout running. Clock tree synthesis repaired hold on 258 endpoints with 1,092 buffers. After global routing the flow's estimate at WC was +1.6 ps of setup slack and +17.0 ps of hold slack, with no antenna violation. The first detailed routing iteration was running.
    * - ``mxu_dma``
      - 40,379
-     - Layout running. Clock tree synthesis repaired hold on 273 endpoints with 153 buffers, after which the flow's estimate at WC was +667.1 ps of setup slack and +10.1 ps of hold slack. Global routing was in progress.
+     - Layout running. Clock tree synthesis repaired hold on 273 endpoints with 153 buffers. After global routing the flow's estimate at WC was +660.2 ps of setup slack and +16.6 ps of hold slack, with no antenna violation. Detailed routing was running.
    * - ``mxu_lane``
      - 9,000
      - Synthesized, queued for layout.
