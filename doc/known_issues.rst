@@ -32,6 +32,6 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Operand file laid out at full A size
      - ``mxu_srcrf`` has no parameter for the number of A tiles, so its build (``mxu_srcrf_r2``) keeps all 2,048 A operands and stays well past 40,000 cells. A reduced build needs that parameter in the RTL.
    * - Gate-level GEMM not run
-     - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was killed for memory three times on the shared machine, at 2.3 to 3.8 GB. The target now synthesizes ``mxu_top`` in parts (the top and the math array with black boxes, the scratchpad at full depth, the other units from their layout builds) and links the netlists in Verilator. Every part synthesized so far stayed under 900 MB. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and ``mxu_srcrf_r2`` were still missing, and the test has not run on a netlist.
+     - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was killed for memory three times on the shared machine, at 2.3 to 3.8 GB. The target now synthesizes ``mxu_top`` in parts (the top and the math array with black boxes, the scratchpad at full depth, the other units from their layout builds) and links the netlists in Verilator. The largest part synthesized so far, the unpacker at 196,830 cells, peaked at 1.46 GB, and the scratchpad at 874 MB. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and ``mxu_srcrf_r2`` were still missing, and the test has not run on a netlist.
    * - Gate-level reset check not run for every build
      - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2`` and ``mxu_spad_d256`` had not been synthesized.
