@@ -34,8 +34,8 @@ SPAD_B = (0x20000, 0x30000)
 SPAD_C = (0x40000, 0x50000)
 SPAD_FP8_SCALES = 0x60000
 SPAD_INT8_SCALES = 0x61000
-AXI_INPUTS = 0x100000
-AXI_INPUT_SPAN = 0x20000
+# job inputs fill these AXI ranges in turn, clear of the scoreboard's dump areas
+AXI_INPUT_RANGES = ((0x100000, 0x200000), (0x290000, 0x300000))
 AXI_OUTPUTS = 0x300000
 AXI_OUTPUT_SPAN = 0x8000
 
@@ -44,6 +44,7 @@ SEM_FREE_A, SEM_FULL_A, SEM_FREE_B, SEM_FULL_B, SEM_MATH_DONE, SEM_PACK_DONE, SE
 SEM_INITIAL = {SEM_FREE_A: 2, SEM_FREE_B: 2, SEM_FREE_TILE: 2}
 
 REGISTER_SEED = 7505
+PROGRAM_COMMANDS = 180
 PERF_SEED = 7606
 
 ACC_OF_OPERAND = {mm.OPND_EXP8: (mm.ACC_FP32, mm.ACC_BF16), mm.OPND_FP16: (mm.ACC_FP32, mm.ACC_FP16),
@@ -101,6 +102,18 @@ class Job:
     acc_base: int
     column_major: bool
     pads: tuple
+    op: int = mm.MATMUL
+    chunk_formats: tuple = ()
+    a_base: int = 0
+    a_stride: int = 1
+
+    @property
+    def a_tiles(self):
+        return 4 if self.op != mm.MATMUL else self.n_tiles
+
+    @property
+    def a_n(self):
+        return self.a_tiles * 16
 
     @property
     def width(self):
@@ -133,7 +146,8 @@ class Job:
         return self.n_tiles, 1
 
     def describe(self):
-        return (f"job {self.index}: in {self.in_fmt} acc {self.acc_fmt} out {self.out_fmt} passes {self.passes} "
+        return (f"job {self.index}: op {self.op} row groups {self.a_base}+{self.a_stride}m in {self.in_fmt} "
+                f"acc {self.chunk_formats} out {self.out_fmt} passes {self.passes} "
                 f"relu {int(self.relu)} transpose {int(self.transpose)} m {self.m} n {self.n} k {self.k} "
                 f"({self.chunks} chunks of {self.chunk_steps} steps) slots A {self.a_first} B {self.b_first} "
                 f"acc half {self.half} base {self.acc_base} column-major {int(self.column_major)}")
@@ -145,12 +159,30 @@ def make_job(rng, index):
     acc_fmt = rng.choice(ACC_OF_OPERAND[opnd_fmt])
     n_tiles = rng.randint(1, 4)
     m_blocks = rng.randint(1, 8)
-    return Job(index=index, in_fmt=in_fmt, acc_fmt=acc_fmt, out_fmt=rng.choice(mm.PACK_PAIRS[acc_fmt]),
-               passes=1 if opnd_fmt == mm.OPND_INT8 else rng.randint(1, 4), relu=rng.random() < 0.3,
-               transpose=rng.random() < 0.4, m_blocks=m_blocks, n_tiles=n_tiles, chunks=rng.randint(1, 4),
-               chunk_steps=rng.randint(1, 3), a_first=rng.randint(0, 4 - n_tiles),
+    op = mm.MATMUL
+    if index % 3 == 1 or rng.random() < 0.2:
+        op = rng.choice((mm.ELWMUL, mm.ELWADD, mm.ELWSUB))
+    if op != mm.MATMUL:
+        # element-wise jobs read A row groups of all four tiles and write one block column
+        n_tiles = 1
+    passes = 1 if opnd_fmt == mm.OPND_INT8 or op in (mm.ELWADD, mm.ELWSUB) else rng.randint(1, 4)
+    chunks = rng.randint(1, 4)
+    # some jobs change the accumulator format between chunks, so their blocks are read in another format
+    chunk_formats = [acc_fmt] * chunks
+    if rng.random() < 0.3:
+        chunk_formats = [rng.choice(ACC_OF_OPERAND[opnd_fmt]) for _ in range(chunks)]
+    acc_fmt = chunk_formats[-1]
+    job = Job(index=index, in_fmt=in_fmt, acc_fmt=acc_fmt, out_fmt=rng.choice(mm.PACK_PAIRS[acc_fmt]),
+               passes=passes, relu=rng.random() < 0.3,
+               transpose=rng.random() < 0.4, m_blocks=m_blocks, n_tiles=n_tiles, chunks=chunks,
+               chunk_steps=rng.randint(1, 3), a_first=rng.randint(0, 4 - n_tiles) if op == mm.MATMUL else 0,
                b_first=rng.randint(0, 8 - m_blocks), acc_base=rng.randint(0, 31), column_major=rng.random() < 0.5,
-               pads=tuple(16 * rng.choice((0, 0, 1, 2, 5)) for _ in range(6)))
+               pads=tuple(16 * rng.choice((0, 0, 1, 2, 5)) for _ in range(6)), op=op,
+               chunk_formats=tuple(chunk_formats))
+    if op != mm.MATMUL:
+        job.a_base = rng.randrange(64 // ROWS)
+        job.a_stride = rng.choice((0, 1, 1, 2, 3, 7))
+    return job
 
 
 class TileProgram:
@@ -170,7 +202,7 @@ class TileProgram:
         self.tag = 0
         self.commands = []
         self.last_tag = [None] * 5
-        self.outputs = []
+        self.inputs = list(AXI_INPUT_RANGES)
         chunk = 0
         for job in jobs:
             self._stage_inputs(job)
@@ -198,39 +230,49 @@ class TileProgram:
 
     def _stage_inputs(self, job):
         rng = self.env.np_rng
-        base = AXI_INPUTS + AXI_INPUT_SPAN * job.index + 16 * self.rng.randint(0, 3)
         width = job.width
-        a_bits = float_bits(rng, (job.k, job.n), job.in_fmt)
+        a_bits = float_bits(rng, (job.k, job.a_n), job.in_fmt)
         b_bits = float_bits(rng, (job.m, job.k), job.in_fmt)
         a_stored = a_bits.T if job.transpose else a_bits
-        job.a_axi, job.a_axi_stride = base, align(a_stored.shape[1] * width) + job.pads[0]
+        job.a_axi_stride = align(a_stored.shape[1] * width) + job.pads[0]
         a_image = matrix_image(a_stored, width, job.a_axi_stride)
-        job.b_axi = align(base + len(a_image) + 16)
         job.b_axi_stride = align(job.k * width) + job.pads[1]
         b_image = matrix_image(b_bits, width, job.b_axi_stride)
-        assert job.b_axi + len(b_image) <= base + AXI_INPUT_SPAN - 64
+        job.a_axi = self._allocate(len(a_image))
+        job.b_axi = self._allocate(len(b_image))
         self.env.stage_axi(job.a_axi, a_image)
         self.env.stage_axi(job.b_axi, b_image)
         if job.transpose:
             job.a_spad_stride = align(job.chunk_k * width) + job.pads[2]
         else:
-            job.a_spad_stride = align(job.n * width) + job.pads[2]
+            job.a_spad_stride = align(job.a_n * width) + job.pads[2]
         job.b_spad_stride = align(job.chunk_k * width) + job.pads[3]
         job.c_spad_stride = align(job.n * mm.OUT_BYTES[job.out_fmt]) + job.pads[4]
         job.c_axi = AXI_OUTPUTS + AXI_OUTPUT_SPAN * job.index
         job.c_axi_stride = align(job.n * mm.OUT_BYTES[job.out_fmt]) + job.pads[5]
         assert job.m * job.c_axi_stride <= AXI_OUTPUT_SPAN
 
+    def _allocate(self, size):
+        """AXI address of an input image, 16-byte aligned at a random offset within a beat or two."""
+        while self.inputs:
+            start, end = self.inputs[0]
+            address = start + 16 * self.rng.randint(0, 3)
+            if address + size <= end:
+                self.inputs[0] = (align(address + size, 64), end)
+                return address
+            self.inputs.pop(0)
+        raise ValueError("the job inputs do not fit the AXI input ranges")
+
     def _chunk(self, job, number, chunk):
         width, steps, buffer = job.width, job.chunk_steps, chunk % 2
         if job.transpose:
-            load_a = dict(axi_addr=job.a_axi + number * job.chunk_k * width, rows=job.n,
+            load_a = dict(axi_addr=job.a_axi + number * job.chunk_k * width, rows=job.a_n,
                           row_bytes=job.chunk_k * width)
             unpack_a = dict(row_stride=job.a_spad_stride, slot_stride=16 * job.a_spad_stride,
                             step_stride=16 * width)
         else:
             load_a = dict(axi_addr=job.a_axi + number * job.chunk_k * job.a_axi_stride, rows=job.chunk_k,
-                          row_bytes=job.n * width)
+                          row_bytes=job.a_n * width)
             unpack_a = dict(row_stride=job.a_spad_stride, slot_stride=16 * width,
                             step_stride=16 * job.a_spad_stride)
         self._add(mm.dma(dir_store=0, spad_addr=SPAD_A[buffer], axi_stride=job.a_axi_stride,
@@ -239,7 +281,7 @@ class TileProgram:
                          row_bytes=job.chunk_k * width, spad_addr=SPAD_B[buffer], axi_stride=job.b_axi_stride,
                          spad_stride=job.b_spad_stride, **self._head(SEM_FREE_B, SEM_FULL_B)))
         self._add(mm.unpack(unit_b=0, in_fmt=job.in_fmt, transpose=int(job.transpose), release_step=1,
-                            spad_addr=SPAD_A[buffer], scale_addr=SPAD_FP8_SCALES, count=job.n_tiles,
+                            spad_addr=SPAD_A[buffer], scale_addr=SPAD_FP8_SCALES, count=job.a_tiles,
                             first_slot=job.a_first, k_steps=steps, **unpack_a,
                             **self._head(SEM_FULL_A, SEM_FREE_A)))
         self._add(mm.unpack(unit_b=1, in_fmt=job.in_fmt, release_step=1, spad_addr=SPAD_B[buffer],
@@ -248,10 +290,12 @@ class TileProgram:
                             first_slot=job.b_first, k_steps=steps, **self._head(SEM_FULL_B, SEM_FREE_B)))
         m_stride, n_stride = job.strides
         first, last = number == 0, number == job.chunks - 1
-        self._add(mm.math(op=mm.MATMUL, opnd_fmt=OPND_OF_INPUT[job.in_fmt], acc_fmt=job.acc_fmt, clear=int(first),
+        self._add(mm.math(op=job.op, opnd_fmt=OPND_OF_INPUT[job.in_fmt], acc_fmt=job.chunk_formats[number],
+                          clear=int(first),
                           release_step=1, passes=job.passes, m_count=job.m_blocks, n_count=job.n_tiles,
                           half=job.half, k_steps=steps, acc_base=job.acc_base, m_stride=m_stride,
-                          n_stride=n_stride, b_base=job.b_first, b_stride=1, a_base=job.a_first, a_stride=1,
+                          n_stride=n_stride, b_base=job.b_first, b_stride=1, a_base=job.a_first + job.a_base,
+                          a_stride=job.a_stride,
                           **self._head(SEM_FREE_TILE if first else None, SEM_MATH_DONE if last else None)))
 
     def _pack(self, job):
@@ -265,6 +309,52 @@ class TileProgram:
         self._add(mm.dma(dir_store=1, axi_addr=job.c_axi, spad_addr=SPAD_C[job.index % 2],
                          row_bytes=job.n * mm.OUT_BYTES[job.out_fmt], rows=job.m, axi_stride=job.c_axi_stride,
                          spad_stride=job.c_spad_stride, **self._head(SEM_PACK_DONE, SEM_FREE_TILE)))
+
+
+class TagOrder:
+    """Samples LAST_TAG of every list; each must move forwards through its list's tags in program order."""
+
+    def __init__(self, env, commands):
+        self.env = env
+        self.position = [{} for _ in range(5)]
+        for command in commands:
+            self.position[command.engine][command.tag] = len(self.position[command.engine])
+        self.seen = [-1] * 5
+        self.samples = 0
+
+    async def sample(self):
+        self.samples += 1
+        for engine in range(5):
+            value = await self.env.read(reg("LAST_TAG", engine))
+            if not value >> 31:
+                continue
+            index = self.position[engine].get(value & 0xFF)
+            if index is None:
+                if self.seen[engine] >= 0:
+                    self.env.fail(f"LAST_TAG[{engine}] {value:#x} names no command of the list after tag index "
+                                  f"{self.seen[engine]}")
+                continue
+            if index < self.seen[engine]:
+                self.env.fail(f"LAST_TAG[{engine}] went back to command {index} of the list after {self.seen[engine]}")
+            self.seen[engine] = max(self.seen[engine], index)
+
+
+async def pause_run(env, dut):
+    """Clears run until the DMA is quiet, then checks that no list starts a command before run is set again."""
+    await env.write_ok(reg("CTRL"), 0)
+    start = env.cycle
+    while not (await env.read(reg("STATUS"))) & env_module.STATUS_QUIET:
+        if env.cycle - start > 50_000:
+            env.fail("STATUS.quiet not reached 50000 cycles after run was cleared")
+            break
+        await ClockCycles(dut.clk, 8)
+    before = [(await env.read(reg("QUEUE", engine))) & 0x7F for engine in range(5)]
+    await ClockCycles(dut.clk, env.rng.randint(20, 300))
+    after = [(await env.read(reg("QUEUE", engine))) & 0x7F for engine in range(5)]
+    status = await env.read(reg("STATUS"))
+    if after != before or status & env_module.STATUS_RUN:
+        env.fail(f"with run clear QUEUE counts went from {before} to {after}, STATUS {status:#x}")
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
 
 
 async def push_with_room(env, command, pool=None):
@@ -317,7 +407,7 @@ async def soak(dut, shard):
     await env.preload([(SPAD_FP8_SCALES, fp8_scales.tobytes()), (SPAD_INT8_SCALES, int8_scales.tobytes())])
 
     jobs = []
-    while len(jobs) < 4 or sum(5 * job.chunks + 2 for job in jobs) < 90:
+    while len(jobs) < 4 or sum(5 * job.chunks + 2 for job in jobs) < PROGRAM_COMMANDS:
         jobs.append(make_job(env.rng, len(jobs)))
     for job in jobs:
         env.log.info("%s", job.describe())
@@ -357,12 +447,27 @@ async def soak(dut, shard):
     if any(perf[1:]):
         env.fail(f"PERF {perf} counted work with run clear after PERF_CLEAR")
 
-    # run, and push the rest as room appears
+    # run, and push the rest as room appears, with run cleared now and then
+    assert len(program.commands) < 255
+    order = TagOrder(env, program.commands)
+    pauses_made = 0
     await env.write_ok(reg("CTRL"), CTRL_RUN)
-    for command in pending:
+    for number, command in enumerate(pending):
         while await push_with_room(env, command) != mm.REFUSE_NONE:
             await ClockCycles(dut.clk, int(env.rng.choice((1, 8, 40))))
+            await order.sample()
+        if number % 16 == 5:
+            await pause_run(env, dut)
+            pauses_made += 1
+        if env.rng.random() < 0.3:
+            await order.sample()
+    start = env.cycle
+    while not (await env.read(reg("STATUS"))) & env_module.STATUS_IDLE and env.cycle - start < 500_000:
+        await order.sample()
+        await ClockCycles(dut.clk, env.rng.randint(1, 60))
     await env.wait_idle(limit=500_000)
+    await order.sample()
+    env.log.info("%s: LAST_TAG sampled %d times, run cleared %d times", name, order.samples, pauses_made)
     elapsed = env.cycle - cleared_at
     env.log.info("%s: idle %d cycles after PERF_CLEAR, %d refused pushes", name, elapsed, env.refusals)
 
