@@ -28,12 +28,22 @@ SHARDS = (
     (7404, (0.2, 0.4, 0.8, 0.4, 0.5)),
 )
 
+COMPUTE_SHARDS = (
+    (7701, (0.2, 0.2, 0.2, 0.2, 0.2)),
+    (7802, (0.5, 0.5, 0.1, 0.1, 0.5)),
+)
+
 # scratchpad layout: two buffers each for A chunks, B chunks and C blocks, then the scale tables
 SPAD_A = (0x00000, 0x10000)
 SPAD_B = (0x20000, 0x30000)
 SPAD_C = (0x40000, 0x50000)
 SPAD_FP8_SCALES = 0x60000
 SPAD_INT8_SCALES = 0x61000
+SPAD_OPERANDS = 0x00000
+SPAD_OPERAND_BYTES = 0x8000
+SPAD_BACKGROUND = 0x70000
+AXI_BACKGROUND = 0x380000
+COMPUTE_OUTPUT_SPAN = 0x4000
 # job inputs fill these AXI ranges in turn, clear of the scoreboard's dump areas
 AXI_INPUT_RANGES = ((0x100000, 0x200000), (0x290000, 0x300000))
 AXI_OUTPUTS = 0x300000
@@ -357,6 +367,115 @@ async def pause_run(env, dut):
     await env.write_ok(reg("CTRL"), CTRL_RUN)
 
 
+class ComputeProgram(TileProgram):
+    """Jobs of one to four math commands into the same blocks, each with its own operand and accumulator
+    format and pass count, unpacked straight from preloaded operand images, with background DMA traffic.
+    """
+
+    def __init__(self, env, irq_rate):
+        self.env = env
+        self.rng = env.rng
+        self.irq_rate = irq_rate
+        self.tag = 0
+        self.commands = []
+        self.last_tag = [None] * 5
+        self.background = 0
+        jobs = []
+        while sum(len(job["maths"]) * 3 + 4 for job in jobs) < PROGRAM_COMMANDS:
+            jobs.append(self._job(len(jobs)))
+        assert len(jobs) <= 32
+        for position, job in enumerate(jobs):
+            for math in job["maths"]:
+                self._add(math["unpack_a"])
+                self._add(math["unpack_b"])
+                self._add(math["command"])
+            if position > 0:
+                self._store(jobs[position - 1])
+            self._background()
+            self._add(job["pack"])
+        self._store(jobs[-1])
+
+    def _operands(self, in_fmt, count, rows, k_steps):
+        """Unpack fields reading count tiles or blocks of rows rows over k_steps steps inside one image."""
+        width = mm.IN_BYTES[in_fmt]
+        region = SPAD_OPERANDS + SPAD_OPERAND_BYTES * INPUT_FORMATS.index(in_fmt)
+        while True:
+            row_stride = 16 * self.rng.randint(width, 24)
+            slot_stride = 16 * self.rng.randint(1, 40)
+            step_stride = 16 * self.rng.randint(1, 60)
+            extent = (k_steps - 1) * step_stride + (count - 1) * slot_stride + (rows - 1) * row_stride + 16 * width
+            if extent < SPAD_OPERAND_BYTES - 256:
+                break
+        return dict(spad_addr=region + 16 * self.rng.randint(0, (SPAD_OPERAND_BYTES - extent) // 16 - 1),
+                    row_stride=row_stride, slot_stride=slot_stride, step_stride=step_stride,
+                    scale_addr=SPAD_FP8_SCALES, in_fmt=in_fmt, count=count, k_steps=k_steps, release_step=1)
+
+    def _job(self, index):
+        rng = self.rng
+        op = mm.MATMUL if rng.random() < 0.7 else rng.choice((mm.ELWMUL, mm.ELWADD, mm.ELWSUB))
+        few = rng.random() < 0.5
+        m_blocks = rng.randint(1, 2) if few else rng.randint(1, 8)
+        n_tiles = 1 if op != mm.MATMUL else (rng.randint(1, 2) if few else rng.randint(1, 4))
+        a_tiles = 4 if op != mm.MATMUL else n_tiles
+        a_first = 0 if op != mm.MATMUL else rng.randint(0, 4 - n_tiles)
+        b_first = rng.randint(0, 8 - m_blocks)
+        column_major = rng.random() < 0.5
+        m_stride, n_stride = (1, m_blocks) if column_major else (n_tiles, 1)
+        acc_base, half = rng.randint(0, 31), index % 2
+        maths = []
+        for number in range(rng.randint(1, 4)):
+            in_fmt = rng.choice(INPUT_FORMATS)
+            opnd_fmt = OPND_OF_INPUT[in_fmt]
+            acc_fmt = rng.choice(ACC_OF_OPERAND[opnd_fmt])
+            passes = 1 if opnd_fmt == mm.OPND_INT8 or op in (mm.ELWADD, mm.ELWSUB) else rng.randint(1, 4)
+            k_steps = rng.randint(1, 3)
+            transpose = rng.random() < 0.3
+            math = dict(acc_fmt=acc_fmt)
+            math["unpack_a"] = mm.unpack(unit_b=0, transpose=int(transpose), first_slot=a_first,
+                                         **self._operands(in_fmt, a_tiles, 16, k_steps), **self._head())
+            math["unpack_b"] = mm.unpack(unit_b=1, first_slot=b_first,
+                                         **self._operands(in_fmt, m_blocks, ROWS, k_steps), **self._head())
+            math["fields"] = dict(op=op, opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, clear=int(number == 0),
+                                  release_step=1, passes=passes, m_count=m_blocks, n_count=n_tiles, half=half,
+                                  k_steps=k_steps, acc_base=acc_base, m_stride=m_stride, n_stride=n_stride,
+                                  b_base=b_first, b_stride=1, a_base=a_first, a_stride=1)
+            if op != mm.MATMUL:
+                math["fields"].update(a_base=rng.randrange(64 // ROWS), a_stride=rng.choice((0, 1, 2, 3)))
+            maths.append(math)
+        for number, math in enumerate(maths):
+            first, last = number == 0, number == len(maths) - 1
+            math["command"] = mm.math(**math["fields"], **self._head(SEM_FREE_TILE if first else None,
+                                                                      SEM_MATH_DONE if last else None))
+        slot_fmt = maths[-1]["acc_fmt"]
+        out_fmt = rng.choice(mm.PACK_PAIRS[slot_fmt])
+        job = dict(index=index, maths=maths, out_fmt=out_fmt, rows=m_blocks * ROWS, columns=16 * n_tiles,
+                   c_spad_stride=align(16 * n_tiles * mm.OUT_BYTES[out_fmt]) + 16 * rng.choice((0, 1, 3)))
+        job["pack"] = mm.pack(half=half, slot_fmt=slot_fmt, out_fmt=out_fmt, relu=int(rng.random() < 0.3),
+                              acc_base=acc_base, m_count=m_blocks, n_count=n_tiles, m_stride=m_stride,
+                              n_stride=n_stride, spad_addr=SPAD_C[index % 2], row_stride=job["c_spad_stride"],
+                              scale_addr=SPAD_INT8_SCALES, **self._head(SEM_MATH_DONE, SEM_PACK_DONE))
+        return job
+
+    def _store(self, job):
+        row_bytes = job["columns"] * mm.OUT_BYTES[job["out_fmt"]]
+        self._add(mm.dma(dir_store=1, axi_addr=AXI_OUTPUTS + COMPUTE_OUTPUT_SPAN * job["index"],
+                         spad_addr=SPAD_C[job["index"] % 2], row_bytes=row_bytes, rows=job["rows"],
+                         axi_stride=row_bytes, spad_stride=job["c_spad_stride"],
+                         **self._head(SEM_PACK_DONE, SEM_FREE_TILE)))
+
+    def _background(self):
+        """A load into a scratchpad slot of its own and a store of operand bytes, neither synchronized."""
+        slot = self.background % 32
+        self.background += 1
+        row_bytes = 16 * self.rng.randint(1, 16)
+        self._add(mm.dma(dir_store=0, axi_addr=16 * self.rng.randint(0x10000, 0x1F000), spad_addr=SPAD_BACKGROUND
+                         + 0x400 * slot, row_bytes=row_bytes, rows=self.rng.randint(1, 1024 // row_bytes),
+                         axi_stride=row_bytes + 16 * self.rng.randint(0, 8), spad_stride=row_bytes, **self._head()))
+        self._add(mm.dma(dir_store=1, axi_addr=AXI_BACKGROUND + 0x1000 * slot + 16 * self.rng.randint(0, 3),
+                         spad_addr=SPAD_OPERANDS + 16 * self.rng.randint(0, 0x2F00), row_bytes=row_bytes, rows=2,
+                         axi_stride=0x800, spad_stride=0x800, **self._head()))
+
+
 async def push_with_room(env, command, pool=None):
     """Pushes one command, checking the refusal against QUEUE.room read just before.
 
@@ -390,9 +509,26 @@ async def push_with_room(env, command, pool=None):
     return reason
 
 
-async def soak(dut, shard):
-    seed, stalls = SHARDS[shard]
-    name = f"soak_{shard}"
+async def tile_program(env):
+    jobs = []
+    while len(jobs) < 4 or sum(5 * job.chunks + 2 for job in jobs) < PROGRAM_COMMANDS:
+        jobs.append(make_job(env.rng, len(jobs)))
+    for job in jobs:
+        env.log.info("%s", job.describe())
+    return TileProgram(env, jobs, irq_rate=0.2)
+
+
+async def compute_program(env):
+    images = []
+    for number, in_fmt in enumerate(INPUT_FORMATS):
+        bits = float_bits(env.np_rng, (SPAD_OPERAND_BYTES // mm.IN_BYTES[in_fmt],), in_fmt)
+        images.append((SPAD_OPERANDS + SPAD_OPERAND_BYTES * number,
+                       streams.to_bytes(bits, mm.IN_BYTES[in_fmt])))
+    await env.preload(images)
+    return ComputeProgram(env, irq_rate=0.2)
+
+
+async def soak(dut, name, seed, stalls, make_program):
     env = MxuEnv(dut, seed, name=name, rows=ROWS, backpressure=0, watchdog_cycles=600_000)
     env.log.info("%s: seed %d, AXI stall probabilities AW W B AR R %s", name, seed, stalls)
     await env.start()
@@ -406,13 +542,8 @@ async def soak(dut, shard):
     int8_scales = ((multipliers & 0xFFFF) | shifts << 16).astype(np.uint32)
     await env.preload([(SPAD_FP8_SCALES, fp8_scales.tobytes()), (SPAD_INT8_SCALES, int8_scales.tobytes())])
 
-    jobs = []
-    while len(jobs) < 4 or sum(5 * job.chunks + 2 for job in jobs) < PROGRAM_COMMANDS:
-        jobs.append(make_job(env.rng, len(jobs)))
-    for job in jobs:
-        env.log.info("%s", job.describe())
-    program = TileProgram(env, jobs, irq_rate=0.2)
-    env.log.info("%s: %d jobs, %d commands", name, len(jobs), len(program.commands))
+    program = await make_program(env)
+    env.log.info("%s: %d commands", name, len(program.commands))
 
     for index, value in SEM_INITIAL.items():
         await env.sem_write(index, value, 15)
@@ -516,25 +647,37 @@ async def soak(dut, shard):
 @cocotb.test()
 async def soak_0(dut):
     """Double-buffered tile program of random GEMMs on all four engines, shard 0."""
-    await soak(dut, 0)
+    await soak(dut, "soak_0", *SHARDS[0], tile_program)
 
 
 @cocotb.test()
 async def soak_1(dut):
     """Double-buffered tile program of random GEMMs on all four engines, shard 1."""
-    await soak(dut, 1)
+    await soak(dut, "soak_1", *SHARDS[1], tile_program)
 
 
 @cocotb.test()
 async def soak_2(dut):
     """Double-buffered tile program of random GEMMs on all four engines, shard 2."""
-    await soak(dut, 2)
+    await soak(dut, "soak_2", *SHARDS[2], tile_program)
 
 
 @cocotb.test()
 async def soak_3(dut):
     """Double-buffered tile program of random GEMMs on all four engines, shard 3."""
-    await soak(dut, 3)
+    await soak(dut, "soak_3", *SHARDS[3], tile_program)
+
+
+@cocotb.test()
+async def compute_0(dut):
+    """Math-bound program from preloaded operands, with formats changing between math commands, shard 0."""
+    await soak(dut, "compute_0", *COMPUTE_SHARDS[0], compute_program)
+
+
+@cocotb.test()
+async def compute_1(dut):
+    """Math-bound program from preloaded operands, with formats changing between math commands, shard 1."""
+    await soak(dut, "compute_1", *COMPUTE_SHARDS[1], compute_program)
 
 
 # register rules
@@ -768,6 +911,14 @@ def test_soak_2():
 
 def test_soak_3():
     run_top_level("test_soak", "soak_3", SHARDS[3][0], ROWS)
+
+
+def test_compute_0():
+    run_top_level("test_soak", "compute_0", COMPUTE_SHARDS[0][0], ROWS)
+
+
+def test_compute_1():
+    run_top_level("test_soak", "compute_1", COMPUTE_SHARDS[1][0], ROWS)
 
 
 def test_register_rules():
