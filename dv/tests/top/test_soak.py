@@ -51,6 +51,7 @@ AXI_OUTPUT_SPAN = 0x8000
 
 # semaphores of the tile program
 SEM_FREE_A, SEM_FULL_A, SEM_FREE_B, SEM_FULL_B, SEM_MATH_DONE, SEM_PACK_DONE, SEM_FREE_TILE = range(7)
+SEM_HOST = 7
 SEM_INITIAL = {SEM_FREE_A: 2, SEM_FREE_B: 2, SEM_FREE_TILE: 2}
 
 REGISTER_SEED = 7505
@@ -349,6 +350,29 @@ class TagOrder:
             self.seen[engine] = max(self.seen[engine], index)
 
 
+class HostGate:
+    """Host posts of SEM_HOST, one for each command of the program that waits on it."""
+
+    def __init__(self, env, count):
+        self.env = env
+        self.count = count
+        self.posted = 0
+
+    async def post(self, probability):
+        env = self.env
+        if self.posted >= self.count or env.rng.random() >= probability:
+            return
+        value = (await env.read(reg("SEM", SEM_HOST))) & 0xF
+        if value == 15:
+            return
+        # only engine waits act on this semaphore, so a value below max can only fall before the post
+        if await env.write_checked(reg("SEM_POST"), SEM_HOST):
+            env.fail(f"host post of SEM[{SEM_HOST}] refused after it read value {value} of 15")
+            return
+        env.model.sem_post(SEM_HOST)
+        self.posted += 1
+
+
 async def pause_run(env, dut):
     """Clears run until the DMA is quiet, then checks that no list starts a command before run is set again."""
     await env.write_ok(reg("CTRL"), 0)
@@ -380,6 +404,7 @@ class ComputeProgram(TileProgram):
         self.commands = []
         self.last_tag = [None] * 5
         self.background = 0
+        self.gated = 0
         jobs = []
         while sum(len(job["maths"]) * 3 + 4 for job in jobs) < PROGRAM_COMMANDS:
             jobs.append(self._job(len(jobs)))
@@ -467,10 +492,14 @@ class ComputeProgram(TileProgram):
         """A load into a scratchpad slot of its own and a store of operand bytes, neither synchronized."""
         slot = self.background % 32
         self.background += 1
+        # the first loads wait for host posts, as many as the semaphore can hold
+        gate = SEM_HOST if self.gated < 15 else None
+        self.gated += gate is not None
         row_bytes = 16 * self.rng.randint(1, 16)
         self._add(mm.dma(dir_store=0, axi_addr=16 * self.rng.randint(0x10000, 0x1F000), spad_addr=SPAD_BACKGROUND
                          + 0x400 * slot, row_bytes=row_bytes, rows=self.rng.randint(1, 1024 // row_bytes),
-                         axi_stride=row_bytes + 16 * self.rng.randint(0, 8), spad_stride=row_bytes, **self._head()))
+                         axi_stride=row_bytes + 16 * self.rng.randint(0, 8), spad_stride=row_bytes,
+                         **self._head(gate)))
         self._add(mm.dma(dir_store=1, axi_addr=AXI_BACKGROUND + 0x1000 * slot + 16 * self.rng.randint(0, 3),
                          spad_addr=SPAD_OPERANDS + 16 * self.rng.randint(0, 0x2F00), row_bytes=row_bytes, rows=2,
                          axi_stride=0x800, spad_stride=0x800, **self._head()))
@@ -581,21 +610,27 @@ async def soak(dut, name, seed, stalls, make_program):
     # run, and push the rest as room appears, with run cleared now and then
     assert len(program.commands) < 255
     order = TagOrder(env, program.commands)
+    gate = HostGate(env, getattr(program, "gated", 0))
     pauses_made = 0
     await env.write_ok(reg("CTRL"), CTRL_RUN)
     for number, command in enumerate(pending):
         while await push_with_room(env, command) != mm.REFUSE_NONE:
             await ClockCycles(dut.clk, int(env.rng.choice((1, 8, 40))))
             await order.sample()
+            await gate.post(0.3)
         if number % 16 == 5:
             await pause_run(env, dut)
             pauses_made += 1
         if env.rng.random() < 0.3:
             await order.sample()
+        await gate.post(0.1)
     start = env.cycle
     while not (await env.read(reg("STATUS"))) & env_module.STATUS_IDLE and env.cycle - start < 500_000:
         await order.sample()
+        await gate.post(0.5)
         await ClockCycles(dut.clk, env.rng.randint(1, 60))
+    if gate.posted != gate.count:
+        env.fail(f"the program went idle after {gate.posted} of its {gate.count} host posts")
     await env.wait_idle(limit=500_000)
     await order.sample()
     env.log.info("%s: LAST_TAG sampled %d times, run cleared %d times", name, order.samples, pauses_made)
