@@ -438,9 +438,9 @@ class ComputeProgram(TileProgram):
     def _job(self, index):
         rng = self.rng
         op = mm.MATMUL if rng.random() < 0.7 else rng.choice((mm.ELWMUL, mm.ELWADD, mm.ELWSUB))
-        few = rng.random() < 0.5
-        m_blocks = rng.randint(1, 2) if few else rng.randint(1, 8)
-        n_tiles = 1 if op != mm.MATMUL else (rng.randint(1, 2) if few else rng.randint(1, 4))
+        small = rng.random() < 0.5
+        m_blocks = rng.randint(1, 2) if small else rng.randint(1, 8)
+        n_tiles = 1 if op != mm.MATMUL else (rng.randint(1, 2) if small else rng.randint(1, 4))
         a_tiles = 4 if op != mm.MATMUL else n_tiles
         a_first = 0 if op != mm.MATMUL else rng.randint(0, 4 - n_tiles)
         b_first = rng.randint(0, 8 - m_blocks)
@@ -681,25 +681,25 @@ async def soak(dut, name, seed, stalls, make_program):
 
 @cocotb.test()
 async def soak_0(dut):
-    """Double-buffered tile program of random GEMMs on all four engines, shard 0."""
+    """Double-buffered tile program of random jobs on all four engines, shard 0."""
     await soak(dut, "soak_0", *SHARDS[0], tile_program)
 
 
 @cocotb.test()
 async def soak_1(dut):
-    """Double-buffered tile program of random GEMMs on all four engines, shard 1."""
+    """Double-buffered tile program of random jobs on all four engines, shard 1."""
     await soak(dut, "soak_1", *SHARDS[1], tile_program)
 
 
 @cocotb.test()
 async def soak_2(dut):
-    """Double-buffered tile program of random GEMMs on all four engines, shard 2."""
+    """Double-buffered tile program of random jobs on all four engines, shard 2."""
     await soak(dut, "soak_2", *SHARDS[2], tile_program)
 
 
 @cocotb.test()
 async def soak_3(dut):
-    """Double-buffered tile program of random GEMMs on all four engines, shard 3."""
+    """Double-buffered tile program of random jobs on all four engines, shard 3."""
     await soak(dut, "soak_3", *SHARDS[3], tile_program)
 
 
