@@ -770,6 +770,43 @@ async def register_rules(dut):
     env.log.info("register_rules: seed %d", seed)
     await env.start(run=False)
 
+    # a write answered with PSLVERR for its strobes has no side effect, and a refused read returns 0
+    await env.push(mm.encode(0, tag=0x11), retry=False)
+    await env.write_ok(reg("IRQ_ENABLE"), 0x40)
+    for word, value in enumerate(legal_command(mm.ENG_DMA, 0x12).words):
+        await env.write_ok(reg("CMD", word), value)
+    await env.sem_write(3, 4, 9)
+    for name, value, strb in (("DOORBELL", 0, 0x1), ("DOORBELL", 0, 0x0), ("SEM_POST", 3, 0x3),
+                              ("STICKY", 0x1FF, 0x1), ("IRQ_STATUS", 0x1FF, 0x7), ("PERF_CLEAR", 0, 0xE),
+                              ("DMA_ERR_POP", 3, 0x1)):
+        cycles = await env.read(reg("PERF", env_module.PERF_CYCLES))
+        if not await env.write_checked(reg(name), value, strb=strb):
+            env.fail(f"write to {name} with PSTRB {strb:#x} did not answer PSLVERR")
+        label = f"{name} written with PSTRB {strb:#x}"
+        await expect_register(env, "POOL", 64, label)
+        await expect_register(env, "QUEUE", 48 << 16, label)
+        await expect_register(env, "PUSH_STATUS", mm.REFUSE_OPCODE, label)
+        await expect_register(env, "SEM", 0x904, label, index=3)
+        await expect_register(env, "STICKY", env_module.STICKY_ILLEGAL, label)
+        await expect_register(env, "IRQ_STATUS", 0x40, label)
+        if await env.read(reg("PERF", env_module.PERF_CYCLES)) <= cycles:
+            env.fail(f"{label}: PERF[0] cleared")
+    if not int(dut.irq.value):
+        env.fail("irq low with IRQ_STATUS.illegal and its enable set")
+    await env.write_ok(reg("IRQ_ENABLE"), 0)
+    for offset in (0x001, 0x002, 0x003, 0x00D, 0x081, 0x102, 0x203):
+        value, error = await env.read_checked(offset)
+        if not error or value:
+            env.fail(f"read of unaligned offset {offset:#05x}: {value:#x}, PSLVERR {error}")
+    for name in ("DOORBELL", "SEM_POST", "DMA_ERR_POP", "PERF_CLEAR"):
+        value, error = await env.read_checked(reg(name))
+        if error or value:
+            env.fail(f"read of write-only {name} after writes: {value:#x}, PSLVERR {error}")
+    await env.sem_write(3, 0, 15)
+    await env.write_ok(reg("STICKY"), 0x1FF)
+    await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
+    env.sticky_host = 0
+
     # an illegal command to a full list or a full pool is refused as illegal, not for room
     pool = PoolModel()
     tag = 0
