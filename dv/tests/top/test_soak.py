@@ -374,12 +374,20 @@ class HostGate:
 
 
 async def pause_run(env, dut):
-    """Clears run until the DMA is quiet, then checks that no list starts a command before run is set again."""
+    """Clears run until the DMA is quiet, then checks that no list starts a command before run is set again.
+
+    A DMA command whose post finds its semaphore at max stays in progress until a consumer waits, which
+    cannot start while run is clear, so quiet is required only when the DMA's semaphores have room for
+    every post the program can make ahead of its consumers (two, the buffer depth).
+    """
+    posted = (SEM_FULL_A, SEM_FULL_B, SEM_FREE_TILE)
+    required = all(env.model.sem_max[index] > 2 for index in posted)
     await env.write_ok(reg("CTRL"), 0)
     start = env.cycle
     while not (await env.read(reg("STATUS"))) & env_module.STATUS_QUIET:
-        if env.cycle - start > 50_000:
-            env.fail("STATUS.quiet not reached 50000 cycles after run was cleared")
+        if env.cycle - start > (50_000 if required else 2_000):
+            if required:
+                env.fail("STATUS.quiet not reached 50000 cycles after run was cleared")
             break
         await ClockCycles(dut.clk, 8)
     before = [(await env.read(reg("QUEUE", engine))) & 0x7F for engine in range(5)]
@@ -574,8 +582,12 @@ async def soak(dut, name, seed, stalls, make_program):
     program = await make_program(env)
     env.log.info("%s: %d commands", name, len(program.commands))
 
-    for index, value in SEM_INITIAL.items():
-        await env.sem_write(index, value, 15)
+    # low maxima make completions wait for their posts, which are retried until granted
+    maxima = [env.rng.choice((1, 2, 15)) for _ in range(7)] + [15]
+    for index in range(8):
+        value = SEM_INITIAL.get(index, 0)
+        await env.sem_write(index, value, max(value, maxima[index]))
+    env.log.info("%s: semaphore maxima %s", name, [env.model.sem_max[index] for index in range(8)])
     await env.write_ok(reg("IRQ_ENABLE"), 0x1F)
     await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
     env.model.status.irq_done = [False] * 5
