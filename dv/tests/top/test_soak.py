@@ -381,7 +381,7 @@ async def pause_run(env, dut):
     every post the program can make ahead of its consumers (two, the buffer depth).
     """
     posted = (SEM_FULL_A, SEM_FULL_B, SEM_FREE_TILE)
-    required = all(env.model.sem_max[index] > 2 for index in posted)
+    required = all(env.model.sem_max[index] >= 2 for index in posted)
     await env.write_ok(reg("CTRL"), 0)
     start = env.cycle
     while not (await env.read(reg("STATUS"))) & env_module.STATUS_QUIET:
