@@ -35,5 +35,3 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2, with the lanes and combiners as black boxes, was stopped by the out-of-memory killer after 57 minutes at 3.8 GB on the shared machine. The Verilator run of ``syn/gls/test_gls_top.py`` on the netlist has not been tried.
    * - Gate-level reset check of five units only
      - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_dma`` and ``mxu_cmd_r2``. The other builds had not been run when this list was written.
-   * - PERF[11] counts AXI beats
-     - PERF[11] adds 32 bytes for every AXI beat of a DMA command, so a row that starts or ends in the middle of a beat is counted 16 bytes high for each half-used beat (a load or store of one 16-byte row counts 32). The Interface chapter defines the figure as rows x row_bytes per complete command. test_perf_dma_bytes of dv/tests/top/test_soak.py checks it for loads and stores of 13 shapes and is marked as an expected failure. Rows made of whole 32-byte aligned beats are counted correctly.

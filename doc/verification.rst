@@ -35,7 +35,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - DMA round trips of random 2-D shapes and strides with random stalls on every AXI channel, the burst split of every request (INCR, 32-byte beats, at most 16 beats, 4 KiB splits, WSTRB and WLAST) checked by a monitor at the ports, exactly 16 bursts outstanding per direction with responses held, loads and stores in flight together, errors on concurrent loads and stores up to a log overflow, and pack outcomes at the format edges (NaN, infinity, FP16 exponent 31, a BF16 slot with a nonzero low half) against ml-dtypes.
    * - dv/tests/top/test_soak.py
      - mxu_top in mxu_tb_top
-     - A double-buffered tile program of random MATMUL and element-wise jobs on all four engines at once, in four shards with their own seeds and stall rates per AXI channel. DMA loads K chunks of A and B into one of two scratchpad buffers while the unpackers read the other, math accumulates the chunks in alternating accumulator halves, and pack and a DMA store drain each job while the next one computes. Every dependency is carried by a semaphore. Formats, passes, accumulator formats (changed between the chunks of some jobs), output formats, transposition, slots, row groups, strides and shapes are random. The lists are first filled with run clear up to the first refused push, which the pool rule must predict together with every QUEUE and POOL reading. Every later push must be accepted whenever QUEUE.room read at least 1 just before it. Semaphore maxima are random (1, 2 or 15), so completions also wait for their posts. Run is also cleared every sixteen pushes, and the list counts must then stay still. STATUS.quiet must follow unless a DMA post may find its semaphore at max, which a consumer could only relieve after run is set again. LAST_TAG of every list is sampled throughout and must move forwards in list order. Results, STICKY and the overflow and flush counts are compared with the model, and STATUS, every SEM, LAST_TAG, IRQ_STATUS, irq, PERF[0], PERF[2] and the order of the busy counters are checked after the program. test_compute_0 and test_compute_1 run the same checks on a program that unpacks straight from preloaded operand images, so that math issues back to back. Each job has one to four math commands into the same blocks, each with its own operand format, accumulator format and pass count, and DMA loads and stores run beside them on scratchpad areas of their own. The first fifteen loads each wait on a semaphore that the host posts at random times. test_register_rules checks writes refused for their strobes (DOORBELL, SEM_POST, STICKY, IRQ_STATUS, PERF_CLEAR and DMA_ERR_POP), which must have no effect, and unaligned reads, which must return 0. It pushes illegal commands to full lists and to a full pool, and 400 fuzzed commands whose reasons must match the model's checks, with the capture rule of ILLEGAL, PUSH_STATUS and the illegal interrupt checked after each. It also raises the numeric interrupt again while its STICKY bit is set, and checks PERF_CLEAR. test_perf_dma_bytes checks PERF[11] after loads and stores with half-used beats and 4 KiB splits.
+     - A double-buffered tile program of random MATMUL and element-wise jobs on all four engines at once, in four shards with their own seeds and stall rates per AXI channel. DMA loads K chunks of A and B into one of two scratchpad buffers while the unpackers read the other, math accumulates the chunks in alternating accumulator halves, and pack and a DMA store drain each job while the next one computes. Every dependency is carried by a semaphore. Formats, passes, accumulator formats (changed between the chunks of some jobs), output formats, transposition, slots, row groups, strides and shapes are random. The lists are first filled with run clear up to the first refused push, which the pool rule must predict together with every QUEUE and POOL reading. Every later push must be accepted whenever QUEUE.room read at least 1 just before it. Semaphore maxima are random (1, 2 or 15), so completions also wait for their posts. Run is also cleared every sixteen pushes, and the list counts must then stay still. STATUS.quiet must follow unless a DMA post may find its semaphore at max, which a consumer could only relieve after run is set again. LAST_TAG of every list is sampled throughout and must move forwards in list order. Results, STICKY and the overflow and flush counts are compared with the model, and STATUS, every SEM, LAST_TAG, IRQ_STATUS, irq, PERF[0], PERF[2], PERF[11] and the order of the busy counters are checked after the program. test_compute_0 and test_compute_1 run the same checks on a program that unpacks straight from preloaded operand images, so that math issues back to back. Each job has one to four math commands into the same blocks, each with its own operand format, accumulator format and pass count, and DMA loads and stores run beside them on scratchpad areas of their own. The first fifteen loads each wait on a semaphore that the host posts at random times. test_register_rules checks writes refused for their strobes (DOORBELL, SEM_POST, STICKY, IRQ_STATUS, PERF_CLEAR and DMA_ERR_POP), which must have no effect, and unaligned reads, which must return 0. It pushes illegal commands to full lists and to a full pool, and 400 fuzzed commands whose reasons must match the model's checks, with the capture rule of ILLEGAL, PUSH_STATUS and the illegal interrupt checked after each. It also raises the numeric interrupt again while its STICKY bit is set, and checks PERF_CLEAR. test_perf_dma_bytes checks PERF[11] after loads and stores with half-used beats and 4 KiB splits.
    * - dv/tests/top/test_corners.py
      - mxu_top in mxu_tb_top
      - Numeric corners through the whole engine, every accumulator slot compared bit for bit with the model: ties in lane, combiner and Dst alignment, BF16 sums one ulp off the correctly rounded sum (ELWADD and MATMUL), lane exponents at 0 and wrapped past 512, FP16 results at exponent 31 and clamped, read back at distances 1 to 4 and from the RAM, changes of pass count and of slot format between two accumulations at distances 1 to 5, an infinity, a flush and an INT32 saturation read at distance 1, pack reads held while math rewrites the same block, one instruction per cycle into one block with no hazard stall, and a random stream of small commands that takes every Dst distance from 0 to 4. Each stream is replayed datum by datum with mxu_arith_scalar, which must agree with the model and must show that the stream reaches its corners, and the probes of mxu_tb_top must show the intended Dst distances.

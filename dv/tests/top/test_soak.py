@@ -4,7 +4,6 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import ClockCycles
 
 HERE = Path(__file__).resolve().parent
@@ -676,8 +675,8 @@ async def soak(dut, name, seed, stalls, make_program):
     moved = env.model.status.dma_bytes - bytes_before
     if perf[env_module.PERF_ISSUED] != issued:
         env.fail(f"PERF[2] {perf[env_module.PERF_ISSUED]} instructions, expected {issued}")
-    # PERF[11] is checked by perf_dma_bytes, which is a known failure
-    env.log.info("%s: PERF[11] %d bytes, rows x row_bytes %d", name, perf[env_module.PERF_DMA_BYTES], moved)
+    if perf[env_module.PERF_DMA_BYTES] != moved:
+        env.fail(f"PERF[11] {perf[env_module.PERF_DMA_BYTES]} bytes, expected {moved}")
     cycles_now = env.cycle - cleared_at
     if not elapsed <= perf[env_module.PERF_CYCLES] <= cycles_now:
         env.fail(f"PERF[0] {perf[0]} cycles, expected between {elapsed} and {cycles_now}")
@@ -942,7 +941,7 @@ async def register_rules(dut):
                           axi_stride=row_bytes + 16, spad_stride=row_bytes, tag=0x50))
     await env.wait_idle()
     perf = await env.perf()
-    if not 0 < perf[6] < perf[0] or not perf[env_module.PERF_DMA_BYTES]:
+    if not 0 < perf[6] < perf[0] or perf[env_module.PERF_DMA_BYTES] != rows * row_bytes:
         env.fail(f"PERF {perf} after one load of {rows} x {row_bytes} bytes")
     if any(perf[n] for n in (1, 2, 3, 4, 5, 7, 8, 9, 10)):
         env.fail(f"PERF {perf}: counters of engines that did not run")
@@ -1009,6 +1008,5 @@ def test_register_rules():
     run_top_level("test_soak", "register_rules", REGISTER_SEED, ROWS)
 
 
-@pytest.mark.xfail(strict=True, reason="PERF[11] counts AXI beat bytes, see doc/known_issues.rst")
 def test_perf_dma_bytes():
     run_top_level("test_soak", "perf_dma_bytes", PERF_SEED, ROWS)
