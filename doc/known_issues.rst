@@ -26,10 +26,10 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Whole-engine timing of the control path
      - In the linked engine timing, every path through mxu_cmd, mxu_csr, mxu_dma and mxu_spad meets the 350 ps margin. The worst control paths are inside the command pool (475 ps) and the engine handshake from the DMA through eng_cmd_ready, the start rule and the refill arbiter to the free list head (487 ps, 41 levels). The paths of mxu_unpack through the scratchpad grants meet the margin too (859 ps or more). The handshake and grant paths of mxu_pack are not timed, because its netlist was missing from the run.
    * - Unit layouts not finished
-     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` were in detailed routing, ``mxu_lane`` and ``mxu_combine`` were queued, and ``mxu_pack_r2``, ``mxu_acc_r2``, ``mxu_srcrf_r2`` and ``mxu_spad_d256`` were not started. ``mxu_unpack_r2`` synthesizes to 196,830 cells at ROWS = 2 and has no parameter that reduces it, so it was not laid out. The shared machine ran at a load of 30 to 80 on eight cores with little or no free memory, so each layout stage took several times its usual run time. The figures are in the Physical design chapter.
-   * - Operand file laid out at full A size
-     - ``mxu_srcrf`` has the parameter ``A_TILE_COUNT`` (A tiles per bank), but the build ``mxu_srcrf_r2`` does not set it yet and keeps all 2,048 A operands. Even at one tile the unit stays far past 40,000 cells. Synthesized with ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'`` it has 150,897 cells, of which 60,063 are outside the banks, mostly the read register of a full 16 x 16 tile with its multiplexers. Every stored bit costs a flop and its hold multiplexer, since the kit has no enable flop and no clock gate is used.
+     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` were in detailed routing, ``mxu_lane`` and ``mxu_combine`` were queued, and ``mxu_pack_r2``, ``mxu_acc_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` were not started. ``mxu_unpack_r2`` synthesizes to 196,830 cells at ROWS = 2 and has no parameter that reduces it, so it was not laid out. The shared machine ran at a load of 30 to 80 on eight cores with little or no free memory, so each layout stage took several times its usual run time. The figures are in the Physical design chapter.
+   * - Operand file layout past 40,000 cells
+     - The layout build ``mxu_srcrf_r2_a1`` keeps one A tile per bank (``A_TILE_COUNT`` = 1), but the unit stays far past 40,000 cells and its layout has not been run. Synthesized with ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'`` it has 150,897 cells, of which 60,063 are outside the banks, mostly the read register of a full 16 x 16 tile with its multiplexers. Every stored bit costs a flop and its hold multiplexer, since the kit has no enable flop and no clock gate is used.
    * - Gate-level GEMM not run
-     - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was killed for memory three times on the shared machine, at 2.3 to 3.8 GB. The target now synthesizes ``mxu_top`` in parts (the top and the math array with black boxes, the scratchpad at full depth, the other units from their layout builds) and links the netlists in Verilator. The largest part synthesized so far, the unpacker at 196,830 cells, peaked at 1.46 GB, and the scratchpad at 874 MB. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and ``mxu_srcrf_r2`` were still missing, and the test has not run on a netlist.
+     - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was killed for memory three times on the shared machine, at 2.3 to 3.8 GB. The target now synthesizes ``mxu_top`` in parts (the top and the math array with black boxes, the scratchpad and the operand file at full size, the other units from their layout builds) and links the netlists in Verilator. The largest part synthesized so far, the unpacker at 196,830 cells, peaked at 1.46 GB, and the scratchpad at 874 MB. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and the operand file part were still missing, and the test has not run on a netlist.
    * - Gate-level reset check not run for every build
-     - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2`` and ``mxu_spad_d256`` had not been synthesized.
+     - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized.

@@ -411,9 +411,9 @@ Unit layouts
    * - ``mxu_combine``
      - ``mxu_combine``
      - none
-   * - ``mxu_srcrf_r2``
+   * - ``mxu_srcrf_r2_a1``
      - ``mxu_srcrf``
-     - ROWS = 2. The A tiles do not depend on ROWS, so the unit keeps all 2,048 A operands (four 16 x 16 tiles in each of two banks). The parameter ``A_TILE_COUNT`` (1 to 4, 4 in ``mxu_top``) keeps fewer tiles per bank with the same write decode and read multiplexers, and the build does not use it yet.
+     - ROWS = 2, A_TILE_COUNT = 1. The A tiles do not depend on ROWS, so at ROWS = 2 alone the unit keeps all 2,048 A operands (four 16 x 16 tiles in each of two banks). One tile per bank keeps the write decode, the ownership handshake and the read multiplexers. The build still has about 150,900 cells after synthesis, because every stored bit is a flop with its hold multiplexer and the read register holds a whole tile. The gate-level engine (``make gls-top``) synthesizes the operand file at ROWS = 2 with all four tiles as a part of its own.
    * - ``mxu_spad_d256``
      - ``mxu_spad``
      - ROWS_PER_BANK = 256. All 32 banks, the arbiters and the crossbar are kept, with one ``fakeram_256x128`` per bank instead of four.
@@ -496,7 +496,7 @@ The later builds ran two at a time on a machine shared with syntheses and simula
    * - ``mxu_pack_r2``, ``mxu_acc_r2``
      - not run
      - Not started. An earlier synthesis of ``mxu_acc_r2`` had 12,267 cells and 32 macros.
-   * - ``mxu_srcrf_r2``, ``mxu_spad_d256``
+   * - ``mxu_srcrf_r2_a1``, ``mxu_spad_d256``
      - not run
      - Not started. The A tile count parameter that a smaller ``mxu_srcrf`` build needs is not yet in the RTL.
 
@@ -547,6 +547,6 @@ Gate-level results
    * - Check
      - Result
    * - ``make gls-<build>``
-     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``: every listed output was unknown before reset and known on all 32 sampled edges after it. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2`` and ``mxu_spad_d256`` had not been synthesized. The first run of ``mxu_combine`` failed on its overflow and flush flags, which are data qualified by ``valid_o`` and are no longer checked.
+     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``: every listed output was unknown before reset and known on all 32 sampled edges after it. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized. The first run of ``mxu_combine`` failed on its overflow and flush flags, which are data qualified by ``valid_o`` and are no longer checked.
    * - ``make gls-top``
-     - Not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was stopped by the kernel's out-of-memory killer three times, once after 57 minutes in technology mapping at 3.8 GB and twice after 16 to 20 minutes at 2.3 and 2.5 GB, each time while the machine had no free memory. The target now synthesizes the design in parts. The top and math array parts synthesize (``mxu_top`` with its units as black boxes, ``mxu_math_array`` at ROWS = 2 with its lanes and combiners as black boxes). The scratchpad part synthesized to 381,761 cells in 56 minutes at a peak of 874 MB, and the math array part to 11,875 cells. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and ``mxu_srcrf_r2`` had not been synthesized, so the linked engine was not built in Verilator. The GEMM test has not run on a netlist.
+     - Not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was stopped by the kernel's out-of-memory killer three times, once after 57 minutes in technology mapping at 3.8 GB and twice after 16 to 20 minutes at 2.3 and 2.5 GB, each time while the machine had no free memory. The target now synthesizes the design in parts. The top and math array parts synthesize (``mxu_top`` with its units as black boxes, ``mxu_math_array`` at ROWS = 2 with its lanes and combiners as black boxes). The scratchpad part synthesized to 381,761 cells in 56 minutes at a peak of 874 MB, and the math array part to 11,875 cells. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and the operand file part had not been synthesized, so the linked engine was not built in Verilator. The GEMM test has not run on a netlist.
