@@ -183,9 +183,101 @@ The figures come from ``make synth-unit`` (cmd at ROWS = 8, seq, acc, spad, srcr
 Engine timing
 ~~~~~~~~~~~~~
 
-The engine figures come from ``make synth-timing MXU_PARTIAL=1`` with ``SYN_NETLISTS`` naming the netlists that existed, because the syntheses of ``mxu_pack`` and ``mxu_srcrf`` had not finished. Those two units are black boxes in this run, so the paths into, out of and inside them are not in the figures. Linked are ``mxu_csr``, ``mxu_cmd``, ``mxu_dma``, ``mxu_seq``, ``mxu_spad``, ``mxu_unpack``, ``mxu_acc``, ``mxu_math_array`` with its 256 lanes and 128 combiners as timing models, and ``mxu_top``. This is 4,175,534 cells, with each model counted at the cells of its netlist. The timing took 5 minutes and about 4 GB.
+``make synth`` was run to its end on the RTL of this release: every unit synthesized (``mxu_cmd`` and ``mxu_spad`` in a run earlier the same day, on RTL that has not changed since), the unpack and pack conversions once each and linked as netlists, the lanes and combiners linked as timing models. The linked engine has 5,247,079 cells (each model counted at the cells of its netlist). Every register-to-register path of the engine meets the clock with the 350 ps margin kept for wires, except 13 endpoints inside each combiner, the accumulate loop of stage A, which are 4.4 ps under it.
 
-.. list-table:: Engine timing after synthesis, WC setup, lanes and combiners as timing models, without mxu_pack and mxu_srcrf
+.. list-table:: Engine timing after synthesis (``make synth``), WC setup, lanes and combiners as timing models
+   :header-rows: 1
+   :widths: 30 14 16 40
+
+   * - Path group
+     - WNS
+     - TNS
+     - Endpoints failing, under margin, timed
+   * - Register to register
+     - 369 ps
+     - 0
+     - 0, 0, 299,736
+   * - Input to register
+     - 858 ps
+     - 0
+     - 0, 0, 3,224
+   * - Register to output
+     - 1,502 ps
+     - 0
+     - 0, 0, 425
+   * - Inside one lane, register to register
+     - 983 ps
+     - 0
+     - 0, 0, 608
+   * - Inside one combiner, register to register
+     - 346 ps
+     - 0
+     - 0, 13, 323
+
+The worst path between registers of the engine outside the combiners runs from the Dst select registers of the math array into the combiners' ``dst_i`` and on to their accumulate registers (369 ps, 3 levels outside the combiner model). Inside the combiner, stage A from its accumulate register back to it has 346 ps of slack, 44 levels, which is 2,104 ps of logic. Hold at BC is -2.5 ps (TNS -43,267 ps) on an address pin of a scratchpad macro, before clock tree synthesis and hold repair, and 38 ps inside a lane and 21 ps inside a combiner.
+
+The report also gives the worst setup path for each pair of units, by the unit of its start and end point.
+
+.. list-table:: Worst setup slack at WC between units in the engine timing (``make synth``)
+   :header-rows: 1
+   :widths: 50 16 10 24
+
+   * - Start unit to end unit
+     - Slack
+     - Levels
+     - Path
+   * - ``mxu_math_array`` to ``mxu_math_array``
+     - 369 ps
+     - 3
+     - Dst select registers into the combiners' ``dst_i``
+   * - ``mxu_pack`` to ``mxu_pack``
+     - 466 ps
+     - 13
+     - write queue tail flag through the pipeline hold to the first conversion register
+   * - ``mxu_cmd`` to ``mxu_cmd``
+     - 475 ps
+     - 36
+     - held count to free count in the command pool
+   * - ``mxu_dma`` to ``mxu_cmd``
+     - 483 ps
+     - 41
+     - DMA command tracker through ``eng_cmd_ready``, the start rule and the refill arbiter to the free list head
+   * - ``mxu_unpack`` to ``mxu_unpack``
+     - 786 ps
+     - 28
+     - beat buffer read pointer through the conversion to the operand row register
+   * - ``mxu_math_array`` to ``mxu_csr``
+     - 845 ps
+     - 30
+     - combiner flags to the status of ``mxu_csr``
+   * - top-level inputs to ``mxu_csr``
+     - 858 ps
+     - 18
+     - APB address to the DMA error log
+   * - ``mxu_unpack`` to ``mxu_pack``
+     - 1,001 ps
+     - 30
+     - unpacker scratchpad requests to the packer's through the bank arbitration
+   * - ``mxu_srcrf`` to ``mxu_math_array``
+     - 1,196 ps
+     - 1
+     - operand read registers into the lanes
+   * - ``mxu_seq`` to ``mxu_math_array``
+     - 1,531 ps
+     - 17
+     - issue port to the per-row lane control copies
+   * - ``mxu_math_array`` to ``mxu_acc``
+     - 1,821 ps
+     - 10
+     - accumulator requests to the per-row request registers of ``mxu_acc``
+   * - ``mxu_math_array`` to ``mxu_seq``
+     - 2,163 ps
+     - 3
+     - write request to the hazard counters' register in ``mxu_seq``
+
+Three groups of paths missed the clock in the earlier run below, each the fanout of one register of the math array on one unbuffered net: the accumulator write request into the macro enables of ``mxu_acc`` (-2,528 ps) and into the hazard counters of ``mxu_seq`` (-747 ps), and the phase register into all 256 lanes (-500 ps). The accumulator requests are now registered in ``mxu_acc``, one copy per RAM row, and in ``mxu_seq``, the Dst selects have a copy per slot, and the lane and combiner controls a copy per row. No control unit needed a change.
+
+.. list-table:: The first complete link, before those changes (``make synth-timing MXU_PARTIAL=1``, without mxu_pack and mxu_srcrf, 4,175,534 cells)
    :header-rows: 1
    :widths: 30 14 16 40
 
@@ -205,92 +297,6 @@ The engine figures come from ``make synth-timing MXU_PARTIAL=1`` with ``SYN_NETL
      - 1,508 ps
      - 0
      - 0, 0, 425
-   * - Inside one lane, register to register
-     - 983 ps
-     - 0
-     - 0, 0, 608
-   * - Inside one combiner, register to register
-     - 340 ps
-     - 0
-     - 0, 30, 323
-
-Every endpoint under margin is reached from the math array. Three groups remain.
-
-.. list-table:: Paths under margin in the engine timing
-   :header-rows: 1
-   :widths: 26 12 12 50
-
-   * - Start unit to end unit
-     - WNS
-     - Endpoints under margin
-     - Path
-   * - ``mxu_math_array`` to ``mxu_acc``
-     - -2,528 ps
-     - 1,410
-     - The write register ``acc_wr_o`` drives 133 loads through one buffer (2,085 ps), and after 3 levels in ``mxu_acc`` one gate drives the enables of 64 macros (2,041 ps). 5 levels.
-   * - ``mxu_math_array`` to ``mxu_seq``
-     - -747 ps
-     - 320
-     - The same 133-load net into the hazard counters of ``mxu_seq``, 10 levels.
-   * - ``mxu_math_array`` to ``mxu_math_array``
-     - -500 ps
-     - 6,436
-     - The phase register ``stage_q[8]`` drives ``phase_i`` of all 256 lanes on one unbuffered net of 257 loads (1,861 ps), against the 1,088 ps of setup that the lane model asks for at that port. No level outside the model.
-
-All three are fanout of one register on an unbuffered net, which synthesis leaves to placement, with little logic. Hold at BC is -2.5 ps (TNS -43,262 ps), on an address pin of a scratchpad macro, and 38 ps inside a lane and 21 ps inside a combiner.
-
-The report also gives the worst setup path for each pair of units, by the unit of its start and end point. The paths that start or end in the control units all meet the margin.
-
-.. list-table:: Worst setup slack at WC of the paths through the control units in the engine timing
-   :header-rows: 1
-   :widths: 50 16 10 24
-
-   * - Start unit to end unit
-     - Slack
-     - Levels
-     - Path
-   * - ``mxu_cmd`` to ``mxu_cmd``
-     - 475 ps
-     - 36
-     - held count to free count in the command pool
-   * - ``mxu_dma`` to ``mxu_cmd``
-     - 487 ps
-     - 41
-     - DMA command tracker through ``eng_cmd_ready``, the start rule and the refill arbiter to the free list head
-   * - ``mxu_math_array`` to ``mxu_csr``
-     - 725 ps
-     - 36
-     - combiner flush flag to the flush status of ``mxu_csr``
-   * - top-level inputs to ``mxu_csr``
-     - 816 ps
-     - 19
-     - APB address to the DMA error log
-   * - ``mxu_unpack`` to ``mxu_unpack``
-     - 859 ps
-     - 30
-     - from and to the unpackers, which covers their requests through the scratchpad grants
-   * - ``mxu_unpack`` to ``mxu_spad``
-     - 1,243 ps
-     - 25
-     - request to a bank register
-   * - ``mxu_dma`` to ``mxu_dma``
-     - 1,304 ps
-     - 25
-     - from and to the DMA, which covers its requests through the scratchpad grants
-   * - ``mxu_csr`` to ``mxu_csr``
-     - 1,762 ps
-     - 13
-     - busy flag to the DMA error log write pointer
-   * - ``mxu_spad`` to ``mxu_spad``
-     - 1,814 ps
-     - 9
-     - macro read data to the read return register
-   * - ``mxu_csr`` to ``mxu_cmd``
-     - 1,912 ps
-     - 12
-     - semaphore request to a semaphore's maximum
-
-The semaphore request from ``mxu_csr`` through the wait grant ends at the free list head too, where the DMA handshake is the worst path. Timed from the command unit's port with no input delay, it has 765 ps. No RTL of the control units was changed for timing, because none of their paths is under margin. The paths of ``mxu_pack`` (its scratchpad grants and its ``eng_cmd_ready`` into the command unit) and of ``mxu_srcrf`` are not in this run.
 
 Recovery and removal are not timed in the engine run either, and the SDC's only exception is the false path on ``rst_ni``, the input of the reset synchronizer.
 
@@ -480,16 +486,16 @@ The later builds ran two at a time on a machine shared with syntheses and simula
      - Passed, figures below.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
-     - Layout running. Clock tree synthesis repaired hold on 258 endpoints with 1,092 buffers. After global routing the flow's estimate at WC was +1.6 ps of setup slack and +17.0 ps of hold slack, with no antenna violation. The first detailed routing iteration was running.
+     - Layout running. Clock tree synthesis repaired hold on 258 endpoints with 1,092 buffers. After global routing the flow's estimate at WC was +1.6 ps of setup slack and +17.0 ps of hold slack, with no antenna violation. The first detailed routing iteration had reached 90% with 1,938 violations after 39 minutes, at 7.5 GB, when the run was stopped to free the machine, so the build has no sign-off result.
    * - ``mxu_dma``
      - 40,379
-     - Layout running. Clock tree synthesis repaired hold on 273 endpoints with 153 buffers. After global routing the flow's estimate at WC was +660.2 ps of setup slack and +16.6 ps of hold slack, with no antenna violation. Detailed routing was running.
+     - Layout running. Clock tree synthesis repaired hold on 273 endpoints with 153 buffers. After global routing the flow's estimate at WC was +660.2 ps of setup slack and +16.6 ps of hold slack, with no antenna violation. Detailed routing had reached 30% of its first iteration, at 9.5 GB, when the run was stopped to free the machine, so the build has no sign-off result.
    * - ``mxu_lane``
      - 9,000
-     - Synthesized, queued for layout.
+     - Synthesized, not laid out.
    * - ``mxu_combine``
      - 8,799
-     - Synthesized, queued for layout.
+     - Synthesized, not laid out.
    * - ``mxu_unpack_r2``
      - 196,830
      - Synthesized, not laid out. Each of the two unpackers has 44,400 cells and 16 converters of about 6,800 cells, none of which depends on ROWS, and the unit has no other parameter that would reduce it. A build under about 40,000 cells needs such a parameter in the RTL.

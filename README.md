@@ -48,20 +48,19 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers | 29 tests pass, every output datum equal to the model | `make ci`, dv/tests/top |
+| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, whole-engine soaks | 37 tests pass, every output datum equal to the model | `make ci`, dv/tests/top |
 | back-to-back accumulation into one block, M = N = 1 over many K steps and passes | one instruction per cycle, hazard stall counter 0 | `make test`, test_corners.py::test_single_block_rate |
 | utilization, four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating | 512 instructions in 559 math-active cycles, 91.6% (target 90%), printed before the last sequencer change; the test checks the target in CI | `make test`, test_utilization |
 | strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%), printed before the last sequencer change; the test checks the target in CI | `make test`, test_utilization_strict |
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
-| stage A (accumulate loop) in the combiner alone, ASAP7 slow corner | 2.09 ns of 2.5 ns after synthesis, no layout | `make synth` (combiner netlist) |
 | formal proofs (semaphores, operand banks, forwarding of the accumulator operand) | all pass by k-induction | `make formal` |
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.5% branch over the RTL, every unit at 91% or more (target 90%) | `make coverage` |
 | test plan cover points | 39 of 39 hit | `make coverage` |
-| mutants (deliberate one-line test bugs applied to copies) | 23 of 30 killed, 1 proved equivalent with eqy, 3 waived, 3 surviving (equivalent by reading, proofs unfinished) | `make mutants` |
-| engine timing after synthesis, ASAP7 slow corner, lanes and combiners as timing models, mxu_pack and mxu_srcrf not linked | register to register WNS -2,528 ps, 6,066 of 105,086 endpoints failing, every one reached from the math array over single-register fanout nets (to mxu_acc, mxu_seq and the lanes); every path through mxu_cmd, mxu_csr, mxu_dma and mxu_spad at 475 ps or more (margin 350 ps) | `make synth-timing MXU_PARTIAL=1` |
+| mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
+| engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
 | reset of the synthesized netlists of mxu_csr, mxu_seq, mxu_cmd, mxu_dma, mxu_lane, mxu_combine and mxu_unpack in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for two builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. The other builds and the gate-level GEMM on the synthesized `mxu_top` have no result yet, and the engine's linked timing after synthesis is partial (above). What exists is in `doc/physical.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for two builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. The other builds and the gate-level GEMM on the synthesized `mxu_top` have no result yet. What exists is in `doc/physical.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
