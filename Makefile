@@ -79,9 +79,12 @@ MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 3 ? n : 3)))
 # in CI (MUTANTS_SURVIVORS=report) rows that ran and survived are reported, because they
 # are listed in doc/known_issues.rst, while a row that could not run still fails
 MUTANTS_SURVIVORS ?= fail
+# make ci leaves out the proofs of the equivalent rows (MUTANT_ARGS=--no-prove), whose
+# larger runs need about 3.4 GB each, more than a small CI machine has for three jobs
+MUTANT_ARGS ?=
 mutants: venv
 	@status=0; nice $(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
-	  --env MXU_TOP_ROWS=2 || status=$$?; \
+	  --env MXU_TOP_ROWS=2 $(MUTANT_ARGS) || status=$$?; \
 	if [ $$status -eq 3 ] && [ "$(MUTANTS_SURVIVORS)" = report ]; then \
 	  echo "surviving mutants reported, listed in doc/known_issues.rst"; status=0; fi; \
 	exit $$status
@@ -98,7 +101,7 @@ CI_JOBS := $(shell echo $$(($(NPROC) + $(words $(CI_STAGES)))))
 ci: venv
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci-times.txt
-	@status=0; $(MAKE) -k -j$(CI_JOBS) --output-sync=target MUTANTS_SURVIVORS=report \
+	@status=0; $(MAKE) -k -j$(CI_JOBS) --output-sync=target MUTANTS_SURVIVORS=report MUTANT_ARGS=--no-prove \
 	  $(addprefix ci-,$(CI_STAGES)) || status=1; \
 	  cat $(BUILD)/ci-times.txt; exit $$status
 	$(MAKE) --no-print-directory coverage-report
