@@ -20,6 +20,22 @@ def fp16_slots(sign, exponent, mantissa):
     return ((sign << 15) | (exponent << 10) | mantissa) << 16
 
 
+def reach_check(dut, bench, firsts, name, started):
+    """Fails unless at least 1000 first sums reached exponent 31, then ends the test."""
+    reached = 0
+    for first in firsts:
+        if first.model is None:
+            bench.fail(f"instruction {first.index} has no model result")
+            continue
+        exponent = (first.model.slots >> 26) & 0x1F
+        reached += int(np.count_nonzero(exponent == TOP_EXPONENT))
+    dut._log.info(f"{name}: {reached} datums rounded into exponent {TOP_EXPONENT} and fed forward, "
+                  f"{bench.forward_reads} accumulator reads")
+    if reached < 1000:
+        bench.fail(f"{name} stimulus: only {reached} datums reach exponent {TOP_EXPONENT}")
+    bench.finish(name, started)
+
+
 @cocotb.test()
 async def forwarded_fp16_clamp(dut):
     """ELWADD pairs into one FP16 block in consecutive cycles, the first rounding up to 2^16."""
@@ -53,19 +69,7 @@ async def forwarded_fp16_clamp(dut):
     await bench.run()
     bench.check_completed()
 
-    # the stimulus must reach the case it is for
-    reached = 0
-    for first in firsts:
-        if first.model is None:
-            bench.fail(f"instruction {first.index} has no model result")
-            continue
-        exponent = (first.model.slots >> 26) & 0x1F
-        reached += int(np.count_nonzero(exponent == TOP_EXPONENT))
-    dut._log.info(f"forwarded_fp16_clamp: {reached} datums rounded into exponent {TOP_EXPONENT} and fed forward, "
-                  f"{bench.forward_reads} accumulator reads")
-    if reached < 1000:
-        bench.fail(f"forwarded_fp16_clamp stimulus: only {reached} datums reach exponent {TOP_EXPONENT}")
-    bench.finish("forwarded_fp16_clamp", started)
+    reach_check(dut, bench, firsts, "forwarded_fp16_clamp", started)
 
 
 @cocotb.test()
@@ -107,28 +111,16 @@ async def forwarded_fp16_carry_clamp(dut):
     await bench.run()
     bench.check_completed()
 
-    # the stimulus must reach the case it is for
-    reached = 0
-    for first in firsts:
-        if first.model is None:
-            bench.fail(f"instruction {first.index} has no model result")
-            continue
-        exponent = (first.model.slots >> 26) & 0x1F
-        reached += int(np.count_nonzero(exponent == TOP_EXPONENT))
-    dut._log.info(f"forwarded_fp16_carry_clamp: {reached} datums rounded into exponent {TOP_EXPONENT} and fed "
-                  f"forward, {bench.forward_reads} accumulator reads")
-    if reached < 1000:
-        bench.fail(f"forwarded_fp16_carry_clamp stimulus: only {reached} datums reach exponent {TOP_EXPONENT}")
-    bench.finish("forwarded_fp16_carry_clamp", started)
+    reach_check(dut, bench, firsts, "forwarded_fp16_carry_clamp", started)
 
 
 # pytest entry points, on the ROWS = 8 build of the math array tests, which has no
 # coverage (the math array's coverage is measured at ROWS = 2)
 
-def test_math_forwarded_clamp():
+def _run_clamp(testcase, run_name):
     from mxu_runner import BUILD_ROOT, read_filelist, run
 
-    run_dir = BUILD_ROOT / "math_array_r8_clamp"
+    run_dir = BUILD_ROOT / f"math_array_r8_{run_name}"
     run_dir.mkdir(parents=True, exist_ok=True)
     run(toplevel="mxu_math_array",
         sources=read_filelist("math/math.f"),
@@ -136,20 +128,13 @@ def test_math_forwarded_clamp():
         test_dir=run_dir,
         build_name="math_array_r8",
         parameters={"ROWS": 8},
-        testcase=["forwarded_fp16_clamp"],
+        testcase=[testcase],
         coverage=False)
+
+
+def test_math_forwarded_clamp():
+    _run_clamp("forwarded_fp16_clamp", "clamp")
 
 
 def test_math_forwarded_carry_clamp():
-    from mxu_runner import BUILD_ROOT, read_filelist, run
-
-    run_dir = BUILD_ROOT / "math_array_r8_carry_clamp"
-    run_dir.mkdir(parents=True, exist_ok=True)
-    run(toplevel="mxu_math_array",
-        sources=read_filelist("math/math.f"),
-        test_module="tests.unit.math.test_math_clamp",
-        test_dir=run_dir,
-        build_name="math_array_r8",
-        parameters={"ROWS": 8},
-        testcase=["forwarded_fp16_carry_clamp"],
-        coverage=False)
+    _run_clamp("forwarded_fp16_carry_clamp", "carry_clamp")
