@@ -594,3 +594,33 @@ class MxuEnv:
 
     async def perf(self):
         return [await self.read(reg("PERF", n)) for n in range(13)]
+
+
+class PoolModel:
+    """The push acceptance rule of the command pool with run clear, every list prefetching into its decode register."""
+
+    def __init__(self):
+        self.count = [0] * 5
+        self.decode = [False] * 5
+
+    @property
+    def free(self):
+        return 64 - sum(self.count)
+
+    def room(self, engine):
+        others = sum(max(0, 4 - self.count[k]) for k in range(5) if k != engine)
+        return max(0, self.free - others)
+
+    def queue(self, engine):
+        return self.count[engine] + int(self.decode[engine]) | self.room(engine) << 16
+
+    def push(self, engine):
+        if self.free == 0:
+            return mm.REFUSE_FULL
+        if self.room(engine) == 0:
+            return mm.REFUSE_LIST_FULL
+        if self.decode[engine]:
+            self.count[engine] += 1
+        else:
+            self.decode[engine] = True
+        return mm.REFUSE_NONE

@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, MxuEnv, pauses, reg  # noqa: E402
+from mxu_env import CTRL_RUN, MxuEnv, PoolModel, pauses, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import OPND_OF_INPUT, align, float_bits, matrix_image  # noqa: E402
 
@@ -60,36 +60,6 @@ PERF_SEED = 7606
 ACC_OF_OPERAND = {mm.OPND_EXP8: (mm.ACC_FP32, mm.ACC_BF16), mm.OPND_FP16: (mm.ACC_FP32, mm.ACC_FP16),
                   mm.OPND_INT8: (mm.ACC_INT32,)}
 INPUT_FORMATS = (mm.IN_BF16, mm.IN_FP16, mm.IN_FP32, mm.IN_E4M3, mm.IN_E5M2, mm.IN_INT8)
-
-
-class PoolModel:
-    """Push acceptance of the command pool with run clear, every list prefetching into its decode register."""
-
-    def __init__(self):
-        self.count = [0] * 5
-        self.decode = [False] * 5
-
-    @property
-    def free(self):
-        return 64 - sum(self.count)
-
-    def room(self, engine):
-        others = sum(max(0, 4 - self.count[k]) for k in range(5) if k != engine)
-        return max(0, self.free - others)
-
-    def queue(self, engine):
-        return self.count[engine] + int(self.decode[engine]) | self.room(engine) << 16
-
-    def push(self, engine):
-        if self.free == 0:
-            return mm.REFUSE_FULL
-        if self.room(engine) == 0:
-            return mm.REFUSE_LIST_FULL
-        if self.decode[engine]:
-            self.count[engine] += 1
-        else:
-            self.decode[engine] = True
-        return mm.REFUSE_NONE
 
 
 @dataclass

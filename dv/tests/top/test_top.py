@@ -530,33 +530,6 @@ def reset_value(name, index):
     return 0
 
 
-class PoolModel:
-    """The push acceptance rule of the command pool, with prefetch into the decode registers."""
-
-    def __init__(self):
-        self.count = [0] * 5
-        self.decode = [False] * 5
-
-    @property
-    def free(self):
-        return 64 - sum(self.count)
-
-    def room(self, engine):
-        others = sum(max(0, 4 - self.count[k]) for k in range(5) if k != engine)
-        return max(0, self.free - others)
-
-    def push(self, engine):
-        if self.free == 0:
-            return mm.REFUSE_FULL
-        if self.room(engine) == 0:
-            return mm.REFUSE_LIST_FULL
-        if self.decode[engine]:
-            self.count[engine] += 1
-        else:
-            self.decode[engine] = True
-        return mm.REFUSE_NONE
-
-
 def legal_command(engine, tag):
     if engine == mm.ENG_DMA:
         return mm.dma(dir_store=0, axi_addr=0, spad_addr=0, row_bytes=16, rows=1, tag=tag)
@@ -719,7 +692,7 @@ async def registers(dut):
     await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
 
     # pool reservation, with run clear so nothing drains
-    pool = PoolModel()
+    pool = env_module.PoolModel()
     plan = [mm.ENG_DMA] * 50 + [mm.ENG_UNPACK_A] * 6 + [mm.ENG_UNPACK_B] * 6 + [mm.ENG_MATH] * 6 + \
         [mm.ENG_PACK] * 6 + [mm.ENG_DMA]
     for number, engine in enumerate(plan):
