@@ -74,7 +74,7 @@ The operator is picked from the fixed list below among those that apply to the l
    * - ternary_swap
      - the two arms of a ``?:`` swapped
 
-The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``. The test column was then set by hand for one row, M025, whose fault only shows in a performance counter that the register test reads after reset. Later it was set to the new test that kills a survivor (M003, M005, M027), and the two test_formats rows (M011, M014) gained MXU_TOP_ROWS=8. The draw depends on the candidate lines at the time, so it is reproduced only from the RTL of the landing that committed the table.
+The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``. The test column was then set by hand for one row, M025, whose fault only shows in a performance counter that the register test reads after reset. Later it was set to the new test that kills a survivor (M003, M005, M027), and the two test_formats rows (M011, M014) gained MXU_TOP_ROWS=8. The draw depends on the candidate lines at the time, so it is reproduced only from the RTL of the landing that committed the table. M010 (``combine_ctrl.opnd_fmt = stage_q[STAGE_RD].opnd_fmt;`` in mxu_math_array) left the table when its line was replaced by the per-row copies of the combiner controls, and M031 was added with ``draw.py --seed 2 --count 1``, so the table holds 30 rows again, 16 of them control.
 
 Running
 -------
@@ -120,7 +120,7 @@ The summary ends with the line ``N passed, M failed``, in which passed counts th
 Results
 -------
 
-Every row was run with ``run.py`` on the shared machine, the unit rows two at a time and the top-level rows three at a time, each against the test that its row named when it was drawn. Every mapped test passed on the unmodified copy. 21 rows were killed and 7 survived, and M005 and M018 were not run at first. Of the survivors, M003 and M027 are killed by new tests, which their rows now name, M007, M012, M017 and M021 are proved equivalent, and M013 is waived. M005 was then run against test_math_array_r8 and test_math_forwarded_clamp and survived both, and test_math_forwarded_carry_clamp kills it. The table thus holds 24 killed rows, 4 equivalent rows and 2 waived rows, and no row is open.
+Every row was run with ``run.py`` on the shared machine, the unit rows two at a time and the top-level rows three at a time, each against the test that its row named when it was drawn. Every mapped test passed on the unmodified copy. 21 rows were killed and 7 survived, and M005 and M018 were not run at first. Of the survivors, M003 and M027 are killed by new tests, which their rows now name, M007, M012, M017 and M021 are proved equivalent, and M013 is waived. M005 was then run against test_math_array_r8 and test_math_forwarded_clamp and survived both, and test_math_forwarded_carry_clamp kills it. The table thus holds 24 killed rows, 4 equivalent rows and 2 waived rows, and no row is open. M031, drawn later in place of M010, was killed by its test at the first run (``run.py --ids M031 --no-baseline``, the baseline of test_gemm_random having passed in the CI run of the same RTL).
 
 .. list-table:: Results of the 30 rows
    :header-rows: 1
@@ -184,12 +184,6 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - srcrf
      - datapath
      - test_gemm_random
-     - killed
-     -
-   * - M010
-     - math
-     - datapath
-     - test_math_array_r8
      - killed
      -
    * - M011
@@ -310,6 +304,12 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - dma
      - control
      - test_dma_errors
+     - killed
+     -
+   * - M031
+     - srcrf
+     - control
+     - test_gemm_random
      - killed
      -
 
