@@ -16,7 +16,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Pack rate
      - Pack takes two cycles per block for every output format. BF16 and FP16 outputs could run at one block per cycle with more conversion lanes.
    * - CI run time
-     - The last complete ``.ci/run`` took 2040 s on six cores (``taskset -c 2-7``), over the thirty-minute aim, and its tests, elab and lint stages were each over the ten-minute aim. Its processor time (about 10,400 s) left little margin under 120 minutes on two cores. Of the changes described under CI run time in the Verification chapter, only the formal stage (375 s) and the processor time of the tests stage (2614 s, against 3308 s) have been measured since, so whether ``.ci/run`` now meets the aims on six and on two cores is not known.
+     - On commit 65c1b91, ``.ci/run`` on six cores (``taskset -c 2-7``, clean clone, empty HOME) took 3615 s, over the thirty-minute aim, while the machine also ran a synthesis and two layouts. Lint (95 s), elab (208 s) and tests (504 s) met the ten-minute aim. The mutant stage took 3597 s, about 28 minutes of it in the proofs of the equivalent rows, which ``make ci`` no longer runs. That run failed on mutant row M010, whose line was gone, and the row has been replaced since. A 2-core run (``taskset -c 0,1``) started beside it had passed lint, elab, tests and formal after 2961 s and was still in the mutant stage when this was written, so the 2-core figure of ``.ci/run`` is not measured. The current commit has not been run through ``.ci/run`` as a whole.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs

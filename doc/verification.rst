@@ -325,32 +325,32 @@ The whole of ``.ci/run`` is timed on a clean clone with ``../shared`` beside it 
      - 2 cores
    * - lint
      - 674 s (134 s)
-     - not run
-     - not run
+     - 95 s (90 s)
+     - 156 s (97 s)
    * - elab
      - 955 s (173 s)
-     - not run
-     - not run
+     - 208 s (118 s)
+     - 385 s (139 s)
    * - formal
      - 1604 s (372 s)
-     - not run
-     - not run
+     - 706 s (282 s)
+     - 2961 s (777 s)
    * - tests
      - 2022 s (3308 s)
-     - not run
-     - not run
+     - 504 s (2200 s)
+     - 2844 s (4050 s)
    * - mutants
      - 1553 s (6403 s)
-     - not run
-     - not run
+     - 3597 s (5018 s), with the proofs of the equivalent rows
+     - not finished when this was written
    * - .ci/run
      - 2040 s, passed
-     - not run
-     - not run
+     - 3615 s, failed on mutant row M010
+     - not finished when this was written
 
 Each figure is wall-clock time with processor time in parentheses. The run before these changes was a clean clone on ``taskset -c 2-7``, with a 2-core run beside it that did not finish. Its processor seconds add up to about 10,400 s, so two cores would need at least 87 minutes. The largest parts were the mutant builds, each a Verilator run of 60 s to 70 s of processor time at ROWS = 2 (about 100 s at ROWS = 8) followed by C++ compiles at ``-Os``, the top-level ROWS = 2 model, which each mutant job compiled in full in its own copy, and the top-level ROWS = 8 coverage build. Its 29 top-level tests ran one after another once that build was done, which made the tests stage the longest.
 
-Since these changes, two stages have been run alone on the shared machine. Formal passed in 375 s wall-clock time with 344 s of processor time. The tests stage, with three processes at a time (``make -j3 ci-tests NPROC=3``), passed all 37 tests in 2614 s of processor time, against 3308 s before. The top-level coverage build with its first test took 694 s of it, the other 28 top-level tests 639 s, and test_math_forwarded_clamp, which builds the math array at ROWS = 8 with coverage for itself, 466 s. Its wall-clock time (3659 s) does not count, because the shared machine held the run back for minutes at a time while memory was short. The coverage report on its data matched the figures below. Lint, elab and mutants have not been run since these changes.
+Both runs of the new figures started together on commit 65c1b91 of the repository, a clean clone each, with an empty HOME, the 6-core run on ``taskset -c 2-7`` and the 2-core run on ``taskset -c 0,1``. The machine was shared with a synthesis, two layouts and test runs, which were kept off cores 0 and 1, so the wall-clock figures are upper bounds. Every stage passed except mutants, which failed on one row, M010, whose line a change of the same commit had removed (:doc:`mutants` says how the row was replaced). In that run ``make ci`` still proved the four equivalent rows, which took about 28 minutes of the mutant stage's wall-clock time on six cores and about 40 minutes on two, and which ``make ci`` now leaves to ``make mutants``. The coverage report, which ``make ci`` runs only after all stages pass, was run on the tests stage's data of the 6-core run afterwards and passed (figures below).
 
 Results
 -------
@@ -374,7 +374,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top
      - 29 tests passed in the coverage build of the CI run (test_top, test_corners, test_datamove, test_axi_stall and test_fp8_steps). Earlier, in a coverage build of the twelve tests of test_top.py before the last sequencer change, test_utilization_strict printed 512 instructions issued over 523 cycles from the first issue of the first GEMM to the last issue of the fourth, 97.9% against the 90% target. Within that span math waited 9 cycles on a semaphore and 2 cycles for operands.
 
-Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at ROWS = 2) and the 29 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) in the CI run timed above:
+Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at ROWS = 2) and the 37 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 6-core CI run timed above:
 
 .. list-table::
    :header-rows: 1
@@ -385,57 +385,57 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at 
      - Branch
      - Blocks alone
    * - acc
-     - 100.00% (14/14)
-     - 100.00% (12/12)
-     - 100.00% (2/2)
+     - 100.00% (21/21)
+     - 100.00% (16/16)
+     - 100.00% (5/5)
    * - cmd
      - 100.00% (160/160)
      - 100.00% (88/88)
      - 100.00% (72/72)
    * - common
-     - 93.75% (15/16)
-     - 91.67% (11/12)
+     - 100.00% (16/16)
+     - 100.00% (12/12)
      - 100.00% (4/4)
    * - csr
      - 98.45% (127/129)
      - 96.43% (54/56)
      - 100.00% (73/73)
    * - dma
-     - 100.00% (163/163)
-     - 100.00% (104/104)
-     - 100.00% (59/59)
+     - 100.00% (170/170)
+     - 100.00% (108/108)
+     - 100.00% (62/62)
    * - math
-     - 100.00% (258/258)
-     - 100.00% (156/156)
-     - 100.00% (102/102)
+     - 100.00% (269/269)
+     - 100.00% (164/164)
+     - 100.00% (105/105)
    * - pack
-     - 100.00% (211/211)
-     - 100.00% (120/120)
-     - 100.00% (91/91)
+     - 100.00% (214/214)
+     - 100.00% (116/116)
+     - 100.00% (98/98)
    * - seq
-     - 100.00% (74/74)
-     - 100.00% (50/50)
-     - 100.00% (24/24)
+     - 100.00% (77/77)
+     - 100.00% (52/52)
+     - 100.00% (25/25)
    * - spad
      - 100.00% (74/74)
      - 100.00% (32/32)
      - 100.00% (42/42)
    * - srcrf
-     - 100.00% (49/49)
-     - 100.00% (24/24)
+     - 100.00% (47/47)
+     - 100.00% (22/22)
      - 100.00% (25/25)
    * - unpack
-     - 99.39% (163/164)
-     - 98.89% (89/90)
-     - 100.00% (74/74)
-   * - whole RTL
-     - 99.70% (1308/1312)
-     - 99.46% (740/744)
-     - 100.00% (568/568)
+     - 99.40% (165/166)
+     - 98.86% (87/88)
+     - 100.00% (78/78)
+   * - total
+     - 99.78% (1340/1343)
+     - 99.60% (751/754)
+     - 100.00% (589/589)
 
-Every unit meets the 90% line and branch target. The four points still missed are the simulation model's unknown read of a row written in the same cycle (mxu_ram_1r1w), the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1, an FP8 value whose scaled exponent passes 255 in mxu_unpack_conv (scale saturation), and the rate cap in beat_rate of mxu_unpacker. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of the CI run.
+Every unit meets the 90% line and branch target. The three points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr and the rate cap in beat_rate of mxu_unpacker. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of the CI run.
 
 Not run
 -------
 
-CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed run. The 2-core run of ``.ci/run`` had not finished when this chapter was written. The mutant flow ran every row in the CI run: 23 killed, 3 surviving (M007, M012, M017) and 4 settled in the table (see Mutation testing).
+CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. The 2-core run of ``.ci/run`` had not finished when this chapter was written. In the 6-core run the mutant flow killed 23 rows, proved M007, M012, M017 and M021 equivalent again, left M013 and M018 waived and failed on M010, whose line was gone; M031, which replaced it, was run alone afterwards and killed (see Mutation testing).

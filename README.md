@@ -54,7 +54,7 @@ Each figure names the make target or test that produced it on this repository's 
 | strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%), printed before the last sequencer change; the test checks the target in CI | `make test`, test_utilization_strict |
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
 | formal proofs (semaphores, operand banks, forwarding of the accumulator operand) | all pass by k-induction | `make formal` |
-| line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.5% branch over the RTL, every unit at 91% or more (target 90%) | `make coverage` |
+| line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.8% line and 99.6% branch over the RTL, every unit at 96% or more (target 90%) | `make coverage` |
 | test plan cover points | 39 of 39 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
