@@ -16,7 +16,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Pack rate
      - Pack takes two cycles per block for every output format. BF16 and FP16 outputs could run at one block per cycle with more conversion lanes.
    * - CI run time
-     - On commit 65c1b91, ``.ci/run`` on six cores (``taskset -c 2-7``, clean clone, empty HOME) took 3615 s, over the thirty-minute aim, while the machine also ran a synthesis and two layouts. Lint (95 s), elab (208 s) and tests (504 s) met the ten-minute aim. The mutant stage took 3597 s, about 28 minutes of it in the proofs of the equivalent rows, which ``make ci`` no longer runs. That run failed on mutant row M010, whose line was gone, and the row has been replaced since. A 2-core run (``taskset -c 0,1``) started beside it had passed lint, elab, tests and formal after 2961 s and was still in the mutant stage when this was written, so the 2-core figure of ``.ci/run`` is not measured. The current commit has not been run through ``.ci/run`` as a whole.
+     - On commit 65c1b91, ``.ci/run`` on six cores (``taskset -c 2-7``, clean clone, empty HOME) took 3615 s, over the thirty-minute aim, while the machine also ran a synthesis and two layouts. Lint (95 s), elab (208 s) and tests (504 s) met the ten-minute aim. The mutant stage took 3597 s, about 28 minutes of it in the proofs of the equivalent rows, which ``make ci`` no longer runs. That run failed on mutant row M010, whose line was gone, and the row has been replaced since. A 2-core run (``taskset -c 0,1``) started beside it took 4691 s (78 minutes), with the equivalence proofs and with the same single failure, inside the 120-minute limit but not by a wide margin on the shared machine. The current commit has not been run through ``.ci/run`` as a whole.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs

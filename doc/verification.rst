@@ -342,15 +342,15 @@ The whole of ``.ci/run`` is timed on a clean clone with ``../shared`` beside it 
    * - mutants
      - 1553 s (6403 s)
      - 3597 s (5018 s), with the proofs of the equivalent rows
-     - not finished when this was written
+     - 4673 s (3825 s), with the proofs of the equivalent rows
    * - .ci/run
      - 2040 s, passed
      - 3615 s, failed on mutant row M010
-     - not finished when this was written
+     - 4691 s, failed on mutant row M010
 
 Each figure is wall-clock time with processor time in parentheses. The run before these changes was a clean clone on ``taskset -c 2-7``, with a 2-core run beside it that did not finish. Its processor seconds add up to about 10,400 s, so two cores would need at least 87 minutes. The largest parts were the mutant builds, each a Verilator run of 60 s to 70 s of processor time at ROWS = 2 (about 100 s at ROWS = 8) followed by C++ compiles at ``-Os``, the top-level ROWS = 2 model, which each mutant job compiled in full in its own copy, and the top-level ROWS = 8 coverage build. Its 29 top-level tests ran one after another once that build was done, which made the tests stage the longest.
 
-Both runs of the new figures started together on commit 65c1b91 of the repository, a clean clone each, with an empty HOME, the 6-core run on ``taskset -c 2-7`` and the 2-core run on ``taskset -c 0,1``. The machine was shared with a synthesis, two layouts and test runs, which were kept off cores 0 and 1, so the wall-clock figures are upper bounds. Every stage passed except mutants, which failed on one row, M010, whose line a change of the same commit had removed (:doc:`mutants` says how the row was replaced). In that run ``make ci`` still proved the four equivalent rows, which took about 28 minutes of the mutant stage's wall-clock time on six cores and about 40 minutes on two, and which ``make ci`` now leaves to ``make mutants``. The coverage report, which ``make ci`` runs only after all stages pass, was run on the tests stage's data of the 6-core run afterwards and passed (figures below).
+Both runs of the new figures started together on commit 65c1b91 of the repository, a clean clone each, with an empty HOME, the 6-core run on ``taskset -c 2-7`` and the 2-core run on ``taskset -c 0,1``. The machine was shared with a synthesis, two layouts and test runs, which were kept off cores 0 and 1, so the wall-clock figures are upper bounds. In both runs every stage passed except mutants, which failed on one row, M010, whose line a change of the same commit had removed (:doc:`mutants` says how the row was replaced). In that run ``make ci`` still proved the four equivalent rows, which took about 28 minutes of the mutant stage's wall-clock time on six cores and about 40 minutes on two, and which ``make ci`` now leaves to ``make mutants``. The coverage report, which ``make ci`` runs only after all stages pass, was run on the tests stage's data of the 6-core run afterwards and passed (figures below).
 
 Results
 -------
@@ -438,4 +438,4 @@ Every unit meets the 90% line and branch target. The three points still missed a
 Not run
 -------
 
-CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. The 2-core run of ``.ci/run`` had not finished when this chapter was written. In the 6-core run the mutant flow killed 23 rows, proved M007, M012, M017 and M021 equivalent again, left M013 and M018 waived and failed on M010, whose line was gone; M031, which replaced it, was run alone afterwards and killed (see Mutation testing).
+CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. In both runs the mutant flow killed 23 rows, proved M007, M012, M017 and M021 equivalent again, left M013 and M018 waived and failed on M010, whose line was gone; M031, which replaced it, was run alone afterwards and killed (see Mutation testing).
