@@ -1,0 +1,1006 @@
+import json
+import sys
+from pathlib import Path
+
+import cocotb
+import ml_dtypes
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1]))
+
+import mxu_env as env_module  # noqa: E402
+import mxu_streams as streams  # noqa: E402
+from mxu_env import CTRL_RUN, MxuEnv, reg  # noqa: E402
+from mxu_runner import run_top_level  # noqa: E402
+from mxu_streams import Gemm, float_bits, matrix_image  # noqa: E402
+
+mm = env_module.mm
+CASES = json.loads((HERE.parents[0] / "cases" / "spec_cases.json").read_text())
+ROWS = streams.ROWS
+AXI_SPACE = 1 << 48
+VALID = 1 << 31
+STATUS_IDLE, STATUS_QUIET, STATUS_RUN = env_module.STATUS_IDLE, env_module.STATUS_QUIET, env_module.STATUS_RUN
+STICKY_DMA_ERROR, STICKY_PACK_SAT = 1 << 5, 1 << 8
+IRQ_DMA_ERROR = 1 << 5
+
+# fields of the interface chapter's command tables as (word, lsb, width); every other bit is reserved
+HEAD_FIELDS = [(0, 0, 4), (0, 4, 1), (0, 5, 3), (0, 8, 1), (0, 9, 3), (0, 12, 1), (0, 16, 8)]
+SPEC_FIELDS = {
+    mm.OPC_DMA: [(0, 24, 1), (1, 0, 32), (2, 0, 16), (3, 0, 19), (4, 0, 16), (4, 16, 16), (5, 0, 32), (6, 0, 19)],
+    mm.OPC_UNPACK: [(0, 24, 1), (0, 25, 3), (0, 28, 1), (0, 29, 1), (1, 0, 19), (2, 0, 19), (3, 0, 19), (4, 0, 19),
+                    (5, 0, 19), (6, 0, 4), (6, 8, 3), (6, 16, 16)],
+    mm.OPC_MATH: [(0, 24, 2), (0, 26, 2), (0, 28, 2), (0, 30, 1), (0, 31, 1), (1, 0, 3), (1, 8, 4), (1, 16, 3),
+                  (1, 24, 1), (2, 0, 16), (3, 0, 5), (3, 8, 5), (3, 16, 5), (4, 0, 3), (4, 8, 3), (4, 16, 6),
+                  (4, 24, 6)],
+    mm.OPC_PACK: [(0, 24, 1), (0, 25, 2), (0, 27, 3), (0, 30, 1), (1, 0, 5), (1, 8, 6), (1, 16, 6), (2, 0, 5),
+                  (2, 8, 5), (3, 0, 19), (4, 0, 19), (5, 0, 19)],
+}
+
+
+def case(name):
+    return CASES[name]
+
+
+def make_env(dut, name, **options):
+    return MxuEnv(dut, case(name)["seed"], name=name, rows=ROWS, **options)
+
+
+def reserved_mask(opcode):
+    defined = 0
+    for word, lsb, width in HEAD_FIELDS + SPEC_FIELDS[opcode]:
+        defined |= ((1 << width) - 1) << (32 * word + lsb)
+    return ((1 << 256) - 1) & ~defined
+
+
+async def push_raw(env, command):
+    """Stages and pushes command without telling the model; returns the refusal reason (0 when accepted)."""
+    for word, value in enumerate(command.words):
+        await env.write_ok(reg("CMD", word), value)
+    refused = await env.write_checked(reg("DOORBELL"), 0)
+    reason = (await env.read(reg("PUSH_STATUS"))) & 0xF if refused else mm.REFUSE_NONE
+    env.pushed.append((env.cycle, reason, command))
+    return reason
+
+
+async def push_as(env, command, *model_commands):
+    """Pushes command to the design and model_commands (the same effect) to the model."""
+    reason = await push_raw(env, command)
+    if reason != mm.REFUSE_NONE:
+        env.fail(f"push of {command}: refused with reason {reason}")
+        return
+    for equivalent in model_commands:
+        if env.model.push(equivalent) != mm.REFUSE_NONE:
+            env.fail(f"the model refuses {equivalent}")
+
+
+async def expect(env, name, expected, label, index=0):
+    value = await env.read(reg(name, index))
+    if value != expected:
+        env.fail(f"{label}: {name}[{index}] {value:#x}, expected {expected:#x}")
+    return value
+
+
+def split_bursts(address, length):
+    """(AxADDR, AxLEN) of one row by the AXI manager rules, addresses modulo 2^48."""
+    bursts, end = [], address + length
+    while address < end:
+        limit = min(end, (address & ~31) + 32 * 16, (address | 0xFFF) + 1)
+        beats = ((limit + 31) & ~31) - (address & ~31)
+        bursts.append((address % AXI_SPACE, beats // 32 - 1))
+        address = limit
+    return bursts
+
+
+class AddressMonitor:
+    """Records (AxADDR, AxLEN) of every AR and AW handshake."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.reads, self.writes = [], []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self.reads.append((int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value)))
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                self.writes.append((int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value)))
+
+    def compare(self, env, label, reads, writes):
+        for channel, seen, expected in (("AR", self.reads, reads), ("AW", self.writes, writes)):
+            if seen != expected:
+                shown = lambda bursts: ", ".join(f"{a:#x}/{n}" for a, n in bursts)  # noqa: E731
+                env.fail(f"{label}: {channel} bursts {shown(seen)}, expected {shown(expected)}")
+        self.reads, self.writes = [], []
+
+
+# reserved command bits
+
+@cocotb.test()
+async def reserved_bits(dut):
+    """Every command of a GEMM from AXI memory and back pushed with all its reserved bits set."""
+    env = make_env(dut, "reserved_bits")
+    await env.start()
+    rng = env.np_rng
+    gemm = Gemm(16, 32, 32, a_addr=0x01000, b_addr=0x03000, c_addr=0x05000, half=1, acc_base=5, passes=2)
+    a_bits = float_bits(rng, (32, 32), mm.IN_BF16)
+    b_bits = float_bits(rng, (16, 32), mm.IN_BF16)
+    env.stage_axi(0x010000, gemm.a_image(a_bits))
+    env.stage_axi(0x012000, gemm.b_image(b_bits))
+    commands = streams.dma_gemm_stream(gemm, 0x010000, 0x012000, 0x180000)
+    commands.insert(-1, mm.pack(half=1, slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_E4M3, relu=1, acc_base=5, m_count=2,
+                                n_count=2, m_stride=2, n_stride=1, spad_addr=0x06000, row_stride=32, tag=0x3C))
+    for command in commands:
+        mask = reserved_mask(command.opcode)
+        if command.value & mask:
+            env.fail(f"the clean command {command} sets reserved bits {command.value & mask:#x}")
+        await push_as(env, mm.Command(command.value | mask), command)
+    await env.wait_idle()
+    for engine, tag in ((0, 12), (1, 1), (2, 2), (3, 3), (4, 0x3C)):
+        await expect(env, "LAST_TAG", VALID | tag, "reserved bits set", engine)
+    await env.check("reserved_bits", final=True)
+    env.finish()
+
+
+# address arithmetic at the ends of both address spaces
+
+@cocotb.test()
+async def address_wrap(dut):
+    """Rows across the end of the scratchpad and of the 48-bit AXI space, and a 32-bit AXI stride."""
+    env = make_env(dut, "address_wrap")
+    await env.start()
+    monitor = AddressMonitor(dut)
+    size = env_module.AXI_SIZE
+    top = AXI_SPACE - 0x20
+
+    # loads: across 2^48, with a stride above 2^31, and across the scratchpad's end
+    await push_as(env, mm.dma(dir_store=0, axi_addr=top, spad_addr=0x10000, row_bytes=0x60, rows=2,
+                              axi_stride=0x1000, spad_stride=0x60, tag=1),
+                  mm.dma(dir_store=0, axi_addr=size - 0x20, spad_addr=0x10000, row_bytes=0x20, rows=1, tag=1),
+                  mm.dma(dir_store=0, axi_addr=0, spad_addr=0x10020, row_bytes=0x40, rows=1, tag=1),
+                  mm.dma(dir_store=0, axi_addr=0xFE0, spad_addr=0x10060, row_bytes=0x60, rows=1, tag=1))
+    await env.wait_idle()
+    await push_as(env, mm.dma(dir_store=0, axi_addr=0x2000, spad_addr=0x10100, row_bytes=0x20, rows=2,
+                              axi_stride=0xFFFFF000, spad_stride=0x20, tag=2),
+                  mm.dma(dir_store=0, axi_addr=0x2000, spad_addr=0x10100, row_bytes=0x20, rows=1, tag=2),
+                  mm.dma(dir_store=0, axi_addr=0x1000, spad_addr=0x10120, row_bytes=0x20, rows=1, tag=2))
+    await env.wait_idle()
+    await env.push(mm.dma(dir_store=0, axi_addr=0x20000, spad_addr=0x7FFC0, row_bytes=0x80, rows=3,
+                          axi_stride=0x80, spad_stride=0x70000, tag=3))
+    await env.wait_idle()
+    reads = split_bursts(top, 0x60) + split_bursts(top + 0x1000, 0x60) + split_bursts(0x2000, 0x20) + \
+        split_bursts(0x2000 + 0xFFFFF000, 0x20) + [(0x20000 + 0x80 * r, 3) for r in range(3)]
+    monitor.compare(env, "loads", reads, [])
+
+    # stores: across the scratchpad's end and across 2^48
+    await env.push(mm.dma(dir_store=1, axi_addr=0x180000, spad_addr=0x7FFE0, row_bytes=0x40, rows=1, tag=4))
+    await env.wait_idle()
+    await push_as(env, mm.dma(dir_store=1, axi_addr=AXI_SPACE - 0x40, spad_addr=0x10000, row_bytes=0x80, rows=1,
+                              tag=5),
+                  mm.dma(dir_store=1, axi_addr=size - 0x40, spad_addr=0x10000, row_bytes=0x40, rows=1, tag=5),
+                  mm.dma(dir_store=1, axi_addr=0, spad_addr=0x10040, row_bytes=0x40, rows=1, tag=5))
+    await env.wait_idle()
+    monitor.compare(env, "stores", [], [(0x180000, 1)] + split_bursts(AXI_SPACE - 0x40, 0x80))
+    await env.check("address_wrap_dma")
+
+    # a GEMM whose A tile and output rows run across the scratchpad's end
+    gemm = Gemm(8, 16, 16, a_addr=0x7FF00, b_addr=0x7FD00, c_addr=0x7FF80, half=0, acc_base=9)
+    await env.preload([(gemm.a_addr, gemm.a_image(float_bits(env.np_rng, (16, 16), mm.IN_BF16))),
+                       (gemm.b_addr, gemm.b_image(float_bits(env.np_rng, (8, 16), mm.IN_BF16)))])
+    await env.run_stream(streams.gemm_stream(gemm, math_post=0, pack_wait=0))
+    monitor.task.cancel()
+    await env.check("address_wrap", final=True)
+    env.finish()
+
+
+# interrupts of every list, status bits and staging
+
+@cocotb.test()
+async def irq_every_list(dut):
+    """IRQ_STATUS.done of all five lists, its enables, W1C per bit, LAST_TAG, STATUS bits and CMD after a push."""
+    env = make_env(dut, "irq_every_list")
+    await env.start()
+    gemm = Gemm(8, 16, 16, a_addr=0x02000, b_addr=0x03000, c_addr=0x04000, tags=[0x11, 0x12, 0x13, 0x14])
+    await env.preload([(gemm.a_addr, gemm.a_image(float_bits(env.np_rng, (16, 16), mm.IN_BF16))),
+                       (gemm.b_addr, gemm.b_image(float_bits(env.np_rng, (8, 16), mm.IN_BF16)))])
+    await env.write_ok(reg("CTRL"), 0)
+
+    def stream(irq, tags):
+        head = {"irq": irq}
+        return [gemm.unpack_a(**head), gemm.unpack_b(**head), gemm.math(post_en=1, post_sem=0, **head),
+                gemm.pack(wait_en=1, wait_sem=0, post_en=1, post_sem=1, **head),
+                mm.dma(dir_store=1, axi_addr=0x180000 + 0x1000 * irq, spad_addr=gemm.c_addr, row_bytes=64,
+                       rows=8, axi_stride=64, spad_stride=64, wait_en=1, wait_sem=1, tag=tags[4], **head)]
+
+    commands = stream(1, [0x11, 0x12, 0x13, 0x14, 0x15])
+    await env.push_all(commands)
+    for word, value in enumerate(commands[-1].words):
+        await expect(env, "CMD", value, "staging after a push", word)
+    for engine in range(5):
+        await expect(env, "QUEUE", 1 | 48 << 16, "one command per list, run 0", engine)
+    await expect(env, "POOL", 64, "every command in a decode register")
+    await expect(env, "STATUS", STATUS_QUIET, "commands queued with run 0")
+    await expect(env, "IRQ_STATUS", 0, "nothing completed")
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    status = await env.read(reg("STATUS"))
+    if not status & STATUS_RUN or status & STATUS_QUIET:
+        env.fail(f"STATUS {status:#x} with run 1, expected run set and quiet clear")
+    await env.wait_idle()
+    await expect(env, "STATUS", STATUS_IDLE | STATUS_RUN, "idle with run 1")
+    await ClockCycles(dut.clk, 2)
+    await expect(env, "IRQ_STATUS", 0x1F, "every list completed a command with irq")
+    if int(dut.irq.value):
+        env.fail("irq high with IRQ_ENABLE 0")
+    for engine, tag in enumerate((0x15, 0x11, 0x12, 0x13, 0x14)):
+        await expect(env, "LAST_TAG", VALID | tag, "after the stream", engine)
+
+    # one enable at a time, each done bit cleared on its own
+    remaining = 0x1F
+    for engine in range(5):
+        for enable, high in ((1 << engine, True), (~remaining & 0x1FF, False)):
+            await env.write_ok(reg("IRQ_ENABLE"), enable)
+            await ClockCycles(dut.clk, 2)
+            if int(dut.irq.value) != high:
+                env.fail(f"irq {dut.irq.value} with IRQ_STATUS {remaining:#x} and IRQ_ENABLE {enable:#x}")
+        await env.write_ok(reg("IRQ_ENABLE"), 0x1F)
+        await env.write_ok(reg("IRQ_STATUS"), 0)
+        await env.write_ok(reg("IRQ_STATUS"), 1 << engine)
+        remaining &= ~(1 << engine)
+        await ClockCycles(dut.clk, 2)
+        await expect(env, "IRQ_STATUS", remaining, f"W1C of done[{engine}]")
+        if int(dut.irq.value) != bool(remaining):
+            env.fail(f"irq {dut.irq.value} with IRQ_STATUS {remaining:#x} and IRQ_ENABLE 0x1f")
+
+    # commands without irq set no done bit
+    await env.write_ok(reg("IRQ_ENABLE"), 0x1FF)
+    await env.run_stream(stream(0, [0x21, 0x22, 0x23, 0x24, 0x25]))
+    await ClockCycles(dut.clk, 2)
+    await expect(env, "IRQ_STATUS", 0, "commands without irq")
+    if int(dut.irq.value):
+        env.fail("irq high after commands without irq")
+    await expect(env, "LAST_TAG", VALID | 0x25, "after the second stream", 0)
+    await env.check("irq_every_list", final=True)
+    env.finish()
+
+
+# element-wise operations into every accumulator format
+
+@cocotb.test()
+async def elementwise_formats(dut):
+    """ELWMUL, ELWADD and ELWSUB into BF16, FP16 and INT32 slots, accumulating over several commands."""
+    env = make_env(dut, "elementwise_formats")
+    await env.start()
+    rng = env.np_rng
+    rounds = ((mm.IN_BF16, mm.OPND_EXP8, mm.ACC_BF16, 12), (mm.IN_FP16, mm.OPND_FP16, mm.ACC_FP16, 6),
+              (mm.IN_INT8, mm.OPND_INT8, mm.ACC_INT32, 0))
+    for round_index, (in_fmt, opnd_fmt, acc_fmt, spread) in enumerate(rounds):
+        width = mm.IN_BYTES[in_fmt]
+        a_addr, b_addr = 0x10000 * round_index, 0x10000 * round_index + 0x8000
+        a_bits = float_bits(rng, (64, 16), in_fmt, spread=spread)
+        b_bits = float_bits(rng, (8 * ROWS, 16), in_fmt, spread=spread)
+        await env.preload([(a_addr, matrix_image(a_bits, width, 32)), (b_addr, matrix_image(b_bits, width, 32))])
+        commands = [
+            mm.unpack(unit_b=0, in_fmt=in_fmt, release_step=1, spad_addr=a_addr, row_stride=32, slot_stride=16 * 32,
+                      count=4, k_steps=1, tag=0x10 * round_index),
+            mm.unpack(unit_b=1, in_fmt=in_fmt, release_step=1, spad_addr=b_addr, row_stride=32,
+                      slot_stride=ROWS * 32, count=8, k_steps=1, tag=0x10 * round_index + 1),
+        ]
+        written = np.zeros((2, 32), dtype=bool)
+        ops = [mm.ELWMUL, mm.ELWADD, mm.ELWSUB] * 3
+        for index, op in enumerate(ops):
+            m_count = int(rng.integers(1, 9))
+            half = int(rng.integers(0, 2))
+            acc_base, m_stride = int(rng.integers(0, 32)), int(rng.integers(1, 4))
+            blocks = [(acc_base + m * m_stride) % 32 for m in range(m_count)]
+            clear = int(not written[half, blocks].all())
+            written[half, blocks] = True
+            passes = int(rng.integers(1, 5)) if op == mm.ELWMUL and opnd_fmt != mm.OPND_INT8 else 1
+            commands.append(mm.math(
+                op=op, opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, clear=clear, release_step=int(index == len(ops) - 1),
+                passes=passes, m_count=m_count, n_count=1, half=half, k_steps=1, acc_base=acc_base,
+                m_stride=m_stride, b_base=int(rng.integers(0, 8)), b_stride=int(rng.integers(0, 8)),
+                a_base=int(rng.integers(0, 64 // ROWS)), a_stride=int(rng.integers(0, 64)),
+                tag=0x10 * round_index + 2 + index))
+        await env.run_stream(commands)
+        await env.check(f"elementwise_formats_round{round_index}", final=round_index == len(rounds) - 1)
+    env.finish()
+
+
+# pack conversions of reinterpreted slots
+
+def reference_pack(slots, slot_fmt, out_fmt, relu, scales=None):
+    """Pack outputs from the interface chapter's conversion rules, with ml-dtypes and NumPy, apart from the model."""
+    slots = np.asarray(slots, dtype=np.int64) & 0xFFFFFFFF
+    if relu:
+        slots = np.where(slots >> 31 == 1, 0, slots)
+    high = slots >> 16
+    if slot_fmt == mm.ACC_INT32:
+        signed = slots - (slots >> 31 << 32)
+        if out_fmt == mm.OUT_INT32:
+            return slots, False
+        if out_fmt == mm.OUT_FP32:
+            return signed.astype(np.int32).astype(np.float32).view(np.uint32).astype(np.int64), False
+        result = np.empty(slots.shape, dtype=np.int64)
+        saturated = False
+        for index in np.ndindex(slots.shape):
+            word = int(scales[index[1]])
+            multiplier = (word & 0xFFFF) - (word & 0x8000) * 2
+            shift = word >> 16 & 0x3F
+            y = int(signed[index]) * multiplier
+            if shift > 0:
+                y = (y + (1 << (shift - 1))) >> shift
+            saturated |= not -128 <= y <= 127
+            result[index] = min(127, max(-128, y)) & 0xFF
+        return result, saturated
+    if (slot_fmt, out_fmt) in ((mm.ACC_FP32, mm.OUT_FP32), ):
+        return slots, False
+    if (slot_fmt, out_fmt) in ((mm.ACC_BF16, mm.OUT_BF16), (mm.ACC_FP16, mm.OUT_FP16)):
+        return high, False
+    if slot_fmt == mm.ACC_FP32:
+        value = slots.astype(np.uint32).view(np.float32)
+    elif slot_fmt == mm.ACC_BF16:
+        value = (slots & 0xFFFF0000).astype(np.uint32).view(np.float32)
+    else:
+        exponent = high >> 10 & 0x1F
+        magnitude = np.ldexp(1 + (high & 0x3FF) / 1024.0, exponent - 15)
+        value = np.where(exponent == 0, 0.0, np.where(high >> 15 == 1, -magnitude, magnitude)).astype(np.float32)
+    sign = value.view(np.uint32).astype(np.int64) >> 31
+    nan = np.isnan(value)
+    with np.errstate(all="ignore"):
+        if out_fmt == mm.OUT_FP32:
+            return value.view(np.uint32).astype(np.int64), False
+        if out_fmt == mm.OUT_BF16:
+            return np.where(nan, 0x7FC0 | sign << 15, value.astype(ml_dtypes.bfloat16).view(np.uint16)), False
+        if out_fmt == mm.OUT_FP16:
+            return np.where(nan, 0x7E00 | sign << 15, value.astype(np.float16).view(np.uint16)), False
+        dtype, largest, nan_code = {mm.OUT_E4M3: (ml_dtypes.float8_e4m3fn, 448.0, 0x7F),
+                                    mm.OUT_E5M2: (ml_dtypes.float8_e5m2, 57344.0, 0x7E)}[out_fmt]
+        result = value.astype(dtype).view(np.uint8).astype(np.int64)
+        largest_code = np.int64(np.float64(largest).astype(dtype).view(np.uint8))
+        over = ~nan & (np.abs(value.astype(np.float64)) > largest)
+        result = np.where(over, largest_code | sign << 7, result)
+        return np.where(nan, nan_code | sign << 7, result), bool(over.any())
+
+
+def scale_words(rng, count):
+    """INT8 scale words with extreme multipliers and shifts, among them shifts past the 48-bit product."""
+    shifts = [0, 1, 2, 15, 16, 31, 32, 33, 45, 46, 47, 48, 49, 50, 62, 63]
+    multipliers = [-32768, 32767, -1, 1, 0, 0x4000, -0x4001, 3]
+    words = []
+    for index in range(count):
+        shift = shifts[index % len(shifts)] if index < 2 * len(shifts) else int(rng.integers(0, 64))
+        multiplier = multipliers[index % len(multipliers)] if index < 32 else int(rng.integers(-32768, 32768))
+        words.append((multiplier & 0xFFFF) | shift << 16)
+    return words
+
+
+@cocotb.test()
+async def pack_reinterpreted(dut):
+    """FP32 slots of wide range read as every slot format and packed to every output, with relu and INT8 scales."""
+    env = make_env(dut, "pack_reinterpreted")
+    await env.start()
+    rng = env.np_rng
+    a_bits = float_bits(rng, (64, 16), mm.IN_BF16, spread=126, zeros=0.03)
+    # fp32 exponents 1 to 7 are FP16 slots with exponent 0, and 120 to 127 give FP16 exponent 30 and 31
+    a_bits[0:8] = (a_bits[0:8] & 0x807F) | rng.integers(1, 8, (8, 16)) << 7
+    a_bits[8:16] = (a_bits[8:16] & 0x807F) | rng.integers(120, 128, (8, 16)) << 7
+    a_bits[16:24] = (a_bits[16:24] & 0x807F) | rng.integers(130, 160, (8, 16)) << 7
+    b_bits = np.zeros((8 * ROWS, 16), dtype=np.int64)
+    await env.preload([(0x00000, matrix_image(a_bits, 2, 32)), (0x01000, matrix_image(b_bits, 2, 32))])
+    await env.run_stream([
+        mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, release_step=1, spad_addr=0x00000, row_stride=32, slot_stride=512,
+                  count=4, k_steps=1, tag=1),
+        mm.unpack(unit_b=1, in_fmt=mm.IN_BF16, release_step=1, spad_addr=0x01000, row_stride=32,
+                  slot_stride=ROWS * 32, count=8, k_steps=1, tag=2),
+        mm.math(op=mm.ELWADD, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1, release_step=1, passes=1,
+                m_count=64 // ROWS, n_count=1, half=0, k_steps=1, acc_base=0, m_stride=1, a_base=0, a_stride=1,
+                b_base=0, b_stride=1, tag=3)])
+    blocks = 64 // ROWS
+    slots = a_bits << 16
+    modelled = env.model.acc[0, :blocks].reshape(64, 16) & 0xFFFFFFFF
+    if not np.array_equal(modelled, slots):
+        env.fail("the model's slots are not the BF16 inputs widened to FP32; the case is not what it is written for")
+
+    scales = scale_words(rng, 64)
+    await env.preload([(0x03000, np.array(scales, dtype=np.uint32).tobytes())])
+    packs = []
+    spad = 0x10000
+    for slot_fmt in (mm.ACC_FP32, mm.ACC_BF16, mm.ACC_FP16, mm.ACC_INT32):
+        for out_fmt in mm.PACK_PAIRS[slot_fmt]:
+            for relu in (0, 1):
+                settings = [0x03000 + 64 * set_index for set_index in range(4)] if out_fmt == mm.OUT_INT8 else [0]
+                for scale_addr in settings:
+                    row_stride = streams.align(16 * mm.OUT_BYTES[out_fmt])
+                    packs.append((slot_fmt, out_fmt, relu, scale_addr, spad, row_stride))
+                    spad += 64 * row_stride
+    commands = [mm.pack(half=0, slot_fmt=slot_fmt, out_fmt=out_fmt, relu=relu, acc_base=0, m_count=blocks,
+                        n_count=1, m_stride=1, n_stride=0, spad_addr=address, row_stride=row_stride,
+                        scale_addr=scale_addr, tag=index)
+                for index, (slot_fmt, out_fmt, relu, scale_addr, address, row_stride) in enumerate(packs)]
+    await env.run_stream(commands)
+    await env.dma_copy(0x300000, 0x10000, spad - 0x10000, store=True)
+    await env.wait_idle()
+
+    image = env.axi.image()
+    saturated = False
+    wrong_packs = []
+    for slot_fmt, out_fmt, relu, scale_addr, address, row_stride in packs:
+        width = mm.OUT_BYTES[out_fmt]
+        column_scales = None
+        if out_fmt == mm.OUT_INT8:
+            column_scales = scales[(scale_addr - 0x03000) // 4:][:16]
+        expected, sat = reference_pack(slots, slot_fmt, out_fmt, relu, column_scales)
+        saturated |= sat
+        base = 0x300000 + address - 0x10000
+        rows = image[base:base + 64 * row_stride].reshape(64, row_stride)[:, :16 * width]
+        observed = rows.copy().view({1: np.uint8, 2: np.uint16, 4: np.uint32}[width]).astype(np.int64)
+        wrong = np.argwhere(observed != expected)
+        label = f"slot_fmt {slot_fmt} out_fmt {out_fmt} relu {relu} scale_addr {scale_addr:#x}"
+        for r, c in wrong[:6]:
+            extra = f" scale {column_scales[c]:#010x}" if column_scales is not None else ""
+            env.log.error("%s: slot %08x at (%d, %d)%s: expected %x observed %x", label, slots[r, c], r, c, extra,
+                          expected[r, c], observed[r, c])
+        if len(wrong):
+            wrong_packs.append(f"{label}: {len(wrong)} of {expected.size}")
+    if wrong_packs:
+        env.fail(f"{len(wrong_packs)} of {len(packs)} packs differ from the reference: " + "; ".join(wrong_packs[:6]))
+    sticky = await env.read(reg("STICKY"))
+    if bool(sticky & STICKY_PACK_SAT) != saturated:
+        env.fail(f"STICKY {sticky:#x}, pack_sat expected {int(saturated)}")
+    await env.check("pack_reinterpreted", final=True)
+    env.finish()
+
+
+# dma error responses on chosen beats
+
+@cocotb.test()
+async def dma_error_beats(dut):
+    """Errors on the last beat of a row's last burst, after a 4 KiB split, on two beats of one burst, in
+    two bursts with different responses, on stores, and at AXI addresses above 2^32."""
+    env = make_env(dut, "dma_error_beats")
+    await env.start()
+    size = env_module.AXI_SIZE
+    await env.preload([(0x01000, env.np_rng.integers(0, 256, 0x600, dtype=np.uint8).tobytes())])
+    await env.write_ok(reg("IRQ_ENABLE"), IRQ_DMA_ERROR)
+    # (store, axi_addr, row_bytes, rows, error beats as (address, response), expected record address and response)
+    cases = [
+        (0, 0x040000, 0x600, 1, [(0x0405E0, mm.RESP_SLVERR)], 0x040400, mm.RESP_SLVERR),
+        (0, 0x042FF0, 0x030, 1, [(0x043000, mm.RESP_DECERR)], 0x043000, mm.RESP_DECERR),
+        (0, 0x044000, 0x400, 2, [(0x0443E0, mm.RESP_SLVERR), (0x045000, mm.RESP_DECERR)], 0x044200, mm.RESP_SLVERR),
+        (0, 0x046000, 0x400, 1, [(0x0461C0, mm.RESP_DECERR), (0x0461E0, mm.RESP_SLVERR)], 0x046000, mm.RESP_DECERR),
+        (1, 0x148000, 0x600, 1, [(0x1485E0, mm.RESP_SLVERR)], 0x148400, mm.RESP_SLVERR),
+        (0, 0x00AB_CD04_8000, 0x200, 1, [(0x00AB_CD04_8060, mm.RESP_SLVERR)], 0x00AB_CD04_8000, mm.RESP_SLVERR),
+        (1, 0xFFFF_0004_A000, 0x200, 1, [(0xFFFF_0004_A000, mm.RESP_DECERR)], 0xFFFF_0004_A000, mm.RESP_DECERR),
+        (0, 0x04C000, 0x200, 1, [], None, None),
+    ]
+    records = []
+    for index, (store, axi_addr, row_bytes, rows, beats, record_addr, record_resp) in enumerate(cases):
+        tag = 0x70 + index
+        for address, resp in beats:
+            env.axi.errors.ranges.append((address, address + 32, resp))
+            env.model.add_axi_error(address % size, address % size + 32, resp)
+        spad_addr = 0x01000 if store else 0x08000 + 0x1000 * index
+        command = mm.dma(dir_store=store, axi_addr=axi_addr, spad_addr=spad_addr, row_bytes=row_bytes, rows=rows,
+                         axi_stride=0x1000, spad_stride=row_bytes, post_en=1, post_sem=2, tag=tag)
+        await push_as(env, command, mm.Command(command.value & ~((AXI_SPACE - 1) << 32) | (axi_addr % size) << 32))
+        if record_addr is not None:
+            records.append((tag, record_resp, record_addr))
+    await env.wait_idle()
+
+    await expect(env, "DMA_ERR_STATUS", len(records), "after the error commands")
+    await expect(env, "SEM", 0xF00 | len(cases), "every command posts, failed or not", index=2)
+    await expect(env, "LAST_TAG", VALID | (0x70 + len(cases) - 1), "after the error commands")
+    sticky = await env.read(reg("STICKY"))
+    irq = await env.read(reg("IRQ_STATUS"))
+    if not sticky & STICKY_DMA_ERROR or irq != IRQ_DMA_ERROR or not int(dut.irq.value):
+        env.fail(f"STICKY {sticky:#x}, IRQ_STATUS {irq:#x}, irq {dut.irq.value} after DMA errors")
+    for number, (tag, resp, address) in enumerate(records):
+        info = await env.read(reg("DMA_ERR_INFO"))
+        low = await env.read(reg("DMA_ERR_ADDR_LO"))
+        high = await env.read(reg("DMA_ERR_ADDR_HI"))
+        seen = (info & 0xFF, info >> 8 & 3, (high & 0xFFFF) << 32 | low)
+        if seen != (tag, resp, address):
+            env.fail(f"error record {number}: tag {seen[0]:#x} resp {seen[1]} addr {seen[2]:#x}, expected tag "
+                     f"{tag:#x} resp {resp} addr {address:#x}")
+        await env.write_ok(reg("DMA_ERR_POP"), 1)
+        await expect(env, "DMA_ERR_STATUS", len(records) - number - 1, f"after popping record {number}")
+    await env.write_ok(reg("IRQ_STATUS"), IRQ_DMA_ERROR)
+    await env.check("dma_error_beats", final=True)
+    env.finish()
+
+
+# semaphore limits and held posts
+
+@cocotb.test()
+async def semaphore_limits(dut):
+    """Posts held at a semaphore's max, released by a wait of another engine and by host writes of SEM."""
+    env = make_env(dut, "semaphore_limits")
+    await env.start()
+
+    def load(tag, post_sem):
+        return mm.dma(dir_store=0, axi_addr=0x1000 + 0x40 * tag, spad_addr=0x1000 + 0x40 * tag, row_bytes=0x40,
+                      rows=1, post_en=1, post_sem=post_sem, tag=tag)
+
+    def unpack(unit_b, tag, wait_sem):
+        return mm.unpack(unit_b=unit_b, in_fmt=mm.IN_INT8, spad_addr=0x1000, row_stride=16, slot_stride=256,
+                         count=1, k_steps=1, release_step=0, wait_en=1, wait_sem=wait_sem, tag=tag)
+
+    async def settle(label, sem, value, maximum, last_dma, idle):
+        await ClockCycles(dut.clk, 300)
+        await expect(env, "SEM", value | maximum << 8, label, sem)
+        await expect(env, "LAST_TAG", VALID | last_dma, label)
+        status = await env.read(reg("STATUS"))
+        if bool(status & STATUS_IDLE) != idle:
+            env.fail(f"{label}: STATUS {status:#x}, expected idle {int(idle)}")
+
+    # a third post finds semaphore 0 at its max of 2 and is held, so the load does not complete
+    if await env.write_checked(reg("SEM", 0), 2 << 8):
+        env.fail("SEM[0] write of value 0, max 2 refused")
+    for tag in (1, 2, 3):
+        await push_raw(env, load(tag, 0))
+    await settle("third post held at max 2", 0, 2, 2, 2, False)
+    await expect(env, "QUEUE", 48 << 16, "third load started")
+    if not await env.write_checked(reg("SEM_POST"), 0):
+        env.fail("SEM_POST to a semaphore at its max was not refused")
+    await expect(env, "SEM", 0x202, "refused host post", 0)
+
+    # the wait of unpacker A makes room, and the held post completes the load
+    await push_raw(env, unpack(0, 4, 0))
+    await settle("wait of unpacker A", 0, 2, 2, 3, True)
+    await expect(env, "LAST_TAG", VALID | 4, "wait of unpacker A", 1)
+
+    # host writes: one that leaves no room keeps the post held, one with room grants it
+    await push_raw(env, load(5, 0))
+    await settle("fourth post held", 0, 2, 2, 3, False)
+    if await env.write_checked(reg("SEM", 0), 1 | 1 << 8):
+        env.fail("SEM[0] write of value 1, max 1 refused")
+    await settle("SEM written to its max", 0, 1, 1, 3, False)
+    if await env.write_checked(reg("SEM", 0), 3 << 8):
+        env.fail("SEM[0] write of value 0, max 3 refused")
+    await settle("SEM written with room", 0, 1, 3, 5, True)
+
+    # the largest max
+    if await env.write_checked(reg("SEM", 1), 14 | 15 << 8):
+        env.fail("SEM[1] write of value 14, max 15 refused")
+    await push_raw(env, load(6, 1))
+    await push_raw(env, load(7, 1))
+    await settle("post held at max 15", 1, 15, 15, 6, False)
+    if not await env.write_checked(reg("SEM_POST"), 1):
+        env.fail("SEM_POST to a semaphore at 15 of 15 was not refused")
+    await push_raw(env, unpack(1, 8, 1))
+    await settle("wait of unpacker B", 1, 15, 15, 7, True)
+    await expect(env, "LAST_TAG", VALID | 8, "wait of unpacker B", 2)
+
+    # a wait on a semaphore at 0 holds its list until the host posts
+    await push_raw(env, unpack(0, 9, 3))
+    await ClockCycles(dut.clk, 200)
+    await expect(env, "QUEUE", 1 | 48 << 16, "unpacker A waiting on semaphore 3", 1)
+    await expect(env, "LAST_TAG", VALID | 4, "unpacker A waiting on semaphore 3", 1)
+    if await env.write_checked(reg("SEM_POST"), 3):
+        env.fail("SEM_POST to semaphore 3 at 0 of 15 refused")
+    await env.wait_idle()
+    await expect(env, "SEM", 0xF00, "wait granted", 3)
+    await expect(env, "LAST_TAG", VALID | 9, "wait granted", 1)
+    env.finish()
+
+
+# performance counters after known programs
+
+@cocotb.test()
+async def perf_program(dut):
+    """PERF[1] to PERF[12] after programs with a semaphore wait, a bank wait, a format hazard and a lone load."""
+    env = make_env(dut, "perf_program", backpressure=0)
+    await env.start()
+    gemm = Gemm(8, 16, 16, a_addr=0x02000, b_addr=0x03000, c_addr=0x04000)
+    await env.preload([(gemm.a_addr, gemm.a_image(float_bits(env.np_rng, (16, 16), mm.IN_BF16))),
+                       (gemm.b_addr, gemm.b_image(float_bits(env.np_rng, (8, 16), mm.IN_BF16)))])
+    delay = 300
+
+    async def run_phase(label, commands, post=None):
+        """Pushes commands with run clear, clears PERF, sets run and posts post after delay cycles."""
+        await env.write_ok(reg("CTRL"), 0)
+        await env.push_all(commands)
+        issued = env.model.status.issued
+        await env.write_ok(reg("PERF_CLEAR"), 0)
+        cleared = env.cycle
+        await env.write_ok(reg("CTRL"), CTRL_RUN)
+        posted = None
+        if post is not None:
+            await ClockCycles(dut.clk, delay)
+            await env.write_ok(reg("SEM_POST"), post)
+            env.model.sem_post(post)
+            posted = env.cycle - cleared
+        await env.wait_idle(poll=8)
+        before = env.cycle - cleared
+        perf = await env.perf()
+        env.log.info("%s: %s", label, dict(zip(env_module.PERF_NAMES, perf)))
+        if not before - 2 <= perf[0] <= env.cycle - cleared + 2:
+            env.fail(f"{label}: PERF[0] {perf[0]}, expected {before - 2} to {env.cycle - cleared + 2}")
+        if perf[2] != env.model.status.issued - issued:
+            env.fail(f"{label}: PERF[2] {perf[2]}, expected {env.model.status.issued - issued}")
+        if perf[2] and not perf[9] >= perf[1] >= perf[2]:
+            env.fail(f"{label}: busy math {perf[9]}, math active {perf[1]}, issued {perf[2]} out of order")
+        return perf, posted
+
+    def expect_zero(label, perf, counters):
+        for n in counters:
+            if perf[n]:
+                env.fail(f"{label}: PERF[{n}] ({env_module.PERF_NAMES[n]}) {perf[n]}, expected 0")
+
+    # math waits on a semaphore that the host posts
+    label = "semaphore wait"
+    perf, posted = await run_phase(label, streams.gemm_stream(gemm, math_wait=5, math_post=0, pack_wait=0), post=5)
+    if not delay - 16 <= perf[4] <= posted + 4:
+        env.fail(f"{label}: PERF[4] {perf[4]}, expected {delay - 16} to {posted + 4}")
+    expect_zero(label, perf, (5, 6, 11))
+    if min(perf[7:11]) == 0:
+        env.fail(f"{label}: a busy counter of unpack A, unpack B, math or pack is 0: {perf[7:11]}")
+
+    # math waits for its operand bank while unpacker B waits on a semaphore
+    label = "bank wait"
+    commands = streams.gemm_stream(gemm, math_post=0, pack_wait=0)
+    commands[1] = gemm.unpack_b(wait_en=1, wait_sem=6)
+    perf, posted = await run_phase(label, commands, post=6)
+    if not delay - 16 <= perf[3] <= perf[1]:
+        env.fail(f"{label}: PERF[3] {perf[3]}, expected {delay - 16} to PERF[1] {perf[1]}")
+    expect_zero(label, perf, (4, 5, 6, 11))
+
+    # an accumulation into a block whose write in flight has another format waits, a clear does not
+    for clear in (0, 1):
+        label = f"format change, clear {clear}"
+        first = mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1, release_step=0, passes=1,
+                        m_count=1, n_count=1, half=1, k_steps=1, acc_base=20, tag=0x40)
+        second = mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_BF16, clear=clear, release_step=1,
+                         passes=1, m_count=1, n_count=1, half=1, k_steps=1, acc_base=20, post_en=1, post_sem=0,
+                         tag=0x41)
+        pack = mm.pack(half=1, slot_fmt=mm.ACC_BF16, out_fmt=mm.OUT_BF16, acc_base=20, m_count=1, n_count=1,
+                       spad_addr=0x05000 + 0x1000 * clear, row_stride=32, wait_en=1, wait_sem=0, tag=0x42)
+        perf, _ = await run_phase(label, [gemm.unpack_a(), gemm.unpack_b(), first, second, pack])
+        if clear and perf[5] != 0:
+            env.fail(f"{label}: PERF[5] {perf[5]}, expected 0 for an instruction that clears")
+        if not clear and not 1 <= perf[5] <= 9:
+            env.fail(f"{label}: PERF[5] {perf[5]}, expected 1 to 9")
+        expect_zero(label, perf, (4, 6, 11))
+
+    # a load alone has no scratchpad conflict
+    label = "lone load"
+    perf, _ = await run_phase(label, [mm.dma(dir_store=0, axi_addr=0x30000, spad_addr=0x20000, row_bytes=0x400,
+                                             rows=4, axi_stride=0x400, spad_stride=0x400, tag=0x50)])
+    if perf[11] != 0x1000 or not 0 < perf[6] <= perf[0]:
+        env.fail(f"{label}: PERF[11] {perf[11]} (expected 4096), PERF[6] {perf[6]}")
+    expect_zero(label, perf, (1, 2, 3, 4, 5, 7, 8, 9, 10, 12))
+    await env.check("perf_program", final=True)
+    env.finish()
+
+
+# commands at the limits of their fields
+
+@cocotb.test()
+async def field_limits(dut):
+    """Slots filled by two commands each, tile, block and accumulator indices wrapping, and the largest pack."""
+    env = make_env(dut, "field_limits")
+    await env.start()
+    rng = env.np_rng
+    a_bits = float_bits(rng, (16, 64), mm.IN_BF16)
+    b_bits = float_bits(rng, (8 * ROWS, 16), mm.IN_BF16)
+    await env.preload([(0x00000, matrix_image(a_bits, 2, 128)), (0x02000, matrix_image(b_bits, 2, 32))])
+
+    def unpack_a(first_slot, count, release_step, tag):
+        return mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, release_step=release_step, spad_addr=32 * first_slot,
+                         row_stride=128, slot_stride=32, count=count, first_slot=first_slot, k_steps=1, tag=tag)
+
+    def unpack_b(first_slot, count, release_step, tag):
+        return mm.unpack(unit_b=1, in_fmt=mm.IN_BF16, release_step=release_step,
+                         spad_addr=0x02000 + ROWS * 32 * first_slot, row_stride=32, slot_stride=ROWS * 32,
+                         count=count, first_slot=first_slot, k_steps=1, tag=tag)
+
+    scales = (rng.integers(-200, 200, 64) & 0xFFFF) | (rng.integers(20, 36, 64) << 16)
+    await env.preload([(0x7FF80, scales.astype(np.uint32).tobytes())])
+    commands = [
+        unpack_a(3, 1, 0, 1), unpack_a(0, 3, 1, 2), unpack_b(7, 1, 0, 3), unpack_b(0, 7, 1, 4),
+        mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1, release_step=0, passes=2,
+                m_count=8, n_count=4, half=1, k_steps=1, acc_base=31, m_stride=28, n_stride=31, b_base=7, b_stride=5,
+                a_base=3, a_stride=3, tag=5),
+        mm.math(op=mm.ELWMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1, release_step=1, passes=4,
+                m_count=8, n_count=1, half=0, k_steps=1, acc_base=30, m_stride=1, b_base=7, b_stride=7,
+                a_base=64 // ROWS - 1, a_stride=63, post_en=1, post_sem=0, tag=6),
+        mm.pack(half=1, slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_E4M3, acc_base=0, m_count=32, n_count=32, m_stride=1,
+                n_stride=1, spad_addr=0x40000, row_stride=512, wait_en=1, wait_sem=0, post_en=1, post_sem=1, tag=7),
+        mm.pack(half=1, slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, acc_base=3, m_count=2, n_count=4, m_stride=8,
+                n_stride=1, spad_addr=0x20000, row_stride=64, scale_addr=0x7FF80, wait_en=1, wait_sem=1, tag=8),
+    ]
+    await env.run_stream(commands)
+    blocks = {(31 + 28 * m + 31 * n) % 32 for m in range(8) for n in range(4)}
+    if len(blocks) != 32:
+        env.fail(f"the MATMUL writes {len(blocks)} distinct blocks, the case needs all 32")
+    await env.check("field_limits", final=True)
+    env.finish()
+
+
+# state after a reset that follows activity
+
+ORDINARY_WAIT_FREE = ("DOORBELL", "SEM", "SEM_POST")
+
+
+class ApbMonitor:
+    """Counts the wait cycles of every APB access, by offset."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.waits = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        waited = 0
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.rst_n.value) == 0 or not (int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value)):
+                waited = 0
+                continue
+            if int(dut.s_apb_pready.value):
+                self.waits.append((int(dut.s_apb_paddr.value), int(dut.s_apb_pwrite.value), waited))
+                waited = 0
+            else:
+                waited += 1
+
+    def check(self, env):
+        slow = set()
+        for name, (offset, count, _) in env_module.REGISTERS.items():
+            if name in ORDINARY_WAIT_FREE:
+                slow |= {offset + 4 * index for index in range(count)}
+        late = [(address, write, waited) for address, write, waited in self.waits if waited and address not in slow]
+        if not self.waits:
+            env.fail("the APB monitor saw no access")
+        if late:
+            shown = ", ".join(f"{'write' if write else 'read'} {address:#05x} {waited} wait cycles"
+                              for address, write, waited in late[:6])
+            env.fail(f"{len(late)} of {len(self.waits)} ordinary APB accesses held PREADY low: {shown}")
+        self.waits = []
+
+
+@cocotb.test()
+async def reset_state(dut):
+    """Every register's reset value after a reset that follows activity, the operand file's pointers and valid
+    bits after that reset, and PREADY in the first access cycle of every ordinary access."""
+    env = make_env(dut, "reset_state")
+    apb = ApbMonitor(dut)
+    await env.start()
+    rng = env.np_rng
+
+    # leave every register away from its reset value
+    hot = Gemm(16, 16, 16, a_addr=0x02000, b_addr=0x03000, c_addr=0x04000, half=1, acc_base=7)
+    await env.preload([(hot.a_addr, hot.a_image(float_bits(rng, (16, 16), mm.IN_BF16, spread=4, centre=200))),
+                       (hot.b_addr, hot.b_image(float_bits(rng, (16, 16), mm.IN_BF16, spread=4, centre=200)))])
+    await env.write_ok(reg("IRQ_ENABLE"), 0x1FF)
+    env.axi.errors.ranges.append((0x030000, 0x030020, mm.RESP_SLVERR))
+    env.model.add_axi_error(0x030000, 0x030020, mm.RESP_SLVERR)
+    commands = streams.gemm_stream(hot, math_post=7, pack_wait=7)
+    commands[3] = mm.pack(half=1, slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_E4M3, acc_base=7, m_count=2, n_count=1,
+                          m_stride=1, spad_addr=0x05000, row_stride=16, wait_en=1, wait_sem=7, irq=1, tag=0x44)
+    commands += [mm.dma(dir_store=0, axi_addr=0x030000, spad_addr=0x06000, row_bytes=64, rows=1, irq=1, tag=0x45),
+                 mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, release_step=1, spad_addr=hot.a_addr, row_stride=32,
+                           count=1, k_steps=1, tag=0x46)]
+    await env.run_stream(commands)
+    for index in range(8):
+        await env.sem_write(index, index % 3, 5 + index)
+    await env.push(mm.encode(9, tag=0x47), retry=False)
+    await env.write_ok(reg("CTRL"), 0)
+    for tag in range(6):
+        await env.push(mm.dma(dir_store=0, axi_addr=0x1000, spad_addr=0x7000, row_bytes=16, rows=1, tag=tag))
+    before = {name: [await env.read(reg(name, index)) for index in range(count)]
+              for name, (_, count, access) in env_module.REGISTERS.items() if access != "WO"}
+    for name in ("CMD", "SEM", "STICKY", "OVF_COUNT", "LAST_TAG", "IRQ_ENABLE", "IRQ_STATUS", "DMA_ERR_STATUS",
+                 "ILLEGAL", "PUSH_STATUS", "POOL", "QUEUE"):
+        if before[name] == [reset_value(name, index) for index in range(len(before[name]))]:
+            env.fail(f"{name} reads its reset values {before[name]} before the reset; the case does not reach it")
+
+    # reset, then every register
+    await env.reset(cycles=6, first_access=False)
+    reset_at = env.cycle
+    for name, (offset, count, access) in env_module.REGISTERS.items():
+        if access == "WO" or name.startswith("DMA_ERR_") and name != "DMA_ERR_STATUS":
+            continue
+        for index in range(count):
+            value = await env.read(offset + 4 * index)
+            if name == "PERF" and index == 0:
+                if not 0 < value <= env.cycle - reset_at + 32:
+                    env.fail(f"PERF[0] {value} with {env.cycle - reset_at} cycles since the read after reset")
+            elif value != reset_value(name, index):
+                env.fail(f"{name}[{index}] {value:#x} after a reset, expected {reset_value(name, index):#x}")
+    if int(dut.irq.value):
+        env.fail("irq high after a reset")
+
+    # the operand file restarts at bank 0 with both regions not valid
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    gemm = Gemm(16, 32, 32, a_addr=0x08000, b_addr=0x09000, c_addr=0x0A000, half=0, acc_base=3)
+    await env.preload([(gemm.a_addr, gemm.a_image(float_bits(rng, (32, 32), mm.IN_BF16))),
+                       (gemm.b_addr, gemm.b_image(float_bits(rng, (16, 32), mm.IN_BF16)))])
+    await env.run_stream(streams.gemm_stream(gemm, math_post=0, pack_wait=0))
+    await env.check("reset_state", final=True)
+    apb.check(env)
+    apb.task.cancel()
+    env.finish()
+
+
+def reset_value(name, index):
+    values = {"ID": 0x4D585530, "CONFIG": ROWS | 10 << 8 | 4 << 16, "STATUS": STATUS_IDLE | STATUS_QUIET,
+              "POOL": 64, "QUEUE": 48 << 16, "SEM": 15 << 8}
+    return values.get(name, 0)
+
+
+# dma completion order across directions
+
+@cocotb.test()
+async def dma_completion_order(dut):
+    """A store that finishes during a long earlier load completes, posts, records its error and raises done
+    only after the load."""
+    env = make_env(dut, "dma_completion_order")
+    await env.start()
+    await env.preload([(0x01000, env.np_rng.integers(0, 256, 0x100, dtype=np.uint8).tobytes())])
+    env.axi.errors.ranges.append((0x10F000 + 0x3E0, 0x10F000 + 0x400, mm.RESP_DECERR))
+    env.model.add_axi_error(0x10F000 + 0x3E0, 0x10F000 + 0x400, mm.RESP_DECERR)
+    env.axi.errors.ranges.append((0x300000, 0x300020, mm.RESP_SLVERR))
+    env.model.add_axi_error(0x300000, 0x300020, mm.RESP_SLVERR)
+    load = mm.dma(dir_store=0, axi_addr=0x100000, spad_addr=0x10000, row_bytes=0x400, rows=16, axi_stride=0x1000,
+                  spad_stride=0x400, post_en=1, post_sem=4, tag=0x31)
+    store = mm.dma(dir_store=1, axi_addr=0x300000, spad_addr=0x01000, row_bytes=0x40, rows=1, post_en=1, post_sem=5,
+                   irq=1, tag=0x32)
+    watch = AddressMonitor(dut)
+    await env.push(load)
+    await env.push(store)
+    samples, stored_early = 0, False
+    while True:
+        irq = await env.read(reg("IRQ_STATUS"))
+        second = await env.read(reg("SEM", 5))
+        last = await env.read(reg("LAST_TAG", 0))
+        first = await env.read(reg("SEM", 4))
+        status = await env.read(reg("STATUS"))
+        samples += 1
+        if second & 0xF and not first & 0xF:
+            env.fail(f"sample {samples}: the store's post (SEM[5] {second:#x}) before the load's (SEM[4] {first:#x})")
+        if irq & 1 and last != VALID | 0x32:
+            env.fail(f"sample {samples}: IRQ_STATUS.done[0] set with LAST_TAG[0] {last:#x}")
+        if last == VALID | 0x31 and not first & 0xF:
+            env.fail(f"sample {samples}: LAST_TAG[0] shows the load before its post")
+        if watch.writes and bytes(env.axi.mem[0x300020:0x300040]) == bytes(env.model.spad[0x1020:0x1040]) \
+                and last != VALID | 0x32:
+            stored_early = True
+        if status & STATUS_IDLE:
+            break
+        await ClockCycles(dut.clk, 4)
+    watch.task.cancel()
+    if not stored_early:
+        env.fail("the store's data never reached memory before its completion; the case does not reach the hold")
+    await env.wait_idle()
+    await expect(env, "LAST_TAG", VALID | 0x32, "after both commands")
+    for number, tag, resp, address in ((0, 0x31, mm.RESP_DECERR, 0x10F200), (1, 0x32, mm.RESP_SLVERR, 0x300000)):
+        info = await env.read(reg("DMA_ERR_INFO"))
+        low = await env.read(reg("DMA_ERR_ADDR_LO"))
+        if (info & 0xFF, info >> 8 & 3, low) != (tag, resp, address):
+            env.fail(f"error record {number}: INFO {info:#x} ADDR_LO {low:#x}, expected tag {tag:#x} resp {resp} "
+                     f"addr {address:#x}")
+        await env.write_ok(reg("DMA_ERR_POP"), 1)
+    env.log.info("%d samples while the load ran", samples)
+    await env.check("dma_completion_order", final=True)
+    env.finish()
+
+
+# fp32 inputs rounded into operands at the top exponents
+
+def fp32_operand_value(bits):
+    """The EXP8 operand value of an FP32 input by the unpack rules, exponent 255 an ordinary value."""
+    exponent, mantissa = bits >> 23 & 0xFF, bits & 0x7FFFFF
+    if exponent == 255:
+        top = mantissa >> 13
+    else:
+        top, rest = mantissa >> 13, mantissa & 0x1FFF
+        if rest > 0x1000 or rest == 0x1000 and top & 1:
+            top += 1
+        if top == 1024:
+            top, exponent = 0, exponent + 1
+    return 2.0 ** (exponent - 127) * (1 + top / 1024)
+
+
+@cocotb.test()
+async def fp32_unpack_top(dut):
+    """FP32 inputs with exponents 254 and 255 (ties, carries into exponent 255, truncation) seen through ELWSUB."""
+    env = make_env(dut, "fp32_unpack_top")
+    await env.start()
+    rng = env.np_rng
+    special = [0x7FFFFF, 0x001000, 0x003000, 0x002FFF, 0x003001, 0x7FF000, 0x7FE000, 0x7FEFFF, 0x000001, 0x400000,
+               0x401000, 0x403000, 0x000000, 0x7FDFFF, 0x1FF000, 0x5FF000]
+    mantissa = rng.integers(0, 1 << 23, (16, 16))
+    mantissa[:, :8] = (mantissa[:, :8] & ~0x1FFF) | rng.choice([0x1000, 0xFFF, 0x1001, 0x1FFF, 0], (16, 8))
+    mantissa[0] = mantissa[8] = special
+    a_bits = np.where(np.arange(16)[:, None] < ROWS, 255, 254) << 23 | mantissa
+    b_bits = np.zeros((2 * ROWS, 16), dtype=np.int64)
+    b_bits[:ROWS], b_bits[ROWS:] = 0x7F80, 0x7F00
+    await env.preload([(0x00000, matrix_image(a_bits, 4, 64)), (0x01000, matrix_image(b_bits, 2, 32))])
+    await env.run_stream([
+        mm.unpack(unit_b=0, in_fmt=mm.IN_FP32, release_step=1, spad_addr=0x00000, row_stride=64, count=1, k_steps=1,
+                  tag=1),
+        mm.unpack(unit_b=1, in_fmt=mm.IN_BF16, release_step=1, spad_addr=0x01000, row_stride=32,
+                  slot_stride=ROWS * 32, count=2, k_steps=1, tag=2),
+        mm.math(op=mm.ELWSUB, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1, release_step=1, passes=1,
+                m_count=2, n_count=1, half=0, k_steps=1, acc_base=0, m_stride=1, a_base=0, a_stride=1, b_base=0,
+                b_stride=1, tag=3),
+        mm.pack(half=0, slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_FP32, acc_base=0, m_count=2, n_count=1, m_stride=1,
+                spad_addr=0x02000, row_stride=64, tag=4)])
+    await env.dma_copy(0x300000, 0x02000, 2 * ROWS * 64, store=True)
+    await env.wait_idle()
+    observed = env.axi.image()[0x300000:0x300000 + 2 * ROWS * 64].copy().view(np.uint32).reshape(2 * ROWS, 16)
+    wrong = 0
+    for r in range(2 * ROWS):
+        b_value = 2.0 ** 128 if r < ROWS else 2.0 ** 127
+        for c in range(16):
+            exact = fp32_operand_value(int(a_bits[r, c])) - b_value
+            expected = int(np.float32(exact).view(np.uint32))
+            if int(observed[r, c]) != expected:
+                wrong += 1
+                if wrong <= 8:
+                    env.log.error("row %d column %d: input %08x, expected %08x observed %08x", r, c, a_bits[r, c],
+                                  expected, observed[r, c])
+    if wrong:
+        env.fail(f"{wrong} of {32 * ROWS} differences of rounded FP32 inputs differ from the unpack rules")
+    await env.check("fp32_unpack_top", final=True)
+    env.finish()
+
+
+# pytest entry points, on the build of test_top
+
+def run_spec(testcase):
+    run_top_level("test_spec", testcase, case(testcase)["seed"], ROWS)
+
+
+def test_reserved_bits():
+    run_spec("reserved_bits")
+
+
+def test_address_wrap():
+    run_spec("address_wrap")
+
+
+def test_irq_every_list():
+    run_spec("irq_every_list")
+
+
+def test_elementwise_formats():
+    run_spec("elementwise_formats")
+
+
+def test_pack_reinterpreted():
+    run_spec("pack_reinterpreted")
+
+
+def test_dma_error_beats():
+    run_spec("dma_error_beats")
+
+
+def test_semaphore_limits():
+    run_spec("semaphore_limits")
+
+
+def test_perf_program():
+    run_spec("perf_program")
+
+
+def test_field_limits():
+    run_spec("field_limits")
+
+
+def test_reset_state():
+    run_spec("reset_state")
+
+
+def test_dma_completion_order():
+    run_spec("dma_completion_order")
+
+
+def test_fp32_unpack_top():
+    run_spec("fp32_unpack_top")
