@@ -5,6 +5,7 @@ from pathlib import Path
 import cocotb
 import ml_dtypes
 import numpy as np
+import pytest
 from cocotb.triggers import ClockCycles, FallingEdge
 
 HERE = Path(__file__).resolve().parent
@@ -200,6 +201,42 @@ async def address_wrap(dut):
 
 # interrupts of every list, status bits and staging
 
+class IrqWatch:
+    """Samples irq and the APB write completions at every falling edge of the clock."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.samples = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            written = None
+            if int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value) and int(dut.s_apb_pready.value) \
+                    and int(dut.s_apb_pwrite.value):
+                written = int(dut.s_apb_paddr.value)
+            self.samples.append((int(dut.irq.value), written))
+
+    def check(self, env, offsets):
+        """irq takes its new value one cycle after the write's register update, two falling edges later."""
+        self.task.cancel()
+        toggles = 0
+        for edge, (level, written) in enumerate(self.samples[:-3]):
+            if written not in offsets or self.samples[edge + 3][0] == level:
+                continue
+            if any(later in offsets for _, later in self.samples[edge + 1:edge + 4]):
+                continue
+            toggles += 1
+            seen = [sample[0] for sample in self.samples[edge:edge + 4]]
+            if seen != [level, level, 1 - level, 1 - level]:
+                env.fail(f"irq after a write to {written:#05x}: {seen} at the falling edges from the access "
+                         f"cycle on, expected the change at the second edge")
+        if toggles < 10:
+            env.fail(f"only {toggles} writes changed irq, the case does not reach the latency check")
+
+
 @cocotb.test()
 async def irq_every_list(dut):
     """IRQ_STATUS.done of all five lists, its enables, W1C per bit, LAST_TAG, STATUS bits and CMD after a push."""
@@ -265,6 +302,24 @@ async def irq_every_list(dut):
         env.fail("irq high after commands without irq")
     await expect(env, "LAST_TAG", VALID | 0x25, "after the second stream", 0)
     await env.check("irq_every_list", final=True)
+    env.finish()
+
+
+@cocotb.test()
+async def irq_latency(dut):
+    """irq follows IRQ_STATUS & IRQ_ENABLE one cycle after a write changes them."""
+    env = make_env(dut, "irq_latency")
+    await env.start()
+    await env.push(mm.dma(dir_store=0, axi_addr=0x1000, spad_addr=0x1000, row_bytes=64, rows=1, irq=1, tag=0x51))
+    await env.wait_idle()
+    await expect(env, "IRQ_STATUS", 1, "after a load with irq")
+    watch = IrqWatch(dut)
+    for enable in (1, 0, 1, 0, 0x1F, 0x1E, 0x1FF, 0x100, 1):
+        await env.write_ok(reg("IRQ_ENABLE"), enable)
+        await ClockCycles(dut.clk, 4)
+    await env.write_ok(reg("IRQ_STATUS"), 1)
+    await ClockCycles(dut.clk, 4)
+    watch.check(env, (reg("IRQ_ENABLE"), reg("IRQ_STATUS")))
     env.finish()
 
 
@@ -408,6 +463,9 @@ async def pack_reinterpreted(dut):
 
     scales = scale_words(rng, 64)
     await env.preload([(0x03000, np.array(scales, dtype=np.uint32).tobytes())])
+    numeric = 1 << 7
+    if (await env.read(reg("IRQ_STATUS"))) & numeric:
+        env.fail("IRQ_STATUS.numeric set before the packs, by inputs written to raise no event")
     packs = []
     spad = 0x10000
     for slot_fmt in (mm.ACC_FP32, mm.ACC_BF16, mm.ACC_FP16, mm.ACC_INT32):
@@ -450,8 +508,9 @@ async def pack_reinterpreted(dut):
     if wrong_packs:
         env.fail(f"{len(wrong_packs)} of {len(packs)} packs differ from the reference: " + "; ".join(wrong_packs[:6]))
     sticky = await env.read(reg("STICKY"))
-    if bool(sticky & STICKY_PACK_SAT) != saturated:
-        env.fail(f"STICKY {sticky:#x}, pack_sat expected {int(saturated)}")
+    irq = await env.read(reg("IRQ_STATUS"))
+    if bool(sticky & STICKY_PACK_SAT) != saturated or bool(irq & numeric) != saturated:
+        env.fail(f"STICKY {sticky:#x}, IRQ_STATUS {irq:#x}, pack_sat and numeric expected {int(saturated)}")
     await env.check("pack_reinterpreted", final=True)
     env.finish()
 
@@ -589,6 +648,37 @@ async def semaphore_limits(dut):
     env.finish()
 
 
+@cocotb.test()
+async def semaphore_priority(dut):
+    """Waits of all five engines on one semaphore are granted in the order DMA, unpack A, unpack B, math, pack."""
+    env = make_env(dut, "semaphore_priority")
+    await env.start()
+    gemm = Gemm(8, 16, 16, a_addr=0x02000, b_addr=0x03000, c_addr=0x04000, tags=[0x61, 0x62, 0x63, 0x64])
+    head = {"wait_en": 1, "wait_sem": 6}
+    commands = [mm.dma(dir_store=0, axi_addr=0x8000, spad_addr=0x8000, row_bytes=64, rows=1, tag=0x60, **head),
+                gemm.unpack_a(**head), gemm.unpack_b(**head), gemm.math(**head), gemm.pack(**head)]
+    for command in commands:
+        await push_raw(env, command)
+    await ClockCycles(dut.clk, 50)
+    for engine in range(5):
+        await expect(env, "QUEUE", 1 | 48 << 16, "every engine waiting on semaphore 6", engine)
+
+    # two waits granted by a host write, then one per host post
+    if await env.write_checked(reg("SEM", 6), 2 | 15 << 8):
+        env.fail("SEM[6] write of value 2, max 15 refused")
+    for started in range(2, 6):
+        await ClockCycles(dut.clk, 300)
+        for engine in range(5):
+            await expect(env, "QUEUE", int(engine >= started) | 48 << 16, f"{started} waits granted", engine)
+            await expect(env, "LAST_TAG", VALID | 0x60 + engine if engine < started else 0,
+                         f"{started} waits granted", engine)
+        await expect(env, "SEM", 0xF00, f"{started} waits granted", 6)
+        if started < 5 and await env.write_checked(reg("SEM_POST"), 6):
+            env.fail("SEM_POST to semaphore 6 refused")
+    await env.wait_idle()
+    env.finish()
+
+
 # performance counters after known programs
 
 @cocotb.test()
@@ -667,6 +757,17 @@ async def perf_program(dut):
             env.fail(f"{label}: PERF[5] {perf[5]}, expected 1 to 9")
         expect_zero(label, perf, (4, 6, 11))
 
+    # changes of operand format and of pass count do not wait
+    label = "operand format and pass change"
+    first = mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1, release_step=0, passes=1,
+                    m_count=1, n_count=1, half=1, k_steps=1, acc_base=21, tag=0x43)
+    second = mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_FP16, acc_fmt=mm.ACC_FP32, clear=0, release_step=0, passes=3,
+                     m_count=1, n_count=1, half=1, k_steps=1, acc_base=21, tag=0x44)
+    third = mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=0, release_step=1, passes=2,
+                    m_count=1, n_count=1, half=1, k_steps=1, acc_base=21, tag=0x45)
+    perf, _ = await run_phase(label, [gemm.unpack_a(), gemm.unpack_b(), first, second, third])
+    expect_zero(label, perf, (4, 5, 6, 10, 11))
+
     # a load alone has no scratchpad conflict
     label = "lone load"
     perf, _ = await run_phase(label, [mm.dma(dir_store=0, axi_addr=0x30000, spad_addr=0x20000, row_bytes=0x400,
@@ -675,6 +776,40 @@ async def perf_program(dut):
         env.fail(f"{label}: PERF[11] {perf[11]} (expected 4096), PERF[6] {perf[6]}")
     expect_zero(label, perf, (1, 2, 3, 4, 5, 7, 8, 9, 10, 12))
     await env.check("perf_program", final=True)
+    env.finish()
+
+
+# dma at the limits of its fields
+
+@cocotb.test()
+async def dma_limits(dut):
+    """The largest row, a stride of 0 on the AXI side and a scratchpad stride that wraps downwards."""
+    env = make_env(dut, "dma_limits")
+    await env.start()
+    monitor = AddressMonitor(dut)
+    largest = 0xFFF0
+    commands = [
+        mm.dma(dir_store=0, axi_addr=0x100010, spad_addr=0x00000, row_bytes=largest, rows=1, tag=1),
+        mm.dma(dir_store=0, axi_addr=0x120000, spad_addr=0x20000, row_bytes=0x30, rows=40, axi_stride=0,
+               spad_stride=0x30, tag=2),
+        mm.dma(dir_store=0, axi_addr=0x130000, spad_addr=0x30000, row_bytes=0x20, rows=64, axi_stride=0x20,
+               spad_stride=0x7FFF0, tag=3),
+    ]
+    await env.run_stream(commands)
+    await expect(env, "PERF", largest + 40 * 0x30 + 64 * 0x20, "bytes of the loads", env_module.PERF_DMA_BYTES)
+    await env.write_ok(reg("PERF_CLEAR"), 0)
+    await env.run_stream([
+        mm.dma(dir_store=1, axi_addr=0x200010, spad_addr=0x00000, row_bytes=largest, rows=1, tag=4),
+        mm.dma(dir_store=1, axi_addr=0x240000, spad_addr=0x2FC20, row_bytes=0x20, rows=64, axi_stride=0x20,
+               spad_stride=0x7FFF0, tag=5)])
+    await expect(env, "PERF", largest + 64 * 0x20, "bytes of the stores", env_module.PERF_DMA_BYTES)
+    reads = split_bursts(0x100010, largest) + [burst for _ in range(40) for burst in split_bursts(0x120000, 0x30)] + \
+        [burst for r in range(64) for burst in split_bursts(0x130000 + 0x20 * r, 0x20)]
+    writes = split_bursts(0x200010, largest) + \
+        [burst for r in range(64) for burst in split_bursts(0x240000 + 0x20 * r, 0x20)]
+    monitor.compare(env, "dma limits", reads, writes)
+    monitor.task.cancel()
+    await env.check("dma_limits", final=True)
     env.finish()
 
 
@@ -970,6 +1105,11 @@ def test_irq_every_list():
     run_spec("irq_every_list")
 
 
+@pytest.mark.xfail(strict=True, reason="irq changes one cycle early, see doc/known_issues.rst")
+def test_irq_latency():
+    run_spec("irq_latency")
+
+
 def test_elementwise_formats():
     run_spec("elementwise_formats")
 
@@ -1004,3 +1144,11 @@ def test_dma_completion_order():
 
 def test_fp32_unpack_top():
     run_spec("fp32_unpack_top")
+
+
+def test_semaphore_priority():
+    run_spec("semaphore_priority")
+
+
+def test_dma_limits():
+    run_spec("dma_limits")
