@@ -1,3 +1,4 @@
+import itertools
 import json
 import sys
 from pathlib import Path
@@ -6,7 +7,8 @@ import cocotb
 import ml_dtypes
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotbext.axi.constants import AxiResp
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -56,19 +58,30 @@ def reserved_mask(opcode):
     return ((1 << 256) - 1) & ~defined
 
 
-async def push_raw(env, command):
-    """Stages and pushes command without telling the model; returns the refusal reason (0 when accepted)."""
+async def push_raw(env, command, doorbell=0, prot=None):
+    """Stages and pushes command without telling the model; returns the refusal reason (0 when accepted).
+
+    prot, when given, is driven on PPROT for every write of the push.
+    """
     for word, value in enumerate(command.words):
-        await env.write_ok(reg("CMD", word), value)
-    refused = await env.write_checked(reg("DOORBELL"), 0)
+        if prot is None:
+            await env.write_ok(reg("CMD", word), value)
+        elif await apb_write(env, reg("CMD", word), value, prot):
+            env.fail(f"CMD[{word}] write with PPROT {prot} answered PSLVERR")
+    refused = await apb_write(env, reg("DOORBELL"), doorbell, prot or 0)
     reason = (await env.read(reg("PUSH_STATUS"))) & 0xF if refused else mm.REFUSE_NONE
     env.pushed.append((env.cycle, reason, command))
     return reason
 
 
-async def push_as(env, command, *model_commands):
+async def apb_write(env, address, value, prot):
+    await env.apb.write(address, value, prot=prot)
+    return bool(int(env.dut.s_apb_pslverr.value))
+
+
+async def push_as(env, command, *model_commands, **options):
     """Pushes command to the design and model_commands (the same effect) to the model."""
-    reason = await push_raw(env, command)
+    reason = await push_raw(env, command, **options)
     if reason != mm.REFUSE_NONE:
         env.fail(f"push of {command}: refused with reason {reason}")
         return
@@ -140,7 +153,7 @@ async def reserved_bits(dut):
         mask = reserved_mask(command.opcode)
         if command.value & mask:
             env.fail(f"the clean command {command} sets reserved bits {command.value & mask:#x}")
-        await push_as(env, mm.Command(command.value | mask), command)
+        await push_as(env, mm.Command(command.value | mask), command, doorbell=0xFFFFFFFF, prot=7)
     await env.wait_idle()
     for engine, tag in ((0, 12), (1, 1), (2, 2), (3, 3), (4, 0x3C)):
         await expect(env, "LAST_TAG", VALID | tag, "reserved bits set", engine)
@@ -193,6 +206,14 @@ async def address_wrap(dut):
     gemm = Gemm(8, 16, 16, a_addr=0x7FF00, b_addr=0x7FD00, c_addr=0x7FF80, half=0, acc_base=9)
     await env.preload([(gemm.a_addr, gemm.a_image(float_bits(env.np_rng, (16, 16), mm.IN_BF16))),
                        (gemm.b_addr, gemm.b_image(float_bits(env.np_rng, (8, 16), mm.IN_BF16)))])
+    await env.run_stream(streams.gemm_stream(gemm, math_post=0, pack_wait=0))
+
+    # fp8 rows across the end, whose scale bytes follow the address distance from spad_addr
+    gemm = Gemm(8, 16, 16, in_fmt=mm.IN_E4M3, a_addr=0x7FF80, b_addr=0x7F000, c_addr=0x7E000, scale_addr=0x7F800,
+                half=1, acc_base=17)
+    await env.preload([(gemm.a_addr, gemm.a_image(float_bits(env.np_rng, (16, 16), mm.IN_E4M3))),
+                       (gemm.b_addr, gemm.b_image(float_bits(env.np_rng, (8, 16), mm.IN_E4M3))),
+                       (gemm.scale_addr, env.np_rng.integers(118, 136, 16).astype(np.uint8).tobytes())])
     await env.run_stream(streams.gemm_stream(gemm, math_post=0, pack_wait=0))
     monitor.task.cancel()
     await env.check("address_wrap", final=True)
@@ -480,7 +501,16 @@ async def pack_reinterpreted(dut):
                         n_count=1, m_stride=1, n_stride=0, spad_addr=address, row_stride=row_stride,
                         scale_addr=scale_addr, tag=index)
                 for index, (slot_fmt, out_fmt, relu, scale_addr, address, row_stride) in enumerate(packs)]
-    await env.run_stream(commands)
+    # outputs that never saturate run first, FP16 infinities among them
+    quiet = [index for index, pack in enumerate(packs) if pack[1] in (mm.OUT_FP32, mm.OUT_BF16, mm.OUT_FP16,
+                                                                       mm.OUT_INT32)]
+    await env.run_stream([commands[index] for index in quiet])
+    infinities = np.count_nonzero(reference_pack(slots, mm.ACC_FP32, mm.OUT_FP16, 0)[0] & 0x7FFF == 0x7C00)
+    sticky, irq = await env.read(reg("STICKY")), await env.read(reg("IRQ_STATUS"))
+    if sticky & STICKY_PACK_SAT or irq & numeric or not infinities:
+        env.fail(f"after packs that cannot saturate ({infinities} FP16 infinities): STICKY {sticky:#x}, "
+                 f"IRQ_STATUS {irq:#x}")
+    await env.run_stream([command for index, command in enumerate(commands) if index not in quiet])
     await env.dma_copy(0x300000, 0x10000, spad - 0x10000, store=True)
     await env.wait_idle()
 
@@ -568,8 +598,77 @@ async def dma_error_beats(dut):
                      f"{tag:#x} resp {resp} addr {address:#x}")
         await env.write_ok(reg("DMA_ERR_POP"), 1)
         await expect(env, "DMA_ERR_STATUS", len(records) - number - 1, f"after popping record {number}")
+    for pop in (1, 3, 1):
+        await env.write_ok(reg("DMA_ERR_POP"), pop)
+        await expect(env, "DMA_ERR_STATUS", 0, f"DMA_ERR_POP {pop} on an empty log")
     await env.write_ok(reg("IRQ_STATUS"), IRQ_DMA_ERROR)
     await env.check("dma_error_beats", final=True)
+    env.finish()
+
+
+def exokay_beats(env, ranges):
+    """Answers EXOKAY instead of OKAY for every R beat and B response that touches one of ranges."""
+    read_if, write_if = env.axi.read_if, env.axi.write_if
+    hit = {"read": False, "write": False, "beats": 0, "responses": 0}
+
+    def touches(address, length):
+        return any(start < address + length and address < end for start, end in ranges)
+
+    read, write = read_if._read, write_if._write
+    send_beat, send_response = read_if.r_channel.send, write_if.b_channel.send
+
+    async def read_beat(address, length):
+        hit["read"] = touches(address, length)
+        return await read(address, length)
+
+    async def write_data(address, data):
+        hit["write"] |= touches(address, len(data))
+        await write(address, data)
+
+    async def beat(response):
+        if hit["read"] and response.rresp == AxiResp.OKAY:
+            response.rresp = AxiResp.EXOKAY
+            hit["beats"] += 1
+        hit["read"] = False
+        await send_beat(response)
+
+    async def response(answer):
+        if hit["write"] and answer.bresp == AxiResp.OKAY:
+            answer.bresp = AxiResp.EXOKAY
+            hit["responses"] += 1
+        hit["write"] = False
+        await send_response(answer)
+
+    read_if._read, write_if._write = read_beat, write_data
+    read_if.r_channel.send, write_if.b_channel.send = beat, response
+    return hit
+
+
+@cocotb.test()
+async def dma_exokay(dut):
+    """EXOKAY responses on first, middle and last beats and on B responses are successes."""
+    env = make_env(dut, "dma_exokay")
+    await env.start()
+    await env.preload([(0x01000, env.np_rng.integers(0, 256, 0x800, dtype=np.uint8).tobytes())])
+    exokay = exokay_beats(env, [(0x050000, 0x050020), (0x0501E0, 0x050200), (0x050400, 0x050420), (0x0515E0, 0x051600),
+                       (0x160000, 0x160020), (0x161000, 0x161400), (0x052000, 0x052020)])
+    env.axi.errors.ranges.append((0x0521E0, 0x052200, mm.RESP_SLVERR))
+    env.model.add_axi_error(0x0521E0, 0x052200, mm.RESP_SLVERR)
+    await env.run_stream([
+        mm.dma(dir_store=0, axi_addr=0x050000, spad_addr=0x08000, row_bytes=0x600, rows=2, axi_stride=0x1000,
+               spad_stride=0x600, tag=1),
+        mm.dma(dir_store=1, axi_addr=0x160000, spad_addr=0x01000, row_bytes=0x400, rows=2, axi_stride=0x1000,
+               spad_stride=0x400, tag=2),
+        mm.dma(dir_store=0, axi_addr=0x052000, spad_addr=0x0A000, row_bytes=0x200, rows=1, tag=3)])
+    if (exokay["beats"], exokay["responses"]) != (5, 3):
+        env.fail(f"{exokay['beats']} EXOKAY R beats and {exokay['responses']} EXOKAY B responses, expected 5 and 3")
+    await expect(env, "DMA_ERR_STATUS", 1, "EXOKAY responses and one SLVERR")
+    info = await env.read(reg("DMA_ERR_INFO"))
+    low = await env.read(reg("DMA_ERR_ADDR_LO"))
+    if (info & 0x3FF, low) != (3 | mm.RESP_SLVERR << 8, 0x052000):
+        env.fail(f"error record INFO {info:#x} ADDR_LO {low:#x}, expected tag 3, SLVERR, 0x52000")
+    await env.write_ok(reg("DMA_ERR_POP"), 1)
+    await env.check("dma_exokay", final=True)
     env.finish()
 
 
@@ -969,6 +1068,52 @@ def reset_value(name, index):
     return values.get(name, 0)
 
 
+RESET_LOW = ("s_apb_pready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "irq")
+
+
+@cocotb.test()
+async def reset_async(dut):
+    """Asserting rst_ni drops every valid, ready and irq output before the next clock edge."""
+    env = make_env(dut, "reset_async", backpressure=0)
+    await env.start()
+    await env.write_ok(reg("IRQ_ENABLE"), 1)
+    await env.push(mm.dma(dir_store=0, axi_addr=0x1000, spad_addr=0x1000, row_bytes=0x400, rows=1, irq=1, tag=1))
+    await env.wait_idle()
+
+    # a store held on W and a load held on AR
+    write_data, read_address = env.axi.channels[1], env.axi.channels[3]
+    for channel in (write_data, read_address):
+        channel.set_pause_generator(itertools.repeat(True))
+    await env.push(mm.dma(dir_store=1, axi_addr=0x180000, spad_addr=0x1000, row_bytes=0x400, rows=1, tag=2))
+    await env.push(mm.dma(dir_store=0, axi_addr=0x20000, spad_addr=0x9000, row_bytes=0x400, rows=1, tag=3))
+    await ClockCycles(dut.clk, 100)
+    await FallingEdge(dut.clk)
+    before = {name: str(getattr(dut, name).value) for name in RESET_LOW}
+    dut.rst_n.value = 0
+    env.axi.set_reset(True)
+    await Timer(200, unit="ps")
+    after = {name: str(getattr(dut, name).value) for name in RESET_LOW}
+    env.log.info("outputs before the reset %s, 200 ps after it %s", before, after)
+    high = [name for name, value in before.items() if value == "1"]
+    if not {"m_axi_wvalid", "m_axi_arvalid", "irq"} <= set(high):
+        env.fail(f"only {high} high before the reset; the case does not reach it")
+    late = [name for name, value in after.items() if value != "0"]
+    if late:
+        env.fail(f"{late} not low 200 ps after rst_ni fell, before any clock edge")
+
+    # the engine works after the reset
+    for channel in (write_data, read_address):
+        channel.set_pause_generator(None)
+        channel.pause = False
+    await env.reset(cycles=6, first_access=False)
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await env.preload([(0x04000, env.np_rng.integers(0, 256, 0x400, dtype=np.uint8).tobytes())])
+    await env.run_stream([mm.dma(dir_store=1, axi_addr=0x190000, spad_addr=0x04000, row_bytes=0x400, rows=1,
+                                 tag=4)])
+    await env.check("reset_async", final=True)
+    env.finish()
+
+
 # dma completion order across directions
 
 @cocotb.test()
@@ -1152,3 +1297,11 @@ def test_semaphore_priority():
 
 def test_dma_limits():
     run_spec("dma_limits")
+
+
+def test_dma_exokay():
+    run_spec("dma_exokay")
+
+
+def test_reset_async():
+    run_spec("reset_async")
