@@ -39,6 +39,57 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_corners.py
      - mxu_top in mxu_tb_top
      - Numeric corners through the whole engine, every accumulator slot compared bit for bit with the model: ties in lane, combiner and Dst alignment, BF16 sums one ulp off the correctly rounded sum (ELWADD and MATMUL), lane exponents at 0 and wrapped past 512, FP16 results at exponent 31 and clamped, read back at distances 1 to 4 and from the RAM, changes of pass count and of slot format between two accumulations at distances 1 to 5, an infinity, a flush and an INT32 saturation read at distance 1, pack reads held while math rewrites the same block, one instruction per cycle into one block with no hazard stall, and a random stream of small commands that takes every Dst distance from 0 to 4. Each stream is replayed datum by datum with mxu_arith_scalar, which must agree with the model and must show that the stream reaches its corners, and the probes of mxu_tb_top must show the intended Dst distances.
+   * - dv/tests/top/test_spec.py, test_reserved_bits
+     - mxu_top in mxu_tb_top
+     - A GEMM from AXI memory and back, with an extra pack, whose every command is pushed with all reserved bits set, PPROT at 7 and a DOORBELL value of all ones. Results and LAST_TAG must equal those of the clean commands in the model.
+   * - dv/tests/top/test_spec.py, test_address_wrap
+     - mxu_top in mxu_tb_top
+     - Loads and stores across 2^48 and with an AXI stride above 2^31, rows across the end of the scratchpad, and a BF16 and an FP8 GEMM whose tiles and output rows run across that end. A monitor checks every AxADDR and AxLEN against the burst rules.
+   * - dv/tests/top/test_spec.py, test_irq_every_list
+     - mxu_top in mxu_tb_top
+     - A command with irq on each of the five lists, IRQ_STATUS.done and LAST_TAG of every list, irq_o for each enable bit alone, W1C of one bit at a time, STATUS with commands queued and run clear, CMD after a push, and commands without irq.
+   * - dv/tests/top/test_spec.py, test_irq_latency
+     - mxu_top in mxu_tb_top
+     - The cycle in which irq_o follows ten writes of IRQ_ENABLE and IRQ_STATUS. Expected failure, see the Known issues chapter.
+   * - dv/tests/top/test_spec.py, test_elementwise_formats
+     - mxu_top in mxu_tb_top
+     - ELWMUL, ELWADD and ELWSUB into BF16, FP16 and INT32 accumulators with random row groups, strides and passes, accumulating over several commands.
+   * - dv/tests/top/test_spec.py, test_pack_reinterpreted
+     - mxu_top in mxu_tb_top
+     - FP32 slots of exponents 1 to 254 read as every slot format and packed to every output with and without relu, INT32 to INT8 with multipliers at their limits and every shift from 0 to 63, against an independent reference. Outputs that cannot saturate, FP16 infinities among them, must raise neither pack_sat nor the numeric interrupt.
+   * - dv/tests/top/test_spec.py, test_dma_error_beats
+     - mxu_top in mxu_tb_top
+     - Error responses on the last beat of a row's last burst, after a 4 KiB split, on two beats of one burst, in two bursts with different responses, on stores and at addresses above 2^32. Every record is checked, and pops of an empty log must leave it empty.
+   * - dv/tests/top/test_spec.py, test_dma_exokay
+     - mxu_top in mxu_tb_top
+     - EXOKAY on first, middle and last R beats and on B responses, which must count as success beside one SLVERR.
+   * - dv/tests/top/test_spec.py, test_semaphore_limits
+     - mxu_top in mxu_tb_top
+     - Posts held at a max of 2 and of 15, released by the wait of another engine and by host writes of SEM with and without room, refused host posts, a wait on a semaphore at 0, and PERF[6] counting while a post is held.
+   * - dv/tests/top/test_spec.py, test_semaphore_priority
+     - mxu_top in mxu_tb_top
+     - Waits of all five engines on one semaphore, granted in the order DMA, unpacker A, unpacker B, math and pack as a host write and then host posts make room.
+   * - dv/tests/top/test_spec.py, test_perf_program
+     - mxu_top in mxu_tb_top
+     - PERF[0] to PERF[12] after short programs with a semaphore wait of math (with run clear and set), a bank wait, an accumulator format change with and without clear, changes of operand format and pass count, and a load alone.
+   * - dv/tests/top/test_spec.py, test_dma_limits
+     - mxu_top in mxu_tb_top
+     - The largest row (65,520 bytes), an AXI stride of 0 and a scratchpad stride that wraps downwards, for loads and stores, with PERF[11] and every burst checked.
+   * - dv/tests/top/test_spec.py, test_field_limits
+     - mxu_top in mxu_tb_top
+     - Operand slots filled by two unpack commands each, MATMUL and element-wise tile, block and accumulator indices that wrap, the largest pack (32 x 32 blocks) and an INT8 pack of four column blocks whose scale words run across the end of the scratchpad.
+   * - dv/tests/top/test_spec.py, test_reset_state
+     - mxu_top in mxu_tb_top
+     - Every register's reset value after a reset that follows activity, the operand file at bank 0 with no valid region after it, and PREADY in the first access cycle of every ordinary access.
+   * - dv/tests/top/test_spec.py, test_reset_async
+     - mxu_top in mxu_tb_top
+     - Every valid, ready and irq output low 200 ps after rst_ni falls, before any clock edge, with a store and a load held on W and AR.
+   * - dv/tests/top/test_spec.py, test_dma_completion_order
+     - mxu_top in mxu_tb_top
+     - A store that finishes during a long earlier load must not post, set LAST_TAG, raise done or log its error before the load.
+   * - dv/tests/top/test_spec.py, test_fp32_unpack_top
+     - mxu_top in mxu_tb_top
+     - FP32 inputs of exponents 254 and 255 (ties, carries into exponent 255, truncation) seen through ELWSUB, against the unpack rules computed apart from the model.
 
 Testbench probes
 ----------------

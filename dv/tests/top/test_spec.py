@@ -703,6 +703,13 @@ async def semaphore_limits(dut):
         await push_raw(env, load(tag, 0))
     await settle("third post held at max 2", 0, 2, 2, 2, False)
     await expect(env, "QUEUE", 48 << 16, "third load started")
+
+    # a load whose completion waits for its post is busy every cycle
+    first, start = await env.read(reg("PERF", 6)), env.cycle
+    await ClockCycles(dut.clk, 100)
+    second, end = await env.read(reg("PERF", 6)), env.cycle
+    if abs((second - first) - (end - start)) > 2:
+        env.fail(f"PERF[6] rose by {second - first} in {end - start} cycles with a DMA post held")
     if not await env.write_checked(reg("SEM_POST"), 0):
         env.fail("SEM_POST to a semaphore at its max was not refused")
     await expect(env, "SEM", 0x202, "refused host post", 0)
@@ -829,6 +836,23 @@ async def perf_program(dut):
     expect_zero(label, perf, (5, 6, 11))
     if min(perf[7:11]) == 0:
         env.fail(f"{label}: a busy counter of unpack A, unpack B, math or pack is 0: {perf[7:11]}")
+
+    # with run clear a command that waits is not counted, since it could not start anyway
+    label = "semaphore wait with run clear"
+    await env.write_ok(reg("CTRL"), 0)
+    await env.push_all(streams.gemm_stream(gemm, math_wait=5, math_post=0, pack_wait=0))
+    await env.write_ok(reg("PERF_CLEAR"), 0)
+    await ClockCycles(dut.clk, 200)
+    counted = await env.read(reg("PERF", 4))
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await ClockCycles(dut.clk, 100)
+    running = await env.read(reg("PERF", 4))
+    await env.write_ok(reg("SEM_POST"), 5)
+    env.model.sem_post(5)
+    await env.wait_idle()
+    if counted != 0 or not 100 <= running <= 112:
+        env.fail(f"{label}: PERF[4] {counted} after 200 cycles with run clear (expected 0), {running} 100 cycles "
+                 f"after run was set (expected 100 to 112)")
 
     # math waits for its operand bank while unpacker B waits on a semaphore
     label = "bank wait"
