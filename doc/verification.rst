@@ -80,7 +80,10 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Operand slots filled by two unpack commands each, MATMUL and element-wise tile, block and accumulator indices that wrap, the largest pack (32 x 32 blocks) and an INT8 pack of four column blocks whose scale words run across the end of the scratchpad.
    * - dv/tests/top/test_spec.py, test_reset_state
      - mxu_top in mxu_tb_top
-     - Every register's reset value after a reset that follows activity, the operand file at bank 0 with no valid region after it, and PREADY in the first access cycle of every ordinary access.
+     - Every register's reset value after a reset that follows activity, the scratchpad and accumulator contents kept across it, the operand file at bank 0 with no valid region after it, and PREADY in the first access cycle of every ordinary access.
+   * - dv/tests/top/test_spec.py, test_run_clear
+     - mxu_top in mxu_tb_top
+     - Run cleared while a load runs and math waits for operands. The load finishes, the queued loads and a waiting unpacker do not start, STATUS reads quiet without idle, and setting run again completes the stream.
    * - dv/tests/top/test_spec.py, test_reset_async
      - mxu_top in mxu_tb_top
      - Every valid, ready and irq output low 200 ps after rst_ni falls, before any clock edge, with a store and a load held on W and AR.

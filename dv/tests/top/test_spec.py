@@ -1058,9 +1058,15 @@ async def reset_state(dut):
         if before[name] == [reset_value(name, index) for index in range(len(before[name]))]:
             env.fail(f"{name} reads its reset values {before[name]} before the reset; the case does not reach it")
 
-    # reset, then every register
+    # reset, then every register; the scratchpad and the accumulator keep their contents
+    model = env.model
+    kept = (model.spad_defined.copy(), model.acc.copy(), model.acc_defined.copy(), model.acc_written.copy())
+    if not kept[0].any() or not kept[3].any():
+        env.fail("nothing written into the scratchpad or the accumulator before the reset")
     await env.reset(cycles=6, first_access=False)
     reset_at = env.cycle
+    model.spad_defined[:], model.acc[:], model.acc_defined[:], model.acc_written[:] = kept
+    model.spad_written[:] = kept[0]
     for name, (offset, count, access) in env_module.REGISTERS.items():
         if access == "WO" or name.startswith("DMA_ERR_") and name != "DMA_ERR_STATUS":
             continue
@@ -1135,6 +1141,51 @@ async def reset_async(dut):
     await env.run_stream([mm.dma(dir_store=1, axi_addr=0x190000, spad_addr=0x04000, row_bytes=0x400, rows=1,
                                  tag=4)])
     await env.check("reset_async", final=True)
+    env.finish()
+
+
+@cocotb.test()
+async def run_clear(dut):
+    """Clearing run lets started commands finish and starts no other, and quiet waits only for the DMA."""
+    env = make_env(dut, "run_clear")
+    await env.start()
+    gemm = Gemm(8, 16, 16, a_addr=0x02000, b_addr=0x03000, c_addr=0x04000)
+    await env.preload([(gemm.a_addr, gemm.a_image(float_bits(env.np_rng, (16, 16), mm.IN_BF16))),
+                       (gemm.b_addr, gemm.b_image(float_bits(env.np_rng, (8, 16), mm.IN_BF16)))])
+
+    # math started and waiting for operands, a long load started, two loads queued behind it
+    commands = streams.gemm_stream(gemm, math_post=0, pack_wait=0)
+    commands[1] = gemm.unpack_b(wait_en=1, wait_sem=6)
+    await env.push_all(commands)
+    loads = [mm.dma(dir_store=0, axi_addr=0x100000 + 0x8000 * index, spad_addr=0x10000 + 0x8000 * index,
+                    row_bytes=0x1000, rows=8, axi_stride=0x1000, spad_stride=0x1000, tag=0x30 + index)
+             for index in range(3)]
+    await env.push_all(loads)
+    await ClockCycles(dut.clk, 20)
+    await env.write_ok(reg("CTRL"), 0)
+    status = await env.read(reg("STATUS"))
+    if status & (STATUS_QUIET | STATUS_IDLE | STATUS_RUN):
+        env.fail(f"STATUS {status:#x} with the first load running and run just cleared")
+    await env.wait_idle(mask=STATUS_QUIET, poll=8)
+    await ClockCycles(dut.clk, 100)
+    status = await env.read(reg("STATUS"))
+    if status != STATUS_QUIET:
+        env.fail(f"STATUS {status:#x} with math waiting for operands and run clear, expected quiet only")
+    await expect(env, "LAST_TAG", VALID | 0x30, "first load finished with run clear")
+    await expect(env, "QUEUE", 2 | 47 << 16, "two loads left with run clear")
+    await expect(env, "QUEUE", 1 | 48 << 16, "unpacker B waiting on its semaphore", 2)
+    await expect(env, "QUEUE", 0 | 48 << 16, "math started", 3)
+    busy = await env.read(reg("PERF", 6))
+    await ClockCycles(dut.clk, 50)
+    await expect(env, "PERF", busy, "DMA not busy with run clear", 6)
+    await env.write_ok(reg("SEM_POST"), 6)
+    env.model.sem_post(6)
+    await ClockCycles(dut.clk, 200)
+    await expect(env, "QUEUE", 1 | 48 << 16, "run clear holds unpacker B", 2)
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await env.wait_idle()
+    await expect(env, "LAST_TAG", VALID | 0x32, "after run was set again")
+    await env.check("run_clear", final=True)
     env.finish()
 
 
@@ -1329,3 +1380,7 @@ def test_dma_exokay():
 
 def test_reset_async():
     run_spec("reset_async")
+
+
+def test_run_clear():
+    run_spec("run_clear")
