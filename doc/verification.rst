@@ -57,6 +57,12 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_spec.py, test_pack_reinterpreted
      - mxu_top in mxu_tb_top
      - FP32 slots of exponents 1 to 254 read as every slot format and packed to every output with and without relu, INT32 to INT8 with multipliers at their limits and every shift from 0 to 63, against an independent reference. Outputs that cannot saturate, FP16 infinities among them, must raise neither pack_sat nor the numeric interrupt.
+   * - dv/tests/top/test_spec.py, test_numeric_events
+     - mxu_top in mxu_tb_top
+     - Each event of STICKY bits 0, 1, 2, 6, 7 and 8 alone and twice, which must set only its own STICKY bit and raise IRQ_STATUS.numeric and irq_o each time.
+   * - dv/tests/top/test_spec.py, test_push_limits
+     - mxu_top in mxu_tb_top
+     - 121 pushes at the limits of every checked field and with several faults at once, each reason taken from the push validation table and compared with the model, with ILLEGAL and PUSH_STATUS read after every refusal.
    * - dv/tests/top/test_spec.py, test_dma_error_beats
      - mxu_top in mxu_tb_top
      - Error responses on the last beat of a row's last burst, after a 4 KiB split, on two beats of one burst, in two bursts with different responses, on stores and at addresses above 2^32. Every record is checked, and pops of an empty log must leave it empty.

@@ -545,6 +545,159 @@ async def pack_reinterpreted(dut):
     env.finish()
 
 
+# every numeric event raises the numeric interrupt, also with its STICKY bit set
+
+@cocotb.test()
+async def numeric_events(dut):
+    """Each event of STICKY bits 0, 1, 2, 6, 7 and 8 alone, twice, with STICKY and IRQ_STATUS.numeric checked."""
+    env = make_env(dut, "numeric_events")
+    await env.start()
+    numeric = 1 << 7
+    await env.write_ok(reg("IRQ_ENABLE"), numeric)
+    bf16 = np.zeros((16, 16), dtype=np.int64)
+    infinity, huge, tiny, minus = bf16.copy(), bf16.copy(), bf16.copy(), bf16.copy()
+    infinity[3, 5] = 0x7F80
+    huge[2, 7] = 227 << 7
+    # 1.5 x 2^-126 plus -2^-126 is 2^-127, below the smallest exponent
+    tiny[2, 7], minus[2, 7] = 0x00C0, 0x8080
+    e4m3 = np.zeros((16, 16), dtype=np.int64)
+    largest, smallest = e4m3.copy(), e4m3.copy()
+    largest[4, 9] = 0x7E
+    smallest[6, 1] = 0x08
+    images = {"infinity": (0x10000, matrix_image(infinity, 2, 32)), "huge": (0x11000, matrix_image(huge, 2, 32)),
+              "tiny": (0x12000, matrix_image(tiny, 2, 32)), "minus": (0x12800, matrix_image(minus, 2, 32)),
+              "largest": (0x13000, matrix_image(largest, 1, 16)),
+              "smallest": (0x14000, matrix_image(smallest, 1, 16)),
+              "scales": (0x15000, bytes([0xFE] * 16 + [0x01] * 16))}
+    await env.preload(list(images.values()))
+
+    def unpack_a(name, in_fmt=mm.IN_BF16, scale_addr=0, release_step=0):
+        row_stride = 32 if in_fmt == mm.IN_BF16 else 16
+        return mm.unpack(unit_b=0, in_fmt=in_fmt, release_step=release_step, spad_addr=images[name][0],
+                         row_stride=row_stride, count=1, k_steps=1, scale_addr=scale_addr)
+
+    def elementwise(op, a_name, b_name, block):
+        b_block = mm.unpack(unit_b=1, in_fmt=mm.IN_BF16, release_step=1, spad_addr=images[b_name][0], row_stride=32,
+                            count=1, k_steps=1)
+        return [unpack_a(a_name, release_step=1), b_block,
+                mm.math(op=op, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1, release_step=1, passes=1,
+                        m_count=1, n_count=1, half=0, k_steps=1, acc_base=block, a_base=0)]
+
+    events = [
+        (0, "nan_inf", [unpack_a("infinity")]),
+        (1, "scale_sat", [unpack_a("largest", mm.IN_E4M3, images["scales"][0])]),
+        (2, "fp8_flush", [unpack_a("smallest", mm.IN_E4M3, images["scales"][0] + 16)]),
+        (6, "overflow", elementwise(mm.ELWMUL, "huge", "huge", 1)),
+        (7, "flush", elementwise(mm.ELWADD, "tiny", "minus", 2)),
+        (8, "pack_sat", [mm.pack(half=0, slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_E4M3, acc_base=1, m_count=1, n_count=1,
+                                 spad_addr=0x16000, row_stride=16)]),
+    ]
+    for bit, name, commands in events:
+        for round_number in range(2):
+            label = f"{name}, round {round_number}"
+            await env.run_stream(commands)
+            sticky, irq = await env.read(reg("STICKY")), await env.read(reg("IRQ_STATUS"))
+            if sticky != 1 << bit or irq != numeric or not int(dut.irq.value):
+                env.fail(f"{label}: STICKY {sticky:#x} (expected {1 << bit:#x}), IRQ_STATUS {irq:#x}, irq "
+                         f"{dut.irq.value}")
+            await env.check_status(label)
+            await env.write_ok(reg("IRQ_STATUS"), numeric)
+        await env.write_ok(reg("STICKY"), 1 << bit)
+        status = env.model.status
+        status.nan_inf = status.scale_sat = status.fp8_flush = status.overflow = status.flush = False
+        status.pack_sat = False
+    await env.check("numeric_events", final=True)
+    env.finish()
+
+
+# push checks at the limits of every field
+
+def push_cases():
+    """(command, reason) pairs with the reason taken from the interface chapter's push validation table."""
+    none, opcode, fmt, count, align = (mm.REFUSE_NONE, mm.REFUSE_OPCODE, mm.REFUSE_FORMAT, mm.REFUSE_COUNT,
+                                       mm.REFUSE_ALIGN)
+    cases = [(mm.encode(code, tag=code), opcode) for code in (0, 5, 6, 7, 8, 11, 15)]
+
+    def dma(**fields):
+        base = dict(dir_store=0, axi_addr=0x1000, spad_addr=0x100, row_bytes=32, rows=2, axi_stride=32, spad_stride=32)
+        return mm.dma(**{**base, **fields})
+    cases += [(dma(), none), (dma(rows=0), count), (dma(row_bytes=0), count), (dma(rows=0, axi_addr=8), count),
+              (dma(axi_addr=8), align), (dma(axi_addr=0xFFFF_0000_1010), none), (dma(spad_addr=0x7FFF8), align),
+              (dma(row_bytes=24), align), (dma(axi_stride=0xFFFFFFF8), align), (dma(spad_stride=4), align),
+              (dma(rows=0xFFFF, row_bytes=0xFFF0, dir_store=1), none)]
+
+    def unpack(**fields):
+        base = dict(unit_b=0, in_fmt=mm.IN_BF16, spad_addr=0x200, row_stride=32, slot_stride=512, step_stride=0,
+                    scale_addr=0, count=1, first_slot=0, k_steps=1)
+        return mm.unpack(**{**base, **fields})
+    cases += [(unpack(in_fmt=5), none), (unpack(in_fmt=6), fmt), (unpack(in_fmt=7), fmt),
+              (unpack(unit_b=1, transpose=1), fmt), (unpack(transpose=1), none), (unpack(count=0), count),
+              (unpack(k_steps=0), count), (unpack(first_slot=3, count=1), none), (unpack(first_slot=3, count=2), count),
+              (unpack(count=4), none), (unpack(count=5), count), (unpack(unit_b=1, first_slot=7, count=1), none),
+              (unpack(unit_b=1, first_slot=4, count=5), count), (unpack(unit_b=1, count=8), none),
+              (unpack(unit_b=1, count=9), count), (unpack(in_fmt=6, count=0), fmt), (unpack(count=0, spad_addr=8), count),
+              (unpack(scale_addr=8), align), (unpack(slot_stride=8), align), (unpack(step_stride=0x7FFF8), align),
+              (unpack(row_stride=4), align), (unpack(unit_b=1, k_steps=0xFFFF), none)]
+
+    def math(**fields):
+        base = dict(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, passes=1, m_count=1, n_count=1,
+                    k_steps=1)
+        return mm.math(**{**base, **fields})
+    legal = {(mm.OPND_EXP8, mm.ACC_FP32), (mm.OPND_EXP8, mm.ACC_BF16), (mm.OPND_FP16, mm.ACC_FP32),
+             (mm.OPND_FP16, mm.ACC_FP16), (mm.OPND_INT8, mm.ACC_INT32)}
+    cases += [(math(opnd_fmt=opnd, acc_fmt=acc), none if (opnd, acc) in legal else fmt)
+              for opnd in range(4) for acc in range(4)]
+    groups = 64 // ROWS
+    cases += [(math(passes=0), count), (math(passes=4), none), (math(passes=5), count), (math(passes=7), count),
+              (math(op=mm.ELWADD, passes=2), count), (math(op=mm.ELWSUB, passes=2), count),
+              (math(op=mm.ELWMUL, passes=4), none), (math(opnd_fmt=mm.OPND_INT8, acc_fmt=mm.ACC_INT32, passes=2), count),
+              (math(m_count=0), count), (math(m_count=8), none), (math(m_count=9), count), (math(n_count=0), count),
+              (math(n_count=4), none), (math(n_count=5), count), (math(op=mm.ELWMUL, n_count=2), count),
+              (math(k_steps=0), count), (math(a_base=3), none), (math(a_base=4), count),
+              (math(op=mm.ELWADD, a_base=groups - 1), none), (math(op=mm.ELWADD, a_base=groups), count),
+              (math(opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_INT32, m_count=0), fmt)]
+
+    def pack(**fields):
+        base = dict(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_FP32, m_count=1, n_count=1, spad_addr=0x300, row_stride=64,
+                    scale_addr=0)
+        return mm.pack(**{**base, **fields})
+    table = {mm.ACC_FP32: {0, 1, 2, 3, 4}, mm.ACC_BF16: {0, 1, 2, 3, 4}, mm.ACC_FP16: {0, 1, 2, 3, 4},
+             mm.ACC_INT32: {0, 5, 6}}
+    cases += [(pack(slot_fmt=slot, out_fmt=out), none if out in table[slot] else fmt)
+              for slot in range(4) for out in range(8)]
+    cases += [(pack(m_count=0), count), (pack(m_count=32), none), (pack(m_count=33), count), (pack(n_count=0), count),
+              (pack(n_count=32), none), (pack(n_count=33), count),
+              (pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, n_count=4), none),
+              (pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, n_count=5), count), (pack(spad_addr=4), align),
+              (pack(row_stride=0x7FFF8), align), (pack(scale_addr=8), align), (pack(out_fmt=7, m_count=0), fmt)]
+    return cases
+
+
+@cocotb.test()
+async def push_limits(dut):
+    """Every push check at the limits of its field, the order of the checks, and the ILLEGAL record of each."""
+    env = make_env(dut, "push_limits")
+    await env.start(run=False)
+    cases = push_cases()
+    refused = 0
+    for number, (command, expected) in enumerate(cases):
+        command = mm.Command(command.value & ~(0xFF << 16) | (number & 0xFF) << 16)
+        modelled = mm.validate(command, ROWS)
+        if modelled != expected:
+            env.fail(f"case {number} {command}: the model gives reason {modelled}, the table {expected}")
+        await env.write_ok(reg("STICKY"), env_module.STICKY_ILLEGAL)
+        reason = await push_raw(env, command)
+        if reason != expected:
+            env.fail(f"case {number} {command}: reason {reason}, expected {expected}")
+        if expected != mm.REFUSE_NONE:
+            refused += 1
+            await expect(env, "ILLEGAL", expected | command.opcode << 8 | (number & 0xFF) << 16, f"case {number}")
+            await expect(env, "PUSH_STATUS", expected, f"case {number}")
+    env.log.info("%d pushes, %d refused", len(cases), refused)
+    await env.reset(cycles=4, first_access=False)
+    env.finish()
+
+
 # dma error responses on chosen beats
 
 @cocotb.test()
@@ -1384,3 +1537,11 @@ def test_reset_async():
 
 def test_run_clear():
     run_spec("run_clear")
+
+
+def test_numeric_events():
+    run_spec("numeric_events")
+
+
+def test_push_limits():
+    run_spec("push_limits")
