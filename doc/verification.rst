@@ -81,6 +81,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_spec.py, test_dma_limits
      - mxu_top in mxu_tb_top
      - The largest row (65,520 bytes), an AXI stride of 0 and a scratchpad stride that wraps downwards, for loads and stores, with PERF[11] and every burst checked.
+   * - dv/tests/top/test_spec.py, test_stride_conflicts
+     - mxu_top in mxu_tb_top
+     - Unpacks in every input format, some transposed, with row strides that put rows into the same banks, overlap them or repeat one row, and packs of two column blocks with dense, bank-sharing and wrapping row strides.
    * - dv/tests/top/test_spec.py, test_field_limits
      - mxu_top in mxu_tb_top
      - Operand slots filled by two unpack commands each, MATMUL and element-wise tile, block and accumulator indices that wrap, the largest pack (32 x 32 blocks) and an INT8 pack of four column blocks whose scale words run across the end of the scratchpad.

@@ -1089,6 +1089,56 @@ async def dma_limits(dut):
     env.finish()
 
 
+# scratchpad strides that put rows into the same banks
+
+@cocotb.test()
+async def stride_conflicts(dut):
+    """Unpacks and packs whose row strides make rows share banks, overlap or repeat, in every input format."""
+    env = make_env(dut, "stride_conflicts")
+    await env.start()
+    rng = env.np_rng
+    region = 0x8000
+    bases = {mm.IN_BF16: 0x00000, mm.IN_FP16: 0x08000, mm.IN_FP32: 0x10000, mm.IN_INT8: 0x18000, mm.IN_E4M3: 0x20000}
+    loads = []
+    for in_fmt, base in bases.items():
+        width = mm.IN_BYTES[in_fmt]
+        loads.append((base, streams.to_bytes(float_bits(rng, (region // width,), in_fmt, spread=6), width)))
+    scales = 0x28000
+    loads.append((scales, rng.integers(118, 136, 0x400).astype(np.uint8).tobytes()))
+    await env.preload(loads)
+
+    # (format, A row stride, transposed, B row stride); (row_stride / 16) mod 32 picks the banks
+    configs = [(mm.IN_BF16, 0, False, 512), (mm.IN_BF16, 16, False, 176), (mm.IN_BF16, 176, False, 336),
+               (mm.IN_BF16, 512, True, 496), (mm.IN_BF16, 256, False, 16), (mm.IN_FP16, 176, False, 512),
+               (mm.IN_FP32, 16, False, 48), (mm.IN_FP32, 464, True, 512), (mm.IN_FP32, 0x810, False, 0x7F0),
+               (mm.IN_INT8, 128, False, 256), (mm.IN_INT8, 512, True, 16), (mm.IN_E4M3, 256, False, 512),
+               (mm.IN_E4M3, 0, True, 16)]
+    commands = []
+    for index, (in_fmt, a_stride, transpose, b_stride) in enumerate(configs):
+        base = bases[in_fmt] + 0x40 * index
+        width = mm.IN_BYTES[in_fmt]
+        opnd_fmt = streams.OPND_OF_INPUT[in_fmt]
+        acc_fmt = mm.ACC_INT32 if opnd_fmt == mm.OPND_INT8 else mm.ACC_FP32
+        commands += [
+            mm.unpack(unit_b=0, in_fmt=in_fmt, transpose=int(transpose), release_step=1, spad_addr=base,
+                      row_stride=a_stride, scale_addr=scales, count=1, k_steps=1, tag=3 * index),
+            mm.unpack(unit_b=1, in_fmt=in_fmt, release_step=1, spad_addr=base + 16 * width, row_stride=b_stride,
+                      scale_addr=scales + 0x200, count=1, k_steps=1, tag=3 * index + 1),
+            mm.math(op=mm.MATMUL, opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, clear=1, release_step=1, passes=1, m_count=1,
+                    n_count=1, half=index % 2, k_steps=1, acc_base=index, tag=3 * index + 2,
+                    **({"post_en": 1, "post_sem": 0} if index == len(configs) - 1 else {}))]
+    # packs of two column blocks: dense, sharing banks, and wrapping past the end
+    for number, (out_fmt, row_stride, address) in enumerate(((mm.OUT_FP32, 128, 0x30000), (mm.OUT_FP32, 512, 0x32000),
+                                                             (mm.OUT_FP32, 144, 0x36000), (mm.OUT_BF16, 0x1010, 0x38000),
+                                                             (mm.OUT_E5M2, 512, 0x7F000))):
+        commands.append(mm.pack(half=0, slot_fmt=mm.ACC_FP32, out_fmt=out_fmt, acc_base=0, m_count=2, n_count=2,
+                                m_stride=4, n_stride=2, spad_addr=address, row_stride=row_stride,
+                                tag=0x80 + number, **({"wait_en": 1, "wait_sem": 0} if number == 0 else {})))
+    await env.run_stream(commands)
+    await env.check("stride_conflicts", final=True)
+    env.finish()
+
+
 # commands at the limits of their fields
 
 @cocotb.test()
@@ -1545,3 +1595,7 @@ def test_numeric_events():
 
 def test_push_limits():
     run_spec("push_limits")
+
+
+def test_stride_conflicts():
+    run_spec("stride_conflicts")
