@@ -66,6 +66,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_spec.py, test_dma_error_beats
      - mxu_top in mxu_tb_top
      - Error responses on the last beat of a row's last burst, after a 4 KiB split, on two beats of one burst, in two bursts with different responses, on stores and at addresses above 2^32. Every record is checked, and pops of an empty log must leave it empty.
+   * - dv/tests/top/test_spec.py, test_error_drain
+     - mxu_top in mxu_tb_top
+     - A load and a store that fail on their first burst, with R beats and B responses slowed, must keep STATUS.idle low until every burst is answered.
    * - dv/tests/top/test_spec.py, test_dma_exokay
      - mxu_top in mxu_tb_top
      - EXOKAY on first, middle and last R beats and on B responses, which must count as success beside one SLVERR.

@@ -825,6 +825,74 @@ async def dma_exokay(dut):
     env.finish()
 
 
+class Outstanding:
+    """Counts AXI read bursts and write bursts outstanding, sampled at every falling edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.reads = self.writes = 0
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self.reads += 1
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
+                self.reads -= 1
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                self.writes += 1
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.writes -= 1
+
+
+@cocotb.test()
+async def error_drain(dut):
+    """A load and a store that fail on their first burst stay in progress until every burst is answered."""
+    env = make_env(dut, "error_drain", backpressure=0)
+    await env.start()
+    await env.preload([(0x01000, env.np_rng.integers(0, 256, 0x1000, dtype=np.uint8).tobytes())])
+    for channel in (env.axi.channels[2], env.axi.channels[4]):
+        channel.set_pause_generator(env_module.pauses(env.rng, 0.85))
+    for start, resp in ((0x060000, mm.RESP_SLVERR), (0x170000, mm.RESP_DECERR)):
+        env.axi.errors.ranges.append((start, start + 32, resp))
+        env.model.add_axi_error(start, start + 32, resp)
+    outstanding = Outstanding(dut)
+    await env.push(mm.dma(dir_store=0, axi_addr=0x060000, spad_addr=0x08000, row_bytes=0x200, rows=8,
+                          axi_stride=0x1000, spad_stride=0x200, tag=1))
+    await env.push(mm.dma(dir_store=1, axi_addr=0x170000, spad_addr=0x01000, row_bytes=0x200, rows=8,
+                          axi_stride=0x1000, spad_stride=0x200, tag=2))
+    samples, busy = 0, 0
+    while True:
+        status = await env.read(reg("STATUS"))
+        samples += 1
+        pending = (outstanding.reads, outstanding.writes)
+        if pending != (0, 0):
+            busy += 1
+        if status & STATUS_IDLE and pending != (0, 0):
+            env.fail(f"STATUS {status:#x} reads idle with {pending[0]} read and {pending[1]} write bursts outstanding")
+            break
+        if status & STATUS_IDLE:
+            break
+        if samples > 20000:
+            env.fail("never idle")
+            break
+    outstanding.task.cancel()
+    env.log.info("%d STATUS reads, %d with bursts outstanding", samples, busy)
+    if busy < 10:
+        env.fail(f"only {busy} STATUS reads with bursts outstanding; the case does not reach its corner")
+    for channel in (env.axi.channels[2], env.axi.channels[4]):
+        channel.set_pause_generator(None)
+        channel.pause = False
+    await env.wait_idle()
+    await expect(env, "DMA_ERR_STATUS", 2, "a failed load and a failed store")
+    for _ in range(2):
+        await env.write_ok(reg("DMA_ERR_POP"), 1)
+    await env.check("error_drain", final=True)
+    env.finish()
+
+
 # semaphore limits and held posts
 
 @cocotb.test()
@@ -1599,3 +1667,7 @@ def test_push_limits():
 
 def test_stride_conflicts():
     run_spec("stride_conflicts")
+
+
+def test_error_drain():
+    run_spec("error_drain")
