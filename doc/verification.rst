@@ -439,6 +439,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
      - 29 tests passed in the coverage build of the CI run (test_top, test_corners, test_datamove, test_axi_stall and test_fp8_steps). Earlier, in a coverage build of the twelve tests of test_top.py before the last sequencer change, test_utilization_strict printed 512 instructions issued over 523 cycles from the first issue of the first GEMM to the last issue of the fourth, 97.9% against the 90% target. Within that span math waited 9 cycles on a semaphore and 2 cycles for operands.
+   * - dv/tests/top/test_spec.py
+     - 21 tests passed and test_irq_latency failed as expected, at ROWS = 8 without coverage, three at a time on the shared machine. Each took at most 21 s of processor time and 36 s of wall-clock time. These tests have not been run in a coverage build.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at ROWS = 2) and the 37 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 6-core CI run timed above:
 

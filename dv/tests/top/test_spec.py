@@ -635,7 +635,8 @@ def push_cases():
               (unpack(k_steps=0), count), (unpack(first_slot=3, count=1), none), (unpack(first_slot=3, count=2), count),
               (unpack(count=4), none), (unpack(count=5), count), (unpack(unit_b=1, first_slot=7, count=1), none),
               (unpack(unit_b=1, first_slot=4, count=5), count), (unpack(unit_b=1, count=8), none),
-              (unpack(unit_b=1, count=9), count), (unpack(in_fmt=6, count=0), fmt), (unpack(count=0, spad_addr=8), count),
+              (unpack(unit_b=1, count=9), count), (unpack(in_fmt=6, count=0), fmt),
+              (unpack(count=0, spad_addr=8), count),
               (unpack(scale_addr=8), align), (unpack(slot_stride=8), align), (unpack(step_stride=0x7FFF8), align),
               (unpack(row_stride=4), align), (unpack(unit_b=1, k_steps=0xFFFF), none)]
 
@@ -650,7 +651,8 @@ def push_cases():
     groups = 64 // ROWS
     cases += [(math(passes=0), count), (math(passes=4), none), (math(passes=5), count), (math(passes=7), count),
               (math(op=mm.ELWADD, passes=2), count), (math(op=mm.ELWSUB, passes=2), count),
-              (math(op=mm.ELWMUL, passes=4), none), (math(opnd_fmt=mm.OPND_INT8, acc_fmt=mm.ACC_INT32, passes=2), count),
+              (math(op=mm.ELWMUL, passes=4), none),
+              (math(opnd_fmt=mm.OPND_INT8, acc_fmt=mm.ACC_INT32, passes=2), count),
               (math(m_count=0), count), (math(m_count=8), none), (math(m_count=9), count), (math(n_count=0), count),
               (math(n_count=4), none), (math(n_count=5), count), (math(op=mm.ELWMUL, n_count=2), count),
               (math(k_steps=0), count), (math(a_base=3), none), (math(a_base=4), count),
@@ -1196,9 +1198,9 @@ async def stride_conflicts(dut):
                     n_count=1, half=index % 2, k_steps=1, acc_base=index, tag=3 * index + 2,
                     **({"post_en": 1, "post_sem": 0} if index == len(configs) - 1 else {}))]
     # packs of two column blocks: dense, sharing banks, and wrapping past the end
-    for number, (out_fmt, row_stride, address) in enumerate(((mm.OUT_FP32, 128, 0x30000), (mm.OUT_FP32, 512, 0x32000),
-                                                             (mm.OUT_FP32, 144, 0x36000), (mm.OUT_BF16, 0x1010, 0x38000),
-                                                             (mm.OUT_E5M2, 512, 0x7F000))):
+    outputs = ((mm.OUT_FP32, 128, 0x30000), (mm.OUT_FP32, 512, 0x32000), (mm.OUT_FP32, 144, 0x36000),
+               (mm.OUT_BF16, 0x1010, 0x38000), (mm.OUT_E5M2, 512, 0x7F000))
+    for number, (out_fmt, row_stride, address) in enumerate(outputs):
         commands.append(mm.pack(half=0, slot_fmt=mm.ACC_FP32, out_fmt=out_fmt, acc_base=0, m_count=2, n_count=2,
                                 m_stride=4, n_stride=2, spad_addr=address, row_stride=row_stride,
                                 tag=0x80 + number, **({"wait_en": 1, "wait_sem": 0} if number == 0 else {})))
