@@ -462,9 +462,9 @@ async def pack_reinterpreted(dut):
     await env.start()
     rng = env.np_rng
     a_bits = float_bits(rng, (64, 16), mm.IN_BF16, spread=126, zeros=0.03)
-    # fp32 exponents 1 to 7 are FP16 slots with exponent 0, and 120 to 127 give FP16 exponent 30 and 31
+    # fp32 exponents 1 to 7 are FP16 slots with exponent 0, and 240 to 254 give FP16 exponents 30 and 31
     a_bits[0:8] = (a_bits[0:8] & 0x807F) | rng.integers(1, 8, (8, 16)) << 7
-    a_bits[8:16] = (a_bits[8:16] & 0x807F) | rng.integers(120, 128, (8, 16)) << 7
+    a_bits[8:16] = (a_bits[8:16] & 0x807F) | rng.integers(240, 255, (8, 16)) << 7
     a_bits[16:24] = (a_bits[16:24] & 0x807F) | rng.integers(130, 160, (8, 16)) << 7
     b_bits = np.zeros((8 * ROWS, 16), dtype=np.int64)
     await env.preload([(0x00000, matrix_image(a_bits, 2, 32)), (0x01000, matrix_image(b_bits, 2, 32))])
