@@ -20,7 +20,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs
-     - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
+     - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine.
    * - Unit layouts not finished
      - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` reached detailed routing with positive slack estimates after global routing and were stopped there, at 7.5 and 9.5 GB, to free memory for the CI runs, ``mxu_lane`` and ``mxu_combine`` were not laid out, and ``mxu_pack_r2``, ``mxu_acc_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` were not started. ``mxu_unpack_r2`` synthesizes to 196,830 cells at ROWS = 2 and has no parameter that reduces it, so it was not laid out. The shared machine ran at a load of 30 to 80 on eight cores with little or no free memory, so each layout stage took several times its usual run time. The figures are in the Physical design chapter.
    * - Operand file layout past 40,000 cells

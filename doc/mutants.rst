@@ -74,7 +74,7 @@ The operator is picked from the fixed list below among those that apply to the l
    * - ternary_swap
      - the two arms of a ``?:`` swapped
 
-The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``. The test column was then set by hand for one row, M025, whose fault only shows in a performance counter that the register test reads after reset. Later it was set to the new test that kills a survivor (M003, M005, M027), and the two test_formats rows (M011, M014) gained MXU_TOP_ROWS=8. The draw depends on the candidate lines at the time, so it is reproduced only from the RTL of the landing that committed the table. M010 (``combine_ctrl.opnd_fmt = stage_q[STAGE_RD].opnd_fmt;`` in mxu_math_array) left the table when its line was replaced by the per-row copies of the combiner controls, and M031 was added with ``draw.py --seed 2 --count 1``, so the table holds 30 rows again, 16 of them control.
+The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``. The test column was then set by hand for one row, M025, whose fault only shows in a performance counter that the register test reads after reset. Later it was set to the new test that kills a survivor (M003, M005, M027), and the two test_formats rows (M011, M014) gained MXU_TOP_ROWS=8, which they lost again when test_formats came to derive its block counts from ROWS. The draw depends on the candidate lines at the time, so it is reproduced only from the RTL of the landing that committed the table. M010 (``combine_ctrl.opnd_fmt = stage_q[STAGE_RD].opnd_fmt;`` in mxu_math_array) left the table when its line was replaced by the per-row copies of the combiner controls, and M031 was added with ``draw.py --seed 2 --count 1``, so the table holds 30 rows again, 16 of them control.
 
 Running
 -------
@@ -83,7 +83,7 @@ Running
 
 A row marked equivalent is not run against a test. Its proof (``equiv.py --cut``, described under Survivors) is run again on the snapshot instead, next to the mutants, and a proof that fails counts as a failed row. ``--prove`` runs only these proofs, and ``--no-prove`` skips them. ``make mutants`` runs the proofs. ``make ci`` skips them (``--no-prove``), because the larger ones need about 3.4 GB and several minutes each, which a small CI machine cannot give three jobs at once. It still checks that the line of every equivalent row is in place.
 
-``make mutants`` runs every row, three at a time under ``nice``, with MXU_TOP_ROWS=2, which builds the top-level testbench at ROWS = 2. The rows of csr, dma, unpack, pack, srcrf, seq and acc are tested only at the top level and run on that build. The two pack rows mapped to ``test_formats`` set MXU_TOP_ROWS=8 in their test column, because that test's streams are written for 8-row blocks, so CI builds the top level at ROWS = 8 once more for them.
+``make mutants`` runs every row, three at a time under ``nice``, with MXU_TOP_ROWS=2, which builds the top-level testbench at ROWS = 2. The rows of csr, dma, unpack, pack, srcrf, seq and acc are tested only at the top level and run on that build. test_formats, which the two rows of mxu_pack_conv name, sizes its GEMMs in blocks of ROWS rows and repeats each of its parts 8 / ROWS times, so it converts as many values at ROWS = 2 as at ROWS = 8 and runs the same stimulus as before at ROWS = 8.
 
 .. code-block:: sh
 
@@ -120,7 +120,7 @@ The summary ends with the line ``N passed, M failed``, in which passed counts th
 Results
 -------
 
-Every row was run with ``run.py`` on the shared machine, the unit rows two at a time and the top-level rows three at a time, each against the test that its row named when it was drawn. Every mapped test passed on the unmodified copy. 21 rows were killed and 7 survived, and M005 and M018 were not run at first. Of the survivors, M003 and M027 are killed by new tests, which their rows now name, M007, M012, M017 and M021 are proved equivalent, and M013 is waived. M005 was then run against test_math_array_r8 and test_math_forwarded_clamp and survived both, and test_math_forwarded_carry_clamp kills it. The table thus holds 24 killed rows, 4 equivalent rows and 2 waived rows, and no row is open. M031, drawn later in place of M010, was killed by its test at the first run (``run.py --ids M031 --no-baseline``, the baseline of test_gemm_random having passed in the CI run of the same RTL).
+Every row was run with ``run.py`` on the shared machine, the unit rows two at a time and the top-level rows three at a time, each against the test that its row named when it was drawn. Every mapped test passed on the unmodified copy. 21 rows were killed and 7 survived, and M005 and M018 were not run at first. Of the survivors, M003 and M027 are killed by new tests, which their rows now name, M007, M012, M017 and M021 are proved equivalent, and M013 is waived. M005 was then run against test_math_array_r8 and test_math_forwarded_clamp and survived both, and test_math_forwarded_carry_clamp kills it. The table thus holds 24 killed rows, 4 equivalent rows and 2 waived rows, and no row is open. M031, drawn later in place of M010, was killed by its test at the first run (``run.py --ids M031 --no-baseline``, the baseline of test_gemm_random having passed in the CI run of the same RTL). M011 and M014 were first killed on the ROWS = 8 build and, once test_formats had been sized by ROWS, again on the ROWS = 2 build (``run.py --ids M011 M014 --env MXU_TOP_ROWS=2``), after a baseline run that passed. M011 failed the first check of the FP32 slots, and M014 every check of the INT32 slots packed to FP32.
 
 .. list-table:: Results of the 30 rows
    :header-rows: 1
@@ -191,7 +191,7 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - control
      - test_formats
      - killed
-     - ROWS = 8 build
+     - ROWS = 8 and ROWS = 2 builds
    * - M012
      - unpack
      - datapath
@@ -209,7 +209,7 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - datapath
      - test_formats
      - killed
-     - ROWS = 8 build
+     - ROWS = 8 and ROWS = 2 builds
    * - M015
      - srcrf
      - datapath

@@ -306,7 +306,7 @@ Every job count follows from ``nproc``, which counts only the cores that ``tasks
    * - tests
      - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The 37 top-level tests thus share the ROWS = 8 coverage build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt.
    * - mutants
-     - Three jobs, or one per core on a smaller machine, each keep one copy of the tree. The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. One baseline of each build runs before the other baselines of that build, which then compile from the cache. The top-level rows use the ROWS = 2 build, except the two rows of test_formats (:doc:`mutants`). The proofs of the four equivalent rows are left to ``make mutants`` and are not part of ``make ci``.
+     - Three jobs, or one per core on a smaller machine, each keep one copy of the tree. The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. One baseline of each build runs before the other baselines of that build, which then compile from the cache. Every top-level row uses the ROWS = 2 build (:doc:`mutants`), so the mutant stage builds no top-level model at ROWS = 8. The proofs of the four equivalent rows are left to ``make mutants`` and are not part of ``make ci``.
 
 Every model is compiled at ``-O1`` (MXU_OPT_FAST in dv/mxu_runner.py) instead of Verilator's default ``-Os``. On the largest file of the top-level ROWS = 8 coverage build (4.5 MB of C++), gcc took 33 s of processor time at ``-Os``, 12 s at ``-O1`` and 8 s at ``-O0``. The unit cmd test simulated in 21 s at both ``-Os`` and ``-O1``.
 

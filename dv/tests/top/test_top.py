@@ -718,6 +718,11 @@ async def registers(dut):
 
 # formats beyond the first release
 
+# a build with fewer rows runs each part in several rounds, so that it converts as many
+# values as the ROWS = 8 build
+FORMAT_ROUNDS = max(1, 8 // ROWS)
+
+
 @cocotb.test()
 async def formats(dut):
     env = make_env(dut, "formats")
@@ -725,77 +730,85 @@ async def formats(dut):
     rng = env.np_rng
 
     # fp32 slots packed to every output, wide exponents so conversions overflow and underflow
-    gemm = Gemm(32, 64, 32, a_addr=0x00000, b_addr=0x02000, c_addr=0x04000, half=0)
-    await load_gemm_inputs(env, gemm, float_bits(rng, (32, 64), mm.IN_BF16, spread=40),
-                           float_bits(rng, (32, 32), mm.IN_BF16, spread=40))
-    commands = streams.gemm_stream(gemm, math_post=0, pack_wait=0)
-    for index, (out_fmt, relu) in enumerate(((mm.OUT_BF16, 0), (mm.OUT_FP16, 1), (mm.OUT_E4M3, 0),
-                                             (mm.OUT_E5M2, 1), (mm.OUT_FP16, 0))):
-        commands.append(mm.pack(half=0, slot_fmt=mm.ACC_FP32, out_fmt=out_fmt, relu=relu, acc_base=0,
-                                m_count=4, n_count=4, m_stride=4, n_stride=1, spad_addr=0x08000 + 0x2000 * index,
-                                row_stride=128, tag=0x50 + index))
-    await env.run_stream(commands)
-    await env.check("formats_fp32_slots")
+    for round_number in range(FORMAT_ROUNDS):
+        gemm = Gemm(4 * ROWS, 64, 32, a_addr=0x00000, b_addr=0x02000, c_addr=0x04000, half=0)
+        await load_gemm_inputs(env, gemm, float_bits(rng, (32, 64), mm.IN_BF16, spread=40),
+                               float_bits(rng, (gemm.m, 32), mm.IN_BF16, spread=40))
+        commands = streams.gemm_stream(gemm, math_post=0, pack_wait=0)
+        for index, (out_fmt, relu) in enumerate(((mm.OUT_BF16, 0), (mm.OUT_FP16, 1), (mm.OUT_E4M3, 0),
+                                                 (mm.OUT_E5M2, 1), (mm.OUT_FP16, 0))):
+            commands.append(mm.pack(half=0, slot_fmt=mm.ACC_FP32, out_fmt=out_fmt, relu=relu, acc_base=0,
+                                    m_count=gemm.m_blocks, n_count=gemm.n_tiles, m_stride=gemm.m_stride, n_stride=1,
+                                    spad_addr=0x08000 + 0x2000 * index, row_stride=128, tag=0x50 + index))
+        await env.run_stream(commands)
+        await env.check(f"formats_fp32_slots_{round_number}")
 
     # 16-bit accumulators
-    for index, (acc_fmt, in_fmt, outs) in enumerate((
-            (mm.ACC_BF16, mm.IN_BF16, (mm.OUT_BF16, mm.OUT_FP32, mm.OUT_FP16, mm.OUT_E4M3)),
-            (mm.ACC_FP16, mm.IN_FP16, (mm.OUT_FP16, mm.OUT_FP32, mm.OUT_BF16, mm.OUT_E5M2)))):
-        base = 0x10000 + 0x8000 * index
-        gemm = Gemm(16, 32, 48, in_fmt=in_fmt, acc_fmt=acc_fmt, passes=2, a_addr=base, b_addr=base + 0x1000,
-                    c_addr=base + 0x2000, half=1, acc_base=8 + 8 * index)
-        await load_gemm_inputs(env, gemm, float_bits(rng, (48, 32), in_fmt, spread=8),
-                               float_bits(rng, (16, 48), in_fmt, spread=8))
-        commands = streams.gemm_stream(gemm, math_post=0, pack_wait=0)
-        for number, out_fmt in enumerate(outs):
-            commands.append(mm.pack(half=1, slot_fmt=acc_fmt, out_fmt=out_fmt, acc_base=gemm.acc_base, m_count=2,
-                                    n_count=2, m_stride=2, n_stride=1, spad_addr=base + 0x3000 + 0x1000 * number,
-                                    row_stride=128))
-        await env.run_stream(commands)
-    await env.check("formats_16_bit_accumulators")
+    for round_number in range(FORMAT_ROUNDS):
+        for index, (acc_fmt, in_fmt, outs) in enumerate((
+                (mm.ACC_BF16, mm.IN_BF16, (mm.OUT_BF16, mm.OUT_FP32, mm.OUT_FP16, mm.OUT_E4M3)),
+                (mm.ACC_FP16, mm.IN_FP16, (mm.OUT_FP16, mm.OUT_FP32, mm.OUT_BF16, mm.OUT_E5M2)))):
+            base = 0x10000 + 0x8000 * index
+            gemm = Gemm(2 * ROWS, 32, 48, in_fmt=in_fmt, acc_fmt=acc_fmt, passes=2, a_addr=base,
+                        b_addr=base + 0x1000, c_addr=base + 0x2000, half=1, acc_base=8 + 8 * index)
+            await load_gemm_inputs(env, gemm, float_bits(rng, (48, 32), in_fmt, spread=8),
+                                   float_bits(rng, (gemm.m, 48), in_fmt, spread=8))
+            commands = streams.gemm_stream(gemm, math_post=0, pack_wait=0)
+            for number, out_fmt in enumerate(outs):
+                commands.append(mm.pack(half=1, slot_fmt=acc_fmt, out_fmt=out_fmt, acc_base=gemm.acc_base,
+                                        m_count=gemm.m_blocks, n_count=gemm.n_tiles, m_stride=gemm.m_stride,
+                                        n_stride=1, spad_addr=base + 0x3000 + 0x1000 * number, row_stride=128))
+            await env.run_stream(commands)
+        await env.check(f"formats_16_bit_accumulators_{round_number}")
 
     # fp8 and fp32 inputs
     await env.preload([(0x2F000, rng.integers(110, 140, 0x800).astype(np.uint8).tobytes())])
-    for index, in_fmt in enumerate((mm.IN_E4M3, mm.IN_E5M2, mm.IN_FP32)):
-        base = 0x20000 + 0x4000 * index
-        gemm = Gemm(16, 32, 32, in_fmt=in_fmt, passes=4, a_addr=base, b_addr=base + 0x1000, c_addr=base + 0x2000,
-                    scale_addr=0x2F000, half=0, acc_base=16 + 4 * index)
-        await load_gemm_inputs(env, gemm, float_bits(rng, (32, 32), in_fmt), float_bits(rng, (16, 32), in_fmt))
-        await env.run_stream(streams.gemm_stream(gemm, math_post=0, pack_wait=0))
-    await env.check("formats_fp8_and_fp32_inputs")
+    for round_number in range(FORMAT_ROUNDS):
+        for index, in_fmt in enumerate((mm.IN_E4M3, mm.IN_E5M2, mm.IN_FP32)):
+            base = 0x20000 + 0x4000 * index
+            gemm = Gemm(2 * ROWS, 32, 32, in_fmt=in_fmt, passes=4, a_addr=base, b_addr=base + 0x1000,
+                        c_addr=base + 0x2000, scale_addr=0x2F000, half=0, acc_base=16 + 4 * index)
+            await load_gemm_inputs(env, gemm, float_bits(rng, (32, 32), in_fmt),
+                                   float_bits(rng, (gemm.m, 32), in_fmt))
+            await env.run_stream(streams.gemm_stream(gemm, math_post=0, pack_wait=0))
+        await env.check(f"formats_fp8_and_fp32_inputs_{round_number}")
 
     # overflow, flush and the fp16 clamp, accumulated back to back into one block with the pass count changing
     specials = ((mm.IN_BF16, mm.ACC_FP32, 190, 6), (mm.IN_BF16, mm.ACC_FP32, 64, 2), (mm.IN_BF16, mm.ACC_BF16, 190, 6),
                 (mm.IN_FP16, mm.ACC_FP16, 24, 6), (mm.IN_FP16, mm.ACC_FP16, 5, 3))
-    for index, (in_fmt, acc_fmt, centre, spread) in enumerate(specials):
-        base = 0x30000 + 0x1000 * index
-        gemm = Gemm(8, 16, 48, in_fmt=in_fmt, acc_fmt=acc_fmt, a_addr=base, b_addr=base + 0x800,
-                    c_addr=base + 0xC00, half=1, acc_base=24 + index)
-        await load_gemm_inputs(env, gemm, float_bits(rng, (48, 16), in_fmt, spread=spread, centre=centre),
-                               float_bits(rng, (8, 48), in_fmt, spread=spread, centre=centre))
-        commands = [gemm.unpack_a(), gemm.unpack_b()]
-        for step, passes in enumerate((2, 3, 1)):
-            post = {"post_en": 1, "post_sem": 0} if step == 2 else {}
-            commands.append(mm.math(op=mm.MATMUL, opnd_fmt=gemm.opnd_fmt, acc_fmt=acc_fmt, clear=int(step == 0),
-                                    release_step=1, passes=passes, m_count=1, n_count=1, half=1, k_steps=1,
-                                    acc_base=gemm.acc_base, tag=0x70 + step, **post))
-        commands.append(gemm.pack(wait_en=1, wait_sem=0))
-        await env.run_stream(commands)
-    await env.check("formats_specials")
+    for round_number in range(FORMAT_ROUNDS):
+        for index, (in_fmt, acc_fmt, centre, spread) in enumerate(specials):
+            base = 0x30000 + 0x1000 * index
+            gemm = Gemm(ROWS, 16, 48, in_fmt=in_fmt, acc_fmt=acc_fmt, a_addr=base, b_addr=base + 0x800,
+                        c_addr=base + 0xC00, half=1, acc_base=24 + index)
+            await load_gemm_inputs(env, gemm, float_bits(rng, (48, 16), in_fmt, spread=spread, centre=centre),
+                                   float_bits(rng, (gemm.m, 48), in_fmt, spread=spread, centre=centre))
+            commands = [gemm.unpack_a(), gemm.unpack_b()]
+            for step, passes in enumerate((2, 3, 1)):
+                post = {"post_en": 1, "post_sem": 0} if step == 2 else {}
+                commands.append(mm.math(op=mm.MATMUL, opnd_fmt=gemm.opnd_fmt, acc_fmt=acc_fmt,
+                                        clear=int(step == 0), release_step=1, passes=passes, m_count=1, n_count=1,
+                                        half=1, k_steps=1, acc_base=gemm.acc_base, tag=0x70 + step, **post))
+            commands.append(gemm.pack(wait_en=1, wait_sem=0))
+            await env.run_stream(commands)
+        await env.check(f"formats_specials_{round_number}")
 
     # int8 into int32, packed as int32, fp32 and int8 with a per-column scale
-    gemm = Gemm(16, 32, 64, in_fmt=mm.IN_INT8, acc_fmt=mm.ACC_INT32, a_addr=0x38000, b_addr=0x39000,
-                c_addr=0x3A000, half=1, acc_base=0)
-    column_scales = (rng.integers(-3000, 3000, 32) & 0xFFFF) | (rng.integers(0, 20, 32) << 16)
-    await env.preload([(0x3B000, column_scales.astype(np.uint32).tobytes())])
-    await load_gemm_inputs(env, gemm, float_bits(rng, (64, 32), mm.IN_INT8), float_bits(rng, (16, 64), mm.IN_INT8))
-    commands = streams.gemm_stream(gemm, math_post=0, pack_wait=0)
-    for index, out_fmt in enumerate((mm.OUT_FP32, mm.OUT_INT8)):
-        commands.append(mm.pack(half=1, slot_fmt=mm.ACC_INT32, out_fmt=out_fmt, relu=index, acc_base=0, m_count=2,
-                                n_count=2, m_stride=2, n_stride=1, spad_addr=0x3C000 + 0x1000 * index,
-                                row_stride=128, scale_addr=0x3B000))
-    await env.run_stream(commands)
-    await env.check("formats_int8", final=True)
+    for round_number in range(FORMAT_ROUNDS):
+        gemm = Gemm(2 * ROWS, 32, 64, in_fmt=mm.IN_INT8, acc_fmt=mm.ACC_INT32, a_addr=0x38000, b_addr=0x39000,
+                    c_addr=0x3A000, half=1, acc_base=0)
+        column_scales = (rng.integers(-3000, 3000, 32) & 0xFFFF) | (rng.integers(0, 20, 32) << 16)
+        await env.preload([(0x3B000, column_scales.astype(np.uint32).tobytes())])
+        await load_gemm_inputs(env, gemm, float_bits(rng, (64, 32), mm.IN_INT8),
+                               float_bits(rng, (gemm.m, 64), mm.IN_INT8))
+        commands = streams.gemm_stream(gemm, math_post=0, pack_wait=0)
+        for index, out_fmt in enumerate((mm.OUT_FP32, mm.OUT_INT8)):
+            commands.append(mm.pack(half=1, slot_fmt=mm.ACC_INT32, out_fmt=out_fmt, relu=index, acc_base=0,
+                                    m_count=gemm.m_blocks, n_count=gemm.n_tiles, m_stride=gemm.m_stride,
+                                    n_stride=1, spad_addr=0x3C000 + 0x1000 * index, row_stride=128,
+                                    scale_addr=0x3B000))
+        await env.run_stream(commands)
+        await env.check(f"formats_int8_{round_number}", final=round_number == FORMAT_ROUNDS - 1)
     env.finish()
 
 
