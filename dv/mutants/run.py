@@ -354,18 +354,36 @@ def main():
     firsts = {build_of(name): name for name in sorted(groups, reverse=True)}
     order = sorted(groups, key=lambda name: (firsts[build_of(name)] != name, name))
     queue = [("baseline", name) for name in order] + [("mutant", row) for row in pending]
-    queue_lock = threading.Lock()
+    queue_changed = threading.Condition()
+
+    def baseline_done(_):
+        with queue_changed:
+            queue_changed.notify_all()
+
+    for future in baseline.values():
+        future.add_done_callback(baseline_done)
+
+    # a job takes no item that would wait for a baseline still running elsewhere: a
+    # baseline whose build's first baseline has not finished would compile the model in full
+    # instead of from the cache, and a row whose baseline has not finished would block the job
+    def ready(item):
+        kind, value = item
+        if kind == "baseline":
+            return firsts[build_of(value)] == value or baseline[firsts[build_of(value)]].done()
+        return baseline[test_file(value["test"])].done()
 
     def next_job(built):
-        """The next baseline, else the next row whose model the job has built, else the next row."""
-        with queue_lock:
-            if not queue:
-                return None
-            if queue[0][0] == "mutant":
-                for index, (_, row) in enumerate(queue):
-                    if test_file(row["test"]) in built:
-                        return queue.pop(index)
-            return queue.pop(0)
+        """The next ready baseline, else the next ready row whose model the job has built, else any ready row."""
+        with queue_changed:
+            while queue:
+                choices = [index for index, item in enumerate(queue) if ready(item)]
+                baselines = [index for index in choices if queue[index][0] == "baseline"]
+                own = [index for index in choices if queue[index][0] == "mutant"
+                       and test_file(queue[index][1]["test"]) in built]
+                if choices:
+                    return queue.pop((baselines or own or choices)[0])
+                queue_changed.wait()
+            return None
 
     def run_baseline(copy, name):
         tests = groups[name]
