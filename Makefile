@@ -81,6 +81,7 @@ MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 3 ? n : 3)))
 MUTANTS_SURVIVORS ?= fail
 # make ci leaves out the proofs of the equivalent rows (MUTANT_ARGS=--no-prove), whose
 # larger runs need about 3.4 GB each, more than a small CI machine has for three jobs
+# without them a job needs about 1 GB, so make ci runs one per core
 MUTANT_ARGS ?=
 mutants: venv
 	@status=0; nice $(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
@@ -92,8 +93,8 @@ mutants: venv
 # the CI stages are independent, so they run side by side, and each one's wall-clock and
 # processor seconds go to build/ci-times.txt
 # formal and mutants, which have the longer time budget, run at a lower priority
-# the coverage report, which fails below the target or on a cover point never hit,
-# runs on the data of the tests stage
+# the tests stage ends with the coverage report, which fails below the target or on a
+# cover point never hit, so that the report overlaps the longer stages
 CI_STAGES := lint elab formal tests mutants
 CI_LOW_PRIORITY := formal mutants
 # one job slot per stage and one per core, which the model builds of all stages share
@@ -102,12 +103,12 @@ ci: venv
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci-times.txt
 	@status=0; $(MAKE) -k -j$(CI_JOBS) --output-sync=target MUTANTS_SURVIVORS=report MUTANT_ARGS=--no-prove \
+	  MUTANT_JOBS=$(NPROC) \
 	  $(addprefix ci-,$(CI_STAGES)) || status=1; \
 	  cat $(BUILD)/ci-times.txt; exit $$status
-	$(MAKE) --no-print-directory coverage-report
 
-# the coverage run of every test
-tests: coverage-tests
+# the coverage run of every test and its report
+tests: coverage
 
 ci-%:
 	@TIMEFORMAT="$* %0R s wall, %0U s user, %0S s system"; \

@@ -287,7 +287,7 @@ The RTL has four cover properties of its own (pool_list_takes_all, pool_back_to_
 CI run time
 -----------
 
-``.ci/run`` installs the system packages and the Python environment and runs ``make ci``. Its five stages do not depend on one another, so make runs them side by side, and each appends its wall-clock and processor seconds to build/ci-times.txt. The coverage report follows once all five have passed. The targets are ten minutes for lint, tests and elab and thirty minutes for the whole of ``.ci/run`` on the 8-core machine. A machine with 2 cores must finish well inside 120 minutes, because a run past that never lands. On two cores the processor seconds of all stages, divided by two, set the least wall-clock time.
+``.ci/run`` installs the system packages and the Python environment and runs ``make ci``. Its five stages do not depend on one another, so make runs them side by side, and each appends its wall-clock and processor seconds to build/ci-times.txt. The tests stage ends with the coverage report, which thus runs while the longer stages are still going. The targets are ten minutes for lint, tests and elab and thirty minutes for the whole of ``.ci/run`` on the 8-core machine. A machine with 2 cores must finish well inside 120 minutes, because a run past that never lands. On two cores the processor seconds of all stages, divided by two, set the least wall-clock time.
 
 Every job count follows from ``nproc``, which counts only the cores that ``taskset`` leaves to the run. ``make ci`` has one job slot per stage and one per core, and the C++ compiles of every model build take their slots from it, so parallel builds never start more compilers than that. Formal and mutants, which have the longer budget, run under ``nice``. Their processes stay in the session of make, because the kernel's autogroup scheduling gives each session an equal share of the machine whatever its nice value.
 
@@ -306,7 +306,7 @@ Every job count follows from ``nproc``, which counts only the cores that ``tasks
    * - tests
      - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The 37 top-level tests thus share the ROWS = 8 coverage build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt.
    * - mutants
-     - Three jobs, or one per core on a smaller machine, each keep one copy of the tree. The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. One baseline of each build runs before the other baselines of that build, which then compile from the cache. Every top-level row uses the ROWS = 2 build (:doc:`mutants`), so the mutant stage builds no top-level model at ROWS = 8. The proofs of the four equivalent rows are left to ``make mutants`` and are not part of ``make ci``.
+     - One job per core, each keeping one copy of the tree (``make mutants``, which also proves the equivalent rows, runs three). The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. The baselines and rows are ordered so that no job compiles a model that the cache is about to hold or waits while another item is ready (:doc:`mutants`). Every top-level row uses the ROWS = 2 build (:doc:`mutants`), so the mutant stage builds no top-level model at ROWS = 8. The proofs of the four equivalent rows are left to ``make mutants`` and are not part of ``make ci``.
 
 Every model is compiled at ``-O1`` (MXU_OPT_FAST in dv/mxu_runner.py) instead of Verilator's default ``-Os``. On the largest file of the top-level ROWS = 8 coverage build (4.5 MB of C++), gcc took 33 s of processor time at ``-Os``, 12 s at ``-O1`` and 8 s at ``-O0``. The unit cmd test simulated in 21 s at both ``-Os`` and ``-O1``.
 
@@ -350,7 +350,7 @@ The whole of ``.ci/run`` is timed on a clean clone with ``../shared`` beside it 
 
 Each figure is wall-clock time with processor time in parentheses. The run before these changes was a clean clone on ``taskset -c 2-7``, with a 2-core run beside it that did not finish. Its processor seconds add up to about 10,400 s, so two cores would need at least 87 minutes. The largest parts were the mutant builds, each a Verilator run of 60 s to 70 s of processor time at ROWS = 2 (about 100 s at ROWS = 8) followed by C++ compiles at ``-Os``, the top-level ROWS = 2 model, which each mutant job compiled in full in its own copy, and the top-level ROWS = 8 coverage build. Its 29 top-level tests ran one after another once that build was done, which made the tests stage the longest.
 
-Both runs of the new figures started together on commit 65c1b91 of the repository, a clean clone each, with an empty HOME, the 6-core run on ``taskset -c 2-7`` and the 2-core run on ``taskset -c 0,1``. The machine was shared with a synthesis, two layouts and test runs, which were kept off cores 0 and 1, so the wall-clock figures are upper bounds. In both runs every stage passed except mutants, which failed on one row, M010, whose line a change of the same commit had removed (:doc:`mutants` says how the row was replaced). In that run ``make ci`` still proved the four equivalent rows, which took about 28 minutes of the mutant stage's wall-clock time on six cores and about 40 minutes on two, and which ``make ci`` now leaves to ``make mutants``. The coverage report, which ``make ci`` runs only after all stages pass, was run on the tests stage's data of the 6-core run afterwards and passed (figures below).
+Both runs of the new figures started together on commit 65c1b91 of the repository, a clean clone each, with an empty HOME, the 6-core run on ``taskset -c 2-7`` and the 2-core run on ``taskset -c 0,1``. The machine was shared with a synthesis, two layouts and test runs, which were kept off cores 0 and 1, so the wall-clock figures are upper bounds. In both runs every stage passed except mutants, which failed on one row, M010, whose line a change of the same commit had removed (:doc:`mutants` says how the row was replaced). In that run ``make ci`` still proved the four equivalent rows, which took about 28 minutes of the mutant stage's wall-clock time on six cores and about 40 minutes on two, and which ``make ci`` now leaves to ``make mutants``. The coverage report, which ``make ci`` then ran only after all stages had passed, was run on the tests stage's data of the 6-core run afterwards and passed (figures below).
 
 Results
 -------
