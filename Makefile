@@ -81,7 +81,8 @@ MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 3 ? n : 3)))
 MUTANTS_SURVIVORS ?= fail
 # make ci leaves out the proofs of the equivalent rows (MUTANT_ARGS=--no-prove), whose
 # larger runs need about 3.4 GB each, more than a small CI machine has for three jobs
-# without them a job needs about 1 GB, so make ci runs one per core
+# without them the largest process of a job is Verilator, about 0.5 GB for the top level at
+# ROWS = 2, so make ci runs one job per core
 MUTANT_ARGS ?=
 mutants: venv
 	@status=0; nice $(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \

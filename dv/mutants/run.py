@@ -363,9 +363,9 @@ def main():
     for future in baseline.values():
         future.add_done_callback(baseline_done)
 
-    # a job takes no item that would wait for a baseline still running elsewhere: a
-    # baseline whose build's first baseline has not finished would compile the model in full
-    # instead of from the cache, and a row whose baseline has not finished would block the job
+    # a job takes no item that would wait on a baseline still running in another job, because
+    # a baseline started before its build's first one has finished compiles the model in full
+    # instead of from the cache, and a row whose baseline is still running blocks the job
     def ready(item):
         kind, value = item
         if kind == "baseline":
