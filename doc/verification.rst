@@ -352,7 +352,7 @@ Each figure is wall-clock time with processor time in parentheses. The run befor
 
 Both runs of the new figures started together on commit 65c1b91 of the repository, a clean clone each, with an empty HOME, the 6-core run on ``taskset -c 2-7`` and the 2-core run on ``taskset -c 0,1``. The machine was shared with a synthesis, two layouts and test runs, which were kept off cores 0 and 1, so the wall-clock figures are upper bounds. In both runs every stage passed except mutants, which failed on one row, M010, whose line a change of the same commit had removed (:doc:`mutants` says how the row was replaced). In that run ``make ci`` still proved the four equivalent rows, which took about 28 minutes of the mutant stage's wall-clock time on six cores and about 40 minutes on two, and which ``make ci`` now leaves to ``make mutants``. The coverage report, which ``make ci`` then ran only after all stages had passed, was run on the tests stage's data of the 6-core run afterwards and passed (figures below).
 
-Three later changes to the mutant stage were timed only on runs of two rows on the loaded shared machine, and the whole of ``.ci/run`` has not been timed with them. The stage builds no top-level model at ROWS = 8, runs one job per core in ``make ci``, and starts a baseline that shares its model with the first baseline of that model only when the first has finished. M025 and M027, whose baselines share the top-level ROWS = 2 model, took 411 s of wall-clock and 669 s of processor time on two jobs in the earlier order and 328 s and 356 s in the new one, because the second baseline no longer compiled the model in full beside the first. M011 and M014 with their baseline took 623 s of wall-clock and 809 s of processor time on two jobs on the ROWS = 8 model, which only they used, and 754 s and 610 s on the ROWS = 2 model, whose full build (about 250 s of processor time) the stage shares with the other top-level rows. The wall-clock figures vary with the load of the machine, which was heavier during the ROWS = 2 run.
+Three later changes to the mutant stage were timed only on runs of two rows on the loaded shared machine, and the whole of ``.ci/run`` has not been timed with them. The stage builds no top-level model at ROWS = 8, runs one job per core in ``make ci``, and starts a baseline that shares its model with the first baseline of that model only when the first has finished. M025 and M027, whose baselines share the top-level ROWS = 2 model, took 411 s of wall-clock and 669 s of processor time on two jobs in the earlier order and 328 s and 356 s in the new one, because the second baseline no longer compiled the model in full beside the first. M011 and M014 with their baseline took 623 s of wall-clock and 809 s of processor time on two jobs on the ROWS = 8 model, which only they used, and 754 s and 610 s on the ROWS = 2 model, whose full build (roughly 200 s of processor time, judged from the run of M025 and M027) the stage shares with the other top-level rows. The wall-clock figures vary with the load of the machine, which was heavier during the ROWS = 2 run.
 
 Results
 -------
