@@ -21,6 +21,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/unit/cmd
      - mxu_cmd
      - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
+   * - dv/tests/unit/csr
+     - mxu_csr
+     - The clearing of OVF_COUNT and FLUSH_COUNT by a register write, with results counted in the setup cycle of that write, in the setup cycle of another register's write and after the write. The rule can only be tested at the register block, because at the top level no stimulus places a result in one chosen cycle of an APB transfer.
    * - dv/tests/unit/spad
      - mxu_spad
      - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters and a reset in mid-traffic.
@@ -367,6 +370,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - 163 tests passed (no RTL, so no coverage)
    * - dv/tests/unit/cmd
      - 10 tests passed
+   * - dv/tests/unit/csr
+     - 1 test passed, added after the CI runs above and run on its own with the assertions on and without coverage
    * - dv/tests/unit/spad
      - 9 tests passed (random traffic at three seeds)
    * - dv/tests/unit/math

@@ -445,22 +445,31 @@ module mxu_csr
   assign run_o = run_q;
   assign irq_o = irq_q;
 
-  // saturating result counters; a write clears and the events of its cycle are kept
+  // saturating result counters
   logic [31:0] ovf_q;
   logic [31:0] flush_q;
   logic [32:0] ovf_sum;
   logic [32:0] flush_sum;
 
-  assign ovf_sum   = {1'b0, (write_ovf ? 32'd0 : ovf_q)} + 33'(ovf_count_i);
-  assign flush_sum = {1'b0, (write_flush ? 32'd0 : flush_q)} + 33'(flush_count_i);
+  assign ovf_sum   = {1'b0, ovf_q} + 33'(ovf_count_i);
+  assign flush_sum = {1'b0, flush_q} + 33'(flush_count_i);
 
+  // a write leaves the counter at 0, without the results counted in its own cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ovf_q   <= '0;
       flush_q <= '0;
     end else begin
-      ovf_q   <= ovf_sum[32] ? '1 : ovf_sum[31:0];
-      flush_q <= flush_sum[32] ? '1 : flush_sum[31:0];
+      if (write_ovf) begin
+        ovf_q <= '0;
+      end else begin
+        ovf_q <= ovf_sum[32] ? '1 : ovf_sum[31:0];
+      end
+      if (write_flush) begin
+        flush_q <= '0;
+      end else begin
+        flush_q <= flush_sum[32] ? '1 : flush_sum[31:0];
+      end
     end
   end
 
