@@ -1,3 +1,5 @@
+`include "mxu_assert.svh"
+
 module mxu_rst_sync #(
   parameter int unsigned STAGES = 2
 ) (
@@ -5,6 +7,10 @@ module mxu_rst_sync #(
   input  logic rst_ni,
   output logic rst_no
 );
+
+  if (STAGES < 2) begin : g_bad_stages
+    $error("mxu_rst_sync: STAGES must be 2 or more");
+  end
 
   // asserted asynchronously, released on clk_i after STAGES edges
   logic [STAGES-1:0] sync_q;
@@ -18,5 +24,8 @@ module mxu_rst_sync #(
   end
 
   assign rst_no = sync_q[STAGES-1];
+
+  `MXU_ASSERT_KNOWN(rst_sync_out_known, rst_no)
+  `MXU_ASSERT(rst_sync_release_late, rst_no |-> $past(rst_ni, STAGES))
 
 endmodule
