@@ -62,7 +62,7 @@ module mxu_cmd
     .list_o  (check_list)
   );
 
-  // room decision, one cycle; the staging registers hold the command until the answer
+  // room decision in the next cycle, while the staging registers hold the command
   logic                                       push;
   refuse_e                                    push_reason;
   logic    [    ENGINES-1:0][CMD_COUNT_W-1:0] queue_room;

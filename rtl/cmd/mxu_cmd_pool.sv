@@ -24,8 +24,8 @@ module mxu_cmd_pool
   typedef logic [CMD_PTR_W-1:0] ptr_t;
   typedef logic [CMD_COUNT_W-1:0] count_t;
 
-  // linked lists through the command ram; a row returns to the free list when it is read,
-  // while the pool count keeps it on its list until it reaches the decode register
+  // linked lists through the command ram, where a row returns to the free list when it is
+  // read, while the pool count keeps it on its list until it reaches the decode register
   ptr_t [CMD_DEPTH-1:0] next_d, next_q;
   ptr_t [ENGINES-1:0] head_d, head_q;
   ptr_t [ENGINES-1:0] tail_d, tail_q;
@@ -113,8 +113,8 @@ module mxu_cmd_pool
   assign rd_addr       = head_q[rd_list];
   assign rd_next       = next_q[rd_addr];
 
-  // decode registers and second stage; a read is issued only while fewer than two commands are
-  // held after this cycle's start, so the second stage and a read in flight never meet
+  // decode registers and second stage, fed by a read only while fewer than two commands
+  // are held after this cycle's start, so the second stage and a read in flight never meet
   assign dec_valid_d   = ~dec_free | dec_load;
   assign stage_valid_d = ~dec_free & (stage_valid_q | inflight_q);
   assign inflight_d    = read;
@@ -214,7 +214,7 @@ module mxu_cmd_pool
     end
   end
 
-  // room: a list may take a shared entry only while the other lists' unused reserve stays free
+  // a list takes a shared entry only while the other lists' unused reserve stays free
   count_t [ENGINES-1:0] reserve;
   count_t               reserve_total;
 

@@ -1,7 +1,7 @@
 `ifndef MXU_ASSERT_SVH
 `define MXU_ASSERT_SVH
 
-// concurrent checks on clk_i, off while rst_ni is low; none of them reach synthesis.
+// concurrent checks on clk_i, off while rst_ni is low and left out of synthesis, and
 // the edge at time 0 is skipped because the simulator may clock once before the
 // testbench has driven the reset
 `ifndef SYNTHESIS

@@ -225,7 +225,7 @@ module mxu_csr
                                 REG_OVF_COUNT, REG_FLUSH_COUNT, REG_IRQ_ENABLE, REG_IRQ_STATUS,
                                 REG_DMA_ERR_POP, REG_PERF_CLEAR};
 
-  // apb: accesses are decided in the setup cycle and complete in the first access cycle,
+  // apb accesses are decided in the setup cycle and complete in the first access cycle,
   // except doorbell and semaphore writes, which wait for the command path's answer
   logic busy_q;
   logic pready_q;

@@ -20,7 +20,7 @@ package mxu_dma_pkg;
 
   typedef logic [DMA_CMD_IDX_W-1:0] dma_cmd_idx_t;
 
-  // one burst; gaddr is the granule of the low half of its first beat, and skip_lo and
+  // one burst, where gaddr is the granule of the low half of its first beat, and skip_lo and
   // skip_hi mark the unused halves of the first and the last beat
   typedef struct packed {
     logic [DMA_BEAT_ADDR_W-1:0] beat_addr;

@@ -99,8 +99,8 @@ module mxu_fwd_sel
   end
 
   // distances 3 and 4 share one held register, loaded a cycle before stage A, and every
-  // group of bits has its own select registers, which keeps the dst mux at one and-or level.
-  // distance 1 is the combiner's own result and is not selected here
+  // group of bits has its own select registers, which keeps the dst mux at one and-or level,
+  // while distance 1 is the combiner's own result and is not selected here
   localparam int unsigned GROUP_W = WIDTH / GROUPS;
 
   typedef logic [GROUP_W-1:0] group_t;

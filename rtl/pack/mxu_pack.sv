@@ -468,8 +468,8 @@ module mxu_pack
     end
   end
 
-  // conversion pipeline; every stage holds while the write queue may fill, and the hold
-  // comes from registered state so that the scratchpad grant never reaches the lanes
+  // conversion pipeline, whose stages all hold while the write queue may fill, with the hold
+  // taken from registered state so that the scratchpad grant never reaches the lanes
   assign pipe_en = !wq_tail_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
