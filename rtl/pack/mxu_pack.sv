@@ -468,8 +468,8 @@ module mxu_pack
     end
   end
 
-  // conversion pipeline; every stage holds while the write queue may fill, and the hold
-  // comes from registered state so that the scratchpad grant never reaches the lanes
+  // conversion pipeline, whose stages all hold while the write queue may fill, with the hold
+  // taken from registered state so that the scratchpad grant never reaches the lanes
   assign pipe_en = !wq_tail_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -653,5 +653,6 @@ module mxu_pack
   `MXU_ASSERT(pack_scale_reads_only, (spad_rvalid_i & ~scale_need_q) == '0)
   `MXU_ASSERT(pack_int8_columns, bg_active && bg_needs_scale |-> bg_job.n_last < COUNT_W'(3'd4))
   `MXU_ASSERT_KNOWN(pack_ctrl_known, {spad_valid_o, acc_rd_o.valid, done_valid_o, cmd_ready_o})
+  `MXU_ASSERT(pack_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
 
 endmodule
