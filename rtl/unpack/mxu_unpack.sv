@@ -3,7 +3,9 @@
 module mxu_unpack
   import mxu_pkg::*;
 #(
-  parameter int unsigned ROWS = 8
+  parameter int unsigned ROWS      = 8,
+  parameter int unsigned WR_ROWS   = UNPACK_WR_ROWS,
+  parameter int unsigned BUF_BEATS = 6
 ) (
   input logic clk_i,
   // verilator lint_off SYNCASYNCNET
@@ -38,8 +40,10 @@ module mxu_unpack
 
   for (genvar u = 0; u < 2; u++) begin : g_unit
     mxu_unpacker #(
-      .ROWS  (ROWS),
-      .UNIT_B(u == 1)
+      .ROWS     (ROWS),
+      .UNIT_B   (u == 1),
+      .WR_ROWS  (WR_ROWS),
+      .BUF_BEATS(BUF_BEATS)
     ) u_unpacker (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -3,8 +3,10 @@
 module mxu_unpacker
   import mxu_pkg::*;
 #(
-  parameter int unsigned ROWS   = 8,
-  parameter bit          UNIT_B = 1'b0
+  parameter int unsigned ROWS      = 8,
+  parameter bit          UNIT_B    = 1'b0,
+  parameter int unsigned WR_ROWS   = UNPACK_WR_ROWS,
+  parameter int unsigned BUF_BEATS = 6
 ) (
   input logic clk_i,
   // verilator lint_off SYNCASYNCNET
@@ -37,16 +39,21 @@ module mxu_unpacker
   output unpack_evt_t evt_o
 );
 
-  localparam int unsigned SLOTS = UNPACK_GRANULES;
+  // granule slots of the widest beat
+  localparam int unsigned FP32_GRANULES = 4;
+  localparam int unsigned SLOTS =
+      (FP32_GRANULES * WR_ROWS < UNPACK_GRANULES) ? FP32_GRANULES * WR_ROWS : UNPACK_GRANULES;
   localparam int unsigned TILE_ROWS = UNIT_B ? ROWS : KDIM;
   localparam int unsigned TILE_ROWS_LOG = $clog2(TILE_ROWS);
+  localparam int unsigned WR_ROWS_LOG = $clog2(WR_ROWS);
   localparam int unsigned MAX_RATE = 3;
-  localparam int unsigned RATE_CAP = (TILE_ROWS_LOG < MAX_RATE) ? TILE_ROWS_LOG : MAX_RATE;
+  localparam int unsigned RATE_CAP = (TILE_ROWS_LOG < WR_ROWS_LOG) ? TILE_ROWS_LOG : WR_ROWS_LOG;
   localparam int unsigned OFFSETS = (1 << MAX_RATE) + 1;
   localparam int unsigned OFFSET_W = SPAD_ADDR_W + 1;
-  localparam int unsigned FP8_ROWS = 4;
+  localparam int unsigned FP8_ROWS = (WR_ROWS < 4) ? WR_ROWS : 4;
+  localparam int unsigned FP8_RATE = $clog2(FP8_ROWS);
+  localparam int unsigned SCALE_OFFSETS = (FP8_ROWS > 1) ? FP8_ROWS - 1 : 1;
   localparam int unsigned SCALE_SLOT = SLOTS - FP8_ROWS;
-  localparam int unsigned BUF_BEATS = 6;
   localparam int unsigned BUF_IDX_W = $clog2(BUF_BEATS);
   localparam int unsigned BUF_CNT_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned DONE_DEPTH = 4;
@@ -55,6 +62,7 @@ module mxu_unpacker
   localparam int unsigned ROW_BYTES = 4 * COLS;
   localparam int unsigned BANK_W = SPAD_BANK_W;
   localparam int unsigned PORT_W = $clog2(UNPACK_WR_ROWS);
+  localparam logic [PORT_W-1:0] ROW_MASK = PORT_W'(WR_ROWS - 1);
   localparam int unsigned INDEX_W = $bits(srf_wr_o[0].index);
 
   // offsets are kept one bit wider than a byte address because fp8 scale positions count
@@ -77,16 +85,16 @@ module mxu_unpacker
 
   // what the address generator keeps of a job while walking it
   typedef struct packed {
-    in_fmt_e                fmt;
-    logic                   transpose;
-    logic                   release_step;
-    gaddr_t                 slot_stride;
-    gaddr_t                 step_stride;
-    logic [3:0]             count;
-    logic [2:0]             first_slot;
-    logic [15:0]            k_steps;
-    offset_t                group_stride;
-    offset_t [FP8_ROWS-1:1] scale_offset;
+    in_fmt_e                   fmt;
+    logic                      transpose;
+    logic                      release_step;
+    gaddr_t                    slot_stride;
+    gaddr_t                    step_stride;
+    logic [3:0]                count;
+    logic [2:0]                first_slot;
+    logic [15:0]               k_steps;
+    offset_t                   group_stride;
+    offset_t [SCALE_OFFSETS:1] scale_offset;
   } walk_t;
 
   typedef struct packed {
@@ -125,12 +133,12 @@ module mxu_unpacker
     logic [BANK_W-1:0] bank;
     logic              fits;
     granules = (BANK_W + 1)'(1'b1) << granule_log(fmt);
-    limit    = is_fp8(fmt) ? 3'd2 : 3'(MAX_RATE) - 3'(granule_log(fmt));
+    limit    = is_fp8(fmt) ? 3'(FP8_RATE) : 3'(MAX_RATE) - 3'(granule_log(fmt));
     if (limit > 3'(RATE_CAP)) begin
       limit = 3'(RATE_CAP);
     end
     rate = '0;
-    for (int unsigned r = 1; r <= MAX_RATE; r++) begin
+    for (int unsigned r = 1; r <= RATE_CAP; r++) begin
       fits = (3'(r) <= limit);
       for (int unsigned d = 1; d < (1 << r); d++) begin
         bank = row_offset[d][BANK_W-1:0];
@@ -221,6 +229,9 @@ module mxu_unpacker
   logic        [         SLOTS-1:0]                  present;
   logic        [         SLOTS-1:0]                  granted;
   logic        [         SLOTS-1:0]                  req_left;
+  logic        [         SLOTS-1:0]                  slot_gnt;
+  logic        [         SLOTS-1:0]                  slot_rvalid;
+  granule_t    [         SLOTS-1:0]                  slot_rdata;
 
   // beat buffer
   granule_t    [     BUF_BEATS-1:0][      SLOTS-1:0] buf_data_q;
@@ -251,8 +262,8 @@ module mxu_unpacker
   logic        [        PORT_W-1:0]                  head_mask;
   logic                                              step_done_q;
   logic                                              complete_q;
-  logic        [UNPACK_WR_ROWS-1:0][8*ROW_BYTES-1:0] row_raw;
-  logic        [UNPACK_WR_ROWS-1:0][            7:0] row_scale;
+  logic        [       WR_ROWS-1:0][8*ROW_BYTES-1:0] row_raw;
+  logic        [       WR_ROWS-1:0][            7:0] row_scale;
   operand_t    [UNPACK_WR_ROWS-1:0][       COLS-1:0] row_operand;
   unpack_evt_t [UNPACK_WR_ROWS-1:0]                  row_evt;
 
@@ -305,7 +316,7 @@ module mxu_unpacker
         first_slot: next_job_q.first_slot,
         k_steps: next_job_q.k_steps,
         group_stride: next_job_q.row_offset[1<<load_rate],
-        scale_offset: next_job_q.row_offset[FP8_ROWS-1:1]
+        scale_offset: next_job_q.row_offset[SCALE_OFFSETS:1]
     };
     for (int unsigned p = 0; p < SLOTS; p++) begin
       if (is_fp8(next_job_q.fmt)) begin
@@ -336,7 +347,7 @@ module mxu_unpacker
     beat.step_last    = group_last_hit && tile_last_hit;
     beat.cmd_last     = group_last_hit && tile_last_hit && step_last_hit;
     for (int unsigned d = 0; d < UNPACK_WR_ROWS; d++) begin
-      beat.rows[d] = (d < (1 << ag_rate_q));
+      beat.rows[d] = (d < WR_ROWS) && (d < (1 << ag_rate_q));
     end
     for (int unsigned p = 0; p < SLOTS; p++) begin
       beat_addr[p] = ag_row_addr_q + ag_slot_offset_q[p];
@@ -438,11 +449,30 @@ module mxu_unpacker
     end
   end
 
-  assign spad_valid_o = present;
-  assign spad_addr_o  = req_addr_q;
-  assign granted      = present & spad_gnt_i;
-  assign req_left     = req_pend_q & ~granted;
-  assign beat_take    = ag_valid_q && (req_left == '0) && (alloc_count_q < BUF_CNT_W'(BUF_BEATS));
+  assign spad_valid_o[SLOTS-1:0] = present;
+  assign spad_addr_o[SLOTS-1:0]  = req_addr_q;
+  assign slot_gnt                = spad_gnt_i[SLOTS-1:0];
+  assign slot_rvalid             = spad_rvalid_i[SLOTS-1:0];
+  assign slot_rdata              = spad_rdata_i[SLOTS-1:0];
+  assign granted                 = present & slot_gnt;
+
+  // a beat of fewer rows needs fewer granules, so the upper read ports stay idle
+  if (SLOTS < UNPACK_GRANULES) begin : g_idle_slots
+    logic unused_slots;
+
+    assign spad_valid_o[UNPACK_GRANULES-1:SLOTS] = '0;
+    assign spad_addr_o[UNPACK_GRANULES-1:SLOTS] = '0;
+    assign unused_slots = ^{
+        spad_gnt_i[UNPACK_GRANULES-1:SLOTS],
+        spad_rvalid_i[UNPACK_GRANULES-1:SLOTS],
+        spad_rdata_i[UNPACK_GRANULES-1:SLOTS]
+    };
+
+    `MXU_ASSERT(unpacker_idle_slots_quiet, spad_rvalid_i[UNPACK_GRANULES-1:SLOTS] == '0)
+  end
+
+  assign req_left  = req_pend_q & ~granted;
+  assign beat_take = ag_valid_q && (req_left == '0) && (alloc_count_q < BUF_CNT_W'(BUF_BEATS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -460,16 +490,16 @@ module mxu_unpacker
 
   // beat buffer; read data returns in beat order because a beat is fully granted
   // before the next one is presented
-  assign got_all   = got_q | spad_rvalid_i;
-  assign fill_done = (spad_rvalid_i != '0) && (got_all == buf_beat_q[fill_ptr_q].need);
+  assign got_all   = got_q | slot_rvalid;
+  assign fill_done = (slot_rvalid != '0) && (got_all == buf_beat_q[fill_ptr_q].need);
 
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
       buf_beat_q[alloc_ptr_q] <= beat;
     end
     for (int unsigned p = 0; p < SLOTS; p++) begin
-      if (spad_rvalid_i[p]) begin
-        buf_data_q[fill_ptr_q][p] <= spad_rdata_i[p];
+      if (slot_rvalid[p]) begin
+        buf_data_q[fill_ptr_q][p] <= slot_rdata[p];
       end
     end
   end
@@ -548,7 +578,7 @@ module mxu_unpacker
 
   // row data by element width; fp8 rows take their scale from a granule of the same beat
   always_comb begin
-    for (int unsigned d = 0; d < UNPACK_WR_ROWS; d++) begin
+    for (int unsigned d = 0; d < WR_ROWS; d++) begin
       row_raw[d]   = '0;
       row_scale[d] = '0;
       for (int unsigned g = 0; g < 4; g++) begin
@@ -577,16 +607,21 @@ module mxu_unpacker
   end
 
   for (genvar d = 0; d < UNPACK_WR_ROWS; d++) begin : g_row
-    mxu_unpack_conv u_conv (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .load_i (pop && head.rows[d]),
-      .fmt_i  (head.fmt),
-      .raw_i  (row_raw[d]),
-      .scale_i(row_scale[d]),
-      .row_o  (row_operand[d]),
-      .evt_o  (row_evt[d])
-    );
+    if (d < WR_ROWS) begin : g_conv
+      mxu_unpack_conv u_conv (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .load_i (pop && head.rows[d]),
+        .fmt_i  (head.fmt),
+        .raw_i  (row_raw[d]),
+        .scale_i(row_scale[d]),
+        .row_o  (row_operand[d]),
+        .evt_o  (row_evt[d])
+      );
+    end else begin : g_idle
+      assign row_operand[d] = '0;
+      assign row_evt[d]     = '0;
+    end
   end
 
   for (genvar q = 0; q < UNPACK_WR_ROWS; q++) begin : g_port
@@ -596,7 +631,7 @@ module mxu_unpacker
     assign srf_wr_o[q].column = wr_column_q;
     assign srf_wr_o[q].slot   = wr_slot_q;
     assign srf_wr_o[q].index  = {wr_upper_q, PORT};
-    assign srf_wr_o[q].data   = row_operand[PORT&wr_mask_q];
+    assign srf_wr_o[q].data   = row_operand[PORT&wr_mask_q&ROW_MASK];
   end
 
   always_comb begin
@@ -645,13 +680,21 @@ module mxu_unpacker
   end
 
   // checks
+  if (WR_ROWS == 0 || (WR_ROWS & (WR_ROWS - 1)) != 0 || WR_ROWS > UNPACK_WR_ROWS) begin : g_wr_rows_check
+    $error("WR_ROWS must be a power of two no larger than %0d", UNPACK_WR_ROWS);
+  end
+
+  if (BUF_BEATS < 2) begin : g_buf_beats_check
+    $error("the beat buffer needs at least two beats");
+  end
+
   logic bank_clash;
 
   always_comb begin
     bank_clash = 1'b0;
     for (int unsigned p = 0; p < SLOTS; p++) begin
       for (int unsigned q = 0; q < p; q++) begin
-        if (present[p] && present[q] && spad_addr_o[p][BANK_W-1:0] == spad_addr_o[q][BANK_W-1:0]) begin
+        if (present[p] && present[q] && req_addr_q[p][BANK_W-1:0] == req_addr_q[q][BANK_W-1:0]) begin
           bank_clash = 1'b1;
         end
       end
@@ -661,8 +704,8 @@ module mxu_unpacker
   `MXU_ASSERT(unpacker_bank_unique, !bank_clash)
   `MXU_ASSERT(unpacker_start_when_ready, cmd_start_i |-> cmd_ready_o)
   `MXU_ASSERT(unpacker_rvalid_expected,
-              (spad_rvalid_i & ~(buf_beat_q[fill_ptr_q].need & ~got_q)) == '0)
-  `MXU_ASSERT(unpacker_rvalid_allocated, (spad_rvalid_i != '0) |-> (alloc_count_q > ready_count_q))
+              (slot_rvalid & ~(buf_beat_q[fill_ptr_q].need & ~got_q)) == '0)
+  `MXU_ASSERT(unpacker_rvalid_allocated, (slot_rvalid != '0) |-> (alloc_count_q > ready_count_q))
   `MXU_ASSERT(unpacker_buffer_bound, alloc_count_q <= BUF_CNT_W'(BUF_BEATS))
   `MXU_ASSERT(unpacker_region_stays_free, armed_q |-> srf_free_i)
   `MXU_ASSERT(unpacker_done_stable, done_valid_o && !done_ready_i |=> done_valid_o && $stable
