@@ -167,14 +167,24 @@ def run_top_level(test_module, testcase, seed, rows):
     """Runs one test of a top-level module on the build that every top-level module shares."""
     top_dir = REPO / "dv" / "tests" / "top"
     sources = list(dict.fromkeys(read_filelist("mxu.f") + [top_dir / "mxu_cover.sv", top_dir / "mxu_tb_top.sv"]))
+    build_name = "mxu_top_tb" if rows == 8 else f"mxu_top_tb_rows{rows}"
+    # MXU_UNPACK_WR_ROWS and MXU_UNPACK_BUF_BEATS build the unpackers at the sizes of their
+    # layout build
+    defines = {}
+    for name, suffix in (("WR_ROWS", "wr"), ("BUF_BEATS", "bb")):
+        value = os.environ.get(f"MXU_UNPACK_{name}")
+        if value:
+            defines[f"MXU_UNPACK_{name}"] = int(value)
+            build_name += f"_{suffix}{int(value)}"
     # the lanes and combiners are measured by the math array testbench at ROWS = 2
     run(
         toplevel="mxu_tb_top",
         sources=sources,
         test_module=test_module,
         test_dir=top_dir,
-        build_name="mxu_top_tb" if rows == 8 else f"mxu_top_tb_rows{rows}",
+        build_name=build_name,
         parameters={"ROWS": rows},
+        defines=defines,
         testcase=testcase,
         seed=seed,
         coverage_off=["*rtl/math/*"],

@@ -124,6 +124,16 @@ module mxu_tb_top
     .irq_o          (irq)
   );
 
+  // the sizes of the unpack unit's layout build, which mxu_top does not pass down
+  // verilator lint_off DEFPARAM
+`ifdef MXU_UNPACK_WR_ROWS
+  defparam u_top.u_unpack.WR_ROWS = `MXU_UNPACK_WR_ROWS;
+`endif
+`ifdef MXU_UNPACK_BUF_BEATS
+  defparam u_top.u_unpack.BUF_BEATS = `MXU_UNPACK_BUF_BEATS;
+`endif
+  // verilator lint_on DEFPARAM
+
   // design probes
 `ifdef MXU_GLS
   // a synthesized netlist keeps no internal net names
