@@ -30,7 +30,7 @@ The tools are Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys
 
 | target | what it does |
 |---|---|
-| `make lint` | Verible format check, Verilator `-Wall` and slang on the full engine (ROWS = 8) and the layout build (ROWS = 2) |
+| `make lint` | Verible format check, Verilator `-Wall` and slang on the full engine (ROWS = 8), the layout build (ROWS = 2) and `mxu_unpack` at the sizes of its layout build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level cocotb tests (pytest) |
 | `make formal` | SymbiYosys proofs of the operand file, the sequencer's forwarding rule and the semaphores |
