@@ -405,9 +405,9 @@ Unit layouts
    * - ``mxu_acc_r2``
      - ``mxu_acc``
      - ROWS = 2
-   * - ``mxu_unpack_r2``
+   * - ``mxu_unpack_r2_w1_b2``
      - ``mxu_unpack``
-     - ROWS = 2
+     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level engine (``make gls-top``) synthesizes the unpack unit at ROWS = 2 with its engine sizes as a part of its own.
    * - ``mxu_pack_r2``
      - ``mxu_pack``
      - ROWS = 2
@@ -496,9 +496,9 @@ The later builds ran two at a time on a machine shared with syntheses and simula
    * - ``mxu_combine``
      - 8,799
      - Synthesized, not laid out.
-   * - ``mxu_unpack_r2``
-     - 196,830
-     - Synthesized, not laid out. Each of the two unpackers has 44,400 cells and 16 converters of about 6,800 cells, none of which depends on ROWS, and the unit has no other parameter that would reduce it. A build under about 40,000 cells needs such a parameter in the RTL.
+   * - ``mxu_unpack_r2_w1_b2``
+     - 35,911
+     - Synthesized with ``make synth-unit``, not laid out. Each unpacker has about 11,200 cells of its own and one converter of 6,712 cells. About 2,200 of its own cells are buffers that drive the one converted row onto all eight write ports. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2.
    * - ``mxu_pack_r2``, ``mxu_acc_r2``
      - not run
      - Not started. An earlier synthesis of ``mxu_acc_r2`` had 12,267 cells and 32 macros.

@@ -118,11 +118,12 @@ $(eval $(call pnr_build,mxu_cmd_r2,mxu_cmd,ROWS 2))
 $(eval $(call pnr_build,mxu_seq_r2,mxu_seq,ROWS 2))
 $(eval $(call pnr_build,mxu_dma,mxu_dma,))
 $(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2))
-$(eval $(call pnr_build,mxu_unpack_r2,mxu_unpack,ROWS 2))
 $(eval $(call pnr_build,mxu_pack_r2,mxu_pack,ROWS 2))
 $(eval $(call pnr_build,mxu_lane,mxu_lane,))
 $(eval $(call pnr_build,mxu_combine,mxu_combine,))
-# the operand file and the scratchpad (shallower banks), see doc/physical.rst
+# the unpack unit (one write row, two buffered beats), the operand file and the scratchpad
+# (shallower banks), see doc/physical.rst
+$(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2))
 $(eval $(call pnr_build,mxu_srcrf_r2_a1,mxu_srcrf,ROWS 2 A_TILE_COUNT 1))
 $(eval $(call pnr_build,mxu_spad_d256,mxu_spad,ROWS_PER_BANK 256))
 
@@ -168,8 +169,8 @@ GLS_OUTPUTS.mxu_spad := up_gnt_o up_rvalid_o pk_gnt_o pk_rvalid_o dma_gnt_o dma_
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 # the units of mxu_top at two rows whose layout builds have the parameters mxu_top gives them
-GLS_TOP_LAYOUTS = mxu_csr_r2 mxu_cmd_r2 mxu_dma mxu_unpack_r2 mxu_seq_r2 mxu_acc_r2 \
-  mxu_pack_r2 mxu_lane mxu_combine
+GLS_TOP_LAYOUTS = mxu_csr_r2 mxu_cmd_r2 mxu_dma mxu_seq_r2 mxu_acc_r2 mxu_pack_r2 mxu_lane \
+  mxu_combine
 GLS_TOP_NETLISTS = $(foreach part,$(GLS_PARTS),$(call orfs_results,$(GLS_WORK),$(part))/1_2_yosys.v) \
   $(foreach build,$(GLS_TOP_LAYOUTS),$(call orfs_results,$(PNR_WORK),$(build))/1_2_yosys.v)
 GLS_PYTHON ?= $(abspath $(BUILD))/venv/bin/python
@@ -205,8 +206,8 @@ gls-%:
 
 # mxu_top at two rows is synthesized in parts and linked, because one flattened synthesis
 # runs out of memory next to the other jobs of the machine: the top and the math array
-# hold their units as black boxes, the scratchpad and the operand file are synthesized at
-# their full sizes, and the other units come from their layout builds
+# hold their units as black boxes, the scratchpad, the unpack unit and the operand file are
+# synthesized at their full sizes, and the other units come from their layout builds
 define gls_part
 GLS_PARTS += $(1)
 GLS_UNIT.$(1) := $(2)
@@ -216,6 +217,7 @@ endef
 
 $(eval $(call gls_part,mxu_top_r2,mxu_top,ROWS 2,$(SYN_TOP_UNITS)))
 $(eval $(call gls_part,mxu_math_array_r2,mxu_math_array,ROWS 2,$(SYN_MATH_UNITS)))
+$(eval $(call gls_part,mxu_unpack_r2,mxu_unpack,ROWS 2,))
 $(eval $(call gls_part,mxu_srcrf_r2,mxu_srcrf,ROWS 2,))
 $(eval $(call gls_part,mxu_spad,mxu_spad,,))
 
