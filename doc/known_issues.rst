@@ -28,4 +28,4 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Gate-level GEMM not run
      - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was killed for memory three times on the shared machine, at 2.3 to 3.8 GB. The target now synthesizes ``mxu_top`` in parts (the top and the math array with black boxes, the scratchpad, the unpack unit and the operand file at full size, the other units from their layout builds) and links the netlists in Verilator. The largest part synthesized so far, the unpacker at 196,830 cells, peaked at 1.46 GB, and the scratchpad at 874 MB. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and the operand file part were still missing, and the test has not run on a netlist.
    * - Gate-level reset check not run for every build
-     - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized.
+     - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine``, ``mxu_unpack_r2_w1_b2`` and ``mxu_unpack_r2`` (the unpack unit at its engine sizes, an earlier layout build). ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized.

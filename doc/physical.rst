@@ -553,6 +553,6 @@ Gate-level results
    * - Check
      - Result
    * - ``make gls-<build>``
-     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``: every listed output was unknown before reset and known on all 32 sampled edges after it. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized. The first run of ``mxu_combine`` failed on its overflow and flush flags, which are data qualified by ``valid_o`` and are no longer checked.
+     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine``, ``mxu_unpack_r2_w1_b2`` and ``mxu_unpack_r2`` (the unpack unit at its engine sizes, an earlier layout build): every listed output was unknown before reset and known on all 32 sampled edges after it. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized. The first run of ``mxu_combine`` failed on its overflow and flush flags, which are data qualified by ``valid_o`` and are no longer checked.
    * - ``make gls-top``
      - Not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was stopped by the kernel's out-of-memory killer three times, once after 57 minutes in technology mapping at 3.8 GB and twice after 16 to 20 minutes at 2.3 and 2.5 GB, each time while the machine had no free memory. The target now synthesizes the design in parts. The top and math array parts synthesize (``mxu_top`` with its units as black boxes, ``mxu_math_array`` at ROWS = 2 with its lanes and combiners as black boxes). The scratchpad part synthesized to 381,761 cells in 56 minutes at a peak of 874 MB, and the math array part to 11,875 cells. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and the operand file part had not been synthesized, so the linked engine was not built in Verilator. The GEMM test has not run on a netlist.
