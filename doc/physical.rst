@@ -498,7 +498,7 @@ The later builds ran two at a time on a machine shared with syntheses and simula
      - Synthesized, not laid out.
    * - ``mxu_unpack_r2_w1_b2``
      - 35,911
-     - Synthesized with ``make synth-unit``, not laid out. Each unpacker has about 11,200 cells of its own and one converter of 6,712 cells. About 2,200 of its own cells are buffers that drive the one converted row onto all eight write ports. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random``, ``test_fp8_scaled_steps``, ``test_format_pass_change`` and ``test_random_forwarding`` pass on it at ROWS = 2. Between them they unpack every input format, transposed A tiles included.
+     - Synthesized with ``make synth-unit``, not laid out. Each unpacker has about 11,200 cells of its own and one converter of 6,712 cells. About 2,200 of its own cells are buffers that drive the one converted row onto all eight write ports. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8. Between them they unpack every input format, transposed A tiles included.
    * - ``mxu_pack_r2``, ``mxu_acc_r2``
      - not run
      - Not started. An earlier synthesis of ``mxu_acc_r2`` had 12,267 cells and 32 macros.
