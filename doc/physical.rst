@@ -405,9 +405,9 @@ Unit layouts
    * - ``mxu_acc_r2``
      - ``mxu_acc``
      - ROWS = 2
-   * - ``mxu_unpack_r2``
+   * - ``mxu_unpack_r2_w1_b2``
      - ``mxu_unpack``
-     - ROWS = 2
+     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level engine (``make gls-top``) synthesizes the unpack unit at ROWS = 2 with its engine sizes as a part of its own.
    * - ``mxu_pack_r2``
      - ``mxu_pack``
      - ROWS = 2
@@ -462,7 +462,7 @@ Gate-level checks
    * - ``mxu_spad``
      - ``up_gnt_o``, ``up_rvalid_o``, ``pk_gnt_o``, ``pk_rvalid_o``, ``dma_gnt_o``, ``dma_rvalid_o``, ``conflict_o``
 
-``make gls-top`` runs ``syn/gls/test_gls_top.py`` in Verilator on ``mxu_top`` at ROWS = 2 synthesized in parts and linked, through ``dv/tests/top/mxu_tb_top.sv`` (with ``MXU_GLS`` defined, which ties off its design probes). ``mxu_top`` is synthesized with its units as black boxes, and ``mxu_math_array`` with its lanes and combiners as black boxes. The scratchpad is synthesized at full depth, and every other unit is the netlist of its layout build, whose parameters are those that ``mxu_top`` gives it at ROWS = 2. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives.
+``make gls-top`` runs ``syn/gls/test_gls_top.py`` in Verilator on ``mxu_top`` at ROWS = 2 synthesized in parts and linked, through ``dv/tests/top/mxu_tb_top.sv`` (with ``MXU_GLS`` defined, which ties off its design probes). ``mxu_top`` is synthesized with its units as black boxes, and ``mxu_math_array`` with its lanes and combiners as black boxes. The scratchpad is synthesized at full depth, the unpack unit and the operand file at ROWS = 2 as parts of their own, and every other unit is the netlist of its layout build, whose parameters are those that ``mxu_top`` gives it at ROWS = 2. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives.
 
 Layout results
 --------------
@@ -496,9 +496,9 @@ The later builds ran two at a time on a machine shared with syntheses and simula
    * - ``mxu_combine``
      - 8,799
      - Synthesized, not laid out.
-   * - ``mxu_unpack_r2``
-     - 196,830
-     - Synthesized, not laid out. Each of the two unpackers has 44,400 cells and 16 converters of about 6,800 cells, none of which depends on ROWS, and the unit has no other parameter that would reduce it. A build under about 40,000 cells needs such a parameter in the RTL.
+   * - ``mxu_unpack_r2_w1_b2``
+     - 35,911
+     - Synthesized with ``make synth-unit``, not laid out. Each unpacker has about 11,200 cells of its own and one converter of 6,712 cells. About 2,200 of its own cells are buffers that drive the one converted row onto all eight write ports. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8. Between them they unpack every input format, transposed A tiles included.
    * - ``mxu_pack_r2``, ``mxu_acc_r2``
      - not run
      - Not started. An earlier synthesis of ``mxu_acc_r2`` had 12,267 cells and 32 macros.
@@ -553,6 +553,6 @@ Gate-level results
    * - Check
      - Result
    * - ``make gls-<build>``
-     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``: every listed output was unknown before reset and known on all 32 sampled edges after it. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized. The first run of ``mxu_combine`` failed on its overflow and flush flags, which are data qualified by ``valid_o`` and are no longer checked.
+     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine``, ``mxu_unpack_r2_w1_b2`` and ``mxu_unpack_r2`` (the unpack unit at its engine sizes, an earlier layout build): every listed output was unknown before reset and known on all 32 sampled edges after it. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized. The first run of ``mxu_combine`` failed on its overflow and flush flags, which are data qualified by ``valid_o`` and are no longer checked.
    * - ``make gls-top``
      - Not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was stopped by the kernel's out-of-memory killer three times, once after 57 minutes in technology mapping at 3.8 GB and twice after 16 to 20 minutes at 2.3 and 2.5 GB, each time while the machine had no free memory. The target now synthesizes the design in parts. The top and math array parts synthesize (``mxu_top`` with its units as black boxes, ``mxu_math_array`` at ROWS = 2 with its lanes and combiners as black boxes). The scratchpad part synthesized to 381,761 cells in 56 minutes at a peak of 874 MB, and the math array part to 11,875 cells. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and the operand file part had not been synthesized, so the linked engine was not built in Verilator. The GEMM test has not run on a netlist.
