@@ -31,3 +31,5 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized.
    * - irq one cycle early
      - irq_o changes at the clock edge that completes an APB write of IRQ_ENABLE or IRQ_STATUS. The Interface chapter makes it a register that holds the previous cycle's IRQ_STATUS & IRQ_ENABLE, so it should change one cycle later. Its values are right, only the cycle differs. test_irq_latency of dv/tests/top/test_spec.py measures ten such writes and is marked as an expected failure.
+   * - Math command refill
+     - One-instruction MATH commands do not issue one per cycle across command boundaries as the Interface chapter states. In test_math_short_commands of dv/tests/top/test_rates.py, 48 such commands took 73 cycles from the first issue to the last at ROWS = 2, with five idle cycles after every eighth command, and no bank wait or hazard counted. Commands of many instructions are not affected. The test is marked as an expected failure.

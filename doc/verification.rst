@@ -105,6 +105,24 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_spec.py, test_fp32_unpack_top
      - mxu_top in mxu_tb_top
      - FP32 inputs of exponents 254 and 255 (ties, carries into exponent 255, truncation) seen through ELWSUB, against the unpack rules computed apart from the model.
+   * - dv/tests/top/test_rates.py, test_dma_outstanding
+     - mxu_top in mxu_tb_top
+     - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 64 KiB load, a 64 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
+   * - dv/tests/top/test_rates.py, test_math_short_commands
+     - mxu_top in mxu_tb_top
+     - 48 one-instruction MATH commands from a bank left valid, some accumulating into the block of the command before, must issue in 48 consecutive cycles with no bank wait or hazard. Expected failure, see the Known issues chapter.
+   * - dv/tests/top/test_rates.py, test_math_one_block
+     - mxu_top in mxu_tb_top
+     - A MATMUL into one block over 32 K steps and 4 passes must issue its 128 instructions in 128 consecutive cycles.
+   * - dv/tests/top/test_rates.py, test_unpack_a_rate, test_unpack_b_rate
+     - mxu_top in mxu_tb_top
+     - BF16 unpacks of 2 and of 10 steps, A and B on banks no other requester uses. The eight extra steps must add no more busy cycles (PERF[7] or PERF[8]) than 128 bytes per cycle allows, with no scratchpad conflict. Unpacker B is measured at ROWS = 8 only, since a smaller block is read as fast as math issues.
+   * - dv/tests/top/test_rates.py, test_pack_rate
+     - mxu_top in mxu_tb_top
+     - Packs of 32 and of 128 blocks into a dense output 64 columns wide. The extra FP32 blocks must take at most two busy cycles each (PERF[10]) at ROWS = 8. The figures of the BF16, FP16, E4M3 and E5M2 outputs are printed.
+   * - dv/tests/top/test_rates.py, test_short_command_streams
+     - mxu_top in mxu_tb_top
+     - 32 commands of the shortest kind on each list (one tile, one block, one instruction, one block, one 32-byte row) back to back. The busy cycles per command are printed, and the results must match the model.
 
 Testbench probes
 ----------------
