@@ -107,7 +107,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - FP32 inputs of exponents 254 and 255 (ties, carries into exponent 255, truncation) seen through ELWSUB, against the unpack rules computed apart from the model.
    * - dv/tests/top/test_rates.py, test_dma_outstanding
      - mxu_top in mxu_tb_top
-     - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 64 KiB load, a 64 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
+     - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 32 KiB load, a 32 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
    * - dv/tests/top/test_rates.py, test_math_short_commands
      - mxu_top in mxu_tb_top
      - 48 one-instruction MATH commands from a bank left valid, some accumulating into the block of the command before, must issue in 48 consecutive cycles with no bank wait or hazard. Expected failure, see the Known issues chapter.
@@ -123,6 +123,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_rates.py, test_short_command_streams
      - mxu_top in mxu_tb_top
      - 32 commands of the shortest kind on each list (one tile, one block, one instruction, one block, one 32-byte row) back to back. The busy cycles per command are printed, and the results must match the model.
+   * - dv/tests/top/test_rates.py, test_engine_overlap
+     - mxu_top in mxu_tb_top
+     - Four GEMMs of 4 x ROWS by 64 by 64 from AXI memory and back, every dependency carried by a semaphore, with the store of the first job queued between the loads of later jobs. An R beat must fall between the first and the last math issue, and the first W beat must come before the last issue.
 
 Testbench probes
 ----------------

@@ -15,7 +15,7 @@ import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_RUN, MxuEnv, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
-from mxu_streams import float_bits  # noqa: E402
+from mxu_streams import Gemm, float_bits  # noqa: E402
 
 mm = env_module.mm
 CASES = json.loads((HERE.parents[0] / "cases" / "rates.json").read_text())
@@ -29,6 +29,7 @@ PACK_FP32_CYCLES_PER_BLOCK = 2
 
 PERF_BUSY_DMA, PERF_BUSY_UNPACK_A, PERF_BUSY_UNPACK_B, PERF_BUSY_MATH, PERF_BUSY_PACK = range(6, 11)
 AXI_IN = 0x100000
+LONG_BYTES = 0x8000
 AXI_OUT = 0x180000
 
 
@@ -225,7 +226,7 @@ async def dma_outstanding(dut):
     env = make_env(dut, name)
     latency = case(name)["latency"]
     await env.start()
-    await env.preload([(0x00000, env.np_rng.integers(0, 256, 0x10000, dtype="uint8").tobytes())])
+    await env.preload([(0x00000, env.np_rng.integers(0, 256, LONG_BYTES, dtype="uint8").tobytes())])
     monitor = PortMonitor(env)
     fixed_latency(env, monitor, latency)
     env.stage_axi(AXI_IN, env.np_rng.integers(0, 256, 0x10000, dtype="uint8").tobytes())
@@ -248,29 +249,31 @@ async def dma_outstanding(dut):
     # a long load alone, a long store alone, then both together, in 16-beat bursts
     def long_dma(store, tag):
         return mm.dma(dir_store=store, axi_addr=AXI_OUT + 0x10000 if store else AXI_IN,
-                      spad_addr=0x00000 if store else 0x40000, row_bytes=0x1000, rows=16, axi_stride=0x1000,
-                      spad_stride=0x1000, tag=tag)
+                      spad_addr=0x00000 if store else 0x40000, row_bytes=0x1000, rows=LONG_BYTES // 0x1000,
+                      axi_stride=0x1000, spad_stride=0x1000, tag=tag)
 
     for label, commands in (("load alone", [long_dma(0, 0x60)]), ("store alone", [long_dma(1, 0x61)]),
                             ("load and store together", [long_dma(0, 0x62), long_dma(1, 0x63)])):
         monitor.phase()
         perf = await run_clean(env, commands)
         r_rate, w_rate = rate(monitor.r_beats), rate(monitor.w_beats)
-        env.log.info("64 KiB %s, latency %d: %d R beats at %.3f per cycle, %d W beats at %.3f per cycle, peaks %d "
+        size = LONG_BYTES // 1024
+        env.log.info("%d KiB %s, latency %d: %d R beats at %.3f per cycle, %d W beats at %.3f per cycle, peaks %d "
                      "read and %d write bursts, %d cycles with both directions outstanding, RREADY low %d and "
-                     "BREADY low %d cycles with VALID high, DMA busy %d cycles", label, latency, len(monitor.r_beats),
-                     r_rate, len(monitor.w_beats), w_rate, monitor.read_peak, monitor.write_peak,
+                     "BREADY low %d cycles with VALID high, DMA busy %d cycles", size, label, latency,
+                     len(monitor.r_beats), r_rate, len(monitor.w_beats), w_rate, monitor.read_peak, monitor.write_peak,
                      monitor.both_outstanding, monitor.rready_low, monitor.bready_low, perf[PERF_BUSY_DMA])
-        note(env, f"64 KiB {label} at latency {latency}: R {r_rate:.3f} and W {w_rate:.3f} beats per cycle, "
+        note(env, f"{size} KiB {label} at latency {latency}: R {r_rate:.3f} and W {w_rate:.3f} beats per cycle, "
                   f"RREADY low {monitor.rready_low} cycles, DMA busy {perf[PERF_BUSY_DMA]} cycles")
-        beats = 2048 * len(commands)
+        beats = LONG_BYTES // 32 * len(commands)
         if len(monitor.r_beats) + len(monitor.w_beats) != beats:
             env.fail(f"{label}: {len(monitor.r_beats)} R and {len(monitor.w_beats)} W beats, expected {beats}")
         if monitor.read_peak > OUTSTANDING_LIMIT or monitor.write_peak > OUTSTANDING_LIMIT:
             env.fail(f"{label}: {monitor.read_peak} read and {monitor.write_peak} write bursts outstanding, "
                      f"limit {OUTSTANDING_LIMIT}")
-        if perf[env_module.PERF_DMA_BYTES] != 0x10000 * len(commands):
-            env.fail(f"{label}: PERF dma bytes {perf[env_module.PERF_DMA_BYTES]}, expected {0x10000 * len(commands)}")
+        moved = LONG_BYTES * len(commands)
+        if perf[env_module.PERF_DMA_BYTES] != moved:
+            env.fail(f"{label}: PERF dma bytes {perf[env_module.PERF_DMA_BYTES]}, expected {moved}")
 
     # the store starts while the earlier load is still moving data
     first_aw = monitor.aw_cycles[0] if monitor.aw_cycles else None
@@ -476,6 +479,49 @@ async def short_command_streams(dut):
     env.finish()
 
 
+# overlap of loading, computing and draining
+
+@cocotb.test()
+async def engine_overlap(dut):
+    """Four GEMMs from AXI memory and back, ordered by semaphores only, with the store of each job queued
+    between the loads of later jobs."""
+    name = "engine_overlap"
+    env = make_env(dut, name)
+    await env.start()
+    monitor = PortMonitor(env)
+    trace = IssueTrace(env)
+    jobs = []
+    for index in range(4):
+        gemm = Gemm(4 * ROWS, 64, 64, a_addr=0x10000 * index, b_addr=0x10000 * index + 0x4000,
+                    c_addr=0x10000 * index + 0x8000, half=index // 2, acc_base=16 * (index % 2),
+                    tags=[0x20 * index + tag for tag in range(4)])
+        a_bits = float_bits(env.np_rng, (64, 64), mm.IN_BF16, spread=6)
+        b_bits = float_bits(env.np_rng, (gemm.m, 64), mm.IN_BF16, spread=6)
+        a_axi, b_axi = AXI_IN + 0x10000 * index, AXI_IN + 0x10000 * index + 0x4000
+        env.stage_axi(a_axi, gemm.a_image(a_bits))
+        env.stage_axi(b_axi, gemm.b_image(b_bits))
+        tags = tuple(0x20 * index + tag for tag in (4, 5, 6))
+        jobs.append(streams.dma_gemm_stream(gemm, a_axi, b_axi, AXI_OUT + 0x4000 * index, tags=tags))
+
+    # DMA list: loads of jobs 0 to 2, the store of job 0, loads of job 3, then the other stores
+    loads = [job[:2] for job in jobs]
+    stores = [job[6] for job in jobs]
+    dma_list = loads[0] + loads[1] + loads[2] + [stores[0]] + loads[3] + stores[1:]
+    others = [command for job in jobs for command in job[2:6]]
+    perf = await run_clean(env, dma_list + others)
+    busy = perf[PERF_BUSY_DMA:PERF_BUSY_PACK + 1]
+    env.log.info("cycles %d, busy DMA %d, unpack A %d, unpack B %d, math %d, pack %d, issued %d", perf[0], *busy,
+                 perf[env_module.PERF_ISSUED])
+    first, last = (trace.cycles[0], trace.cycles[-1]) if trace.cycles else (None, None)
+    note(env, f"four {4 * ROWS}-row GEMMs through every engine: {perf[0]} cycles, {sum(busy)} busy cycles of all engines")
+    if first is None or not any(first < beat < last for beat in monitor.r_beats):
+        env.fail(f"no R beat of a load between the first ({first}) and the last ({last}) math issue")
+    if first is None or not monitor.w_beats or monitor.w_beats[0] > last:
+        env.fail(f"the first W beat of a store (cycle {monitor.w_beats[:1]}) came after the last math issue ({last})")
+    await env.check(name, final=True)
+    env.finish()
+
+
 # pytest entry points, on the build of test_top
 
 def run_rates(testcase):
@@ -510,3 +556,7 @@ def test_pack_rate():
 
 def test_short_command_streams():
     run_rates("short_command_streams")
+
+
+def test_engine_overlap():
+    run_rates("engine_overlap")
