@@ -32,4 +32,4 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - irq one cycle early
      - irq_o changes at the clock edge that completes an APB write of IRQ_ENABLE or IRQ_STATUS. The Interface chapter makes it a register that holds the previous cycle's IRQ_STATUS & IRQ_ENABLE, so it should change one cycle later. Its values are right, only the cycle differs. test_irq_latency of dv/tests/top/test_spec.py measures ten such writes and is marked as an expected failure.
    * - Math command refill
-     - One-instruction MATH commands do not issue one per cycle across command boundaries as the Interface chapter states. In test_math_short_commands of dv/tests/top/test_rates.py, 48 such commands took 73 cycles from the first issue to the last at ROWS = 2, with five idle cycles after every eighth command, and no bank wait or hazard counted. Commands of many instructions are not affected. The test is marked as an expected failure.
+     - One-instruction MATH commands do not issue one per cycle across command boundaries as the Interface chapter states. In test_math_short_commands of dv/tests/top/test_rates.py, 48 such commands took 73 cycles from the first issue to the last at ROWS = 2, with five idle cycles after every eighth command, and no bank wait or hazard counted. The same stream with two or three passes per command, run once as a probe, issued one instruction per cycle. The test is marked as an expected failure.
