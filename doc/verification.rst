@@ -462,6 +462,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - 29 tests passed in the coverage build of the CI run (test_top, test_corners, test_datamove, test_axi_stall and test_fp8_steps). Earlier, in a coverage build of the twelve tests of test_top.py before the last sequencer change, test_utilization_strict printed 512 instructions issued over 523 cycles from the first issue of the first GEMM to the last issue of the fourth, 97.9% against the 90% target. Within that span math waited 9 cycles on a semaphore and 2 cycles for operands.
    * - dv/tests/top/test_spec.py
      - 21 tests passed and test_irq_latency failed as expected, at ROWS = 8 without coverage, three at a time on the shared machine. Each took at most 21 s of processor time and 36 s of wall-clock time. These tests have not been run in a coverage build.
+   * - dv/tests/top/test_rates.py
+     - Run at ROWS = 2 only (``MXU_TOP_ROWS=2``, without coverage). test_dma_outstanding, test_math_one_block, test_unpack_a_rate, test_short_command_streams and test_engine_overlap passed, test_math_short_commands failed as expected, and test_unpack_b_rate and test_pack_rate failed at once because they measure only at ROWS = 8. The eight tests took 36 s together. They have not been run at ROWS = 8.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at ROWS = 2) and the 37 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 6-core CI run timed above:
 
