@@ -108,6 +108,27 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_spec.py, test_fp32_unpack_top
      - mxu_top in mxu_tb_top
      - FP32 inputs of exponents 254 and 255 (ties, carries into exponent 255, truncation) seen through ELWSUB, against the unpack rules computed apart from the model.
+   * - dv/tests/top/test_rates.py, test_dma_outstanding
+     - mxu_top in mxu_tb_top
+     - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 32 KiB load, a 32 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
+   * - dv/tests/top/test_rates.py, test_math_short_commands
+     - mxu_top in mxu_tb_top
+     - 48 one-instruction MATH commands from a bank left valid, some accumulating into the block of the command before, must issue in 48 consecutive cycles with no bank wait or hazard. Expected failure, see the Known issues chapter.
+   * - dv/tests/top/test_rates.py, test_math_one_block
+     - mxu_top in mxu_tb_top
+     - A MATMUL into one block over 32 K steps and 4 passes must issue its 128 instructions in 128 consecutive cycles.
+   * - dv/tests/top/test_rates.py, test_unpack_a_rate, test_unpack_b_rate
+     - mxu_top in mxu_tb_top
+     - BF16 unpacks of 2 and of 10 steps, A and B on banks no other requester uses. The eight extra steps must add no more busy cycles (PERF[7] or PERF[8]) than 128 bytes per cycle allows, with no scratchpad conflict. Unpacker B is measured at ROWS = 8 only, since a smaller block is read as fast as math issues.
+   * - dv/tests/top/test_rates.py, test_pack_rate
+     - mxu_top in mxu_tb_top
+     - Packs of 32 and of 128 blocks into a dense output 64 columns wide. The extra FP32 blocks must take at most two busy cycles each (PERF[10]) at ROWS = 8. The figures of the BF16, FP16, E4M3 and E5M2 outputs are printed.
+   * - dv/tests/top/test_rates.py, test_short_command_streams
+     - mxu_top in mxu_tb_top
+     - 32 commands of the shortest kind on each list (one tile, one block, one instruction, one block, one 32-byte row) back to back. The busy cycles per command are printed, and the results must match the model.
+   * - dv/tests/top/test_rates.py, test_engine_overlap
+     - mxu_top in mxu_tb_top
+     - Four GEMMs of 4 x ROWS by 64 by 64 from AXI memory and back, every dependency carried by a semaphore, with the store of the first job queued between the loads of later jobs. An R beat must fall between the first and the last math issue, and the first W beat must come before the last issue.
 
 Testbench probes
 ----------------
@@ -448,6 +469,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - 29 tests passed in the coverage build of the CI run (test_top, test_corners, test_datamove, test_axi_stall and test_fp8_steps). Earlier, in a coverage build of the twelve tests of test_top.py before the last sequencer change, test_utilization_strict printed 512 instructions issued over 523 cycles from the first issue of the first GEMM to the last issue of the fourth, 97.9% against the 90% target. Within that span math waited 9 cycles on a semaphore and 2 cycles for operands.
    * - dv/tests/top/test_spec.py
      - 21 tests passed and test_irq_latency failed as expected, at ROWS = 8 without coverage, three at a time on the shared machine. Each took at most 21 s of processor time and 36 s of wall-clock time. These tests have not been run in a coverage build.
+   * - dv/tests/top/test_rates.py
+     - Run at ROWS = 2 only (``MXU_TOP_ROWS=2``, without coverage). test_dma_outstanding, test_math_one_block, test_unpack_a_rate, test_short_command_streams and test_engine_overlap passed, test_math_short_commands failed as expected, and test_unpack_b_rate and test_pack_rate failed at once because they measure only at ROWS = 8. The eight tests took 36 s together. They have not been run at ROWS = 8.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, spad, and math at ROWS = 2) and the 37 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 6-core CI run timed above:
 
