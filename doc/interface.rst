@@ -155,7 +155,7 @@ Work of the unpackers, math and pack that is cut by the reset is lost, with the 
 APB port and registers
 ----------------------
 
-The APB4 completer has 32-bit data and a 12-bit byte address. An ordinary access completes with PREADY high in its first access cycle. Writes to DOORBELL, SEM[i] and SEM_POST hold PREADY low until the push or semaphore operation has been decided, which takes a few cycles.
+The APB4 completer has 32-bit data and a 12-bit byte address. An ordinary access completes with PREADY high in its first access cycle. A write takes effect at the clock edge that ends its setup cycle, because a transfer, once selected, cannot be withdrawn. Writes to DOORBELL, SEM[i] and SEM_POST hold PREADY low until the push or semaphore operation has been decided, which takes a few cycles.
 
 An access is answered with PSLVERR in these cases:
 
@@ -883,7 +883,7 @@ The log holds eight records, read oldest first through DMA_ERR_INFO and DMA_ERR_
 Status, interrupts and counters
 -------------------------------
 
-Each result datum that math writes into the accumulator is counted in OVF_COUNT when it overflowed and in FLUSH_COUNT when it was flushed, as the Numerics chapter defines. Both counters saturate at 2^32 - 1. A write clears the counter, and results counted in the cycle of the write are not included.
+Each result datum that math writes into the accumulator is counted in OVF_COUNT when it overflowed and in FLUSH_COUNT when it was flushed, as the Numerics chapter defines. Both counters saturate at 2^32 - 1. A write clears the counter, and results counted in the setup cycle of the write are not included.
 
 .. list-table:: PERF counters, 32 bits, wrapping
    :header-rows: 1

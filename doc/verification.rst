@@ -53,7 +53,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - A command with irq on each of the five lists, IRQ_STATUS.done and LAST_TAG of every list, irq_o for each enable bit alone, W1C of one bit at a time, STATUS with commands queued and run clear, CMD after a push, and commands without irq.
    * - dv/tests/top/test_spec.py, test_irq_latency
      - mxu_top in mxu_tb_top
-     - The cycle in which irq_o follows ten writes of IRQ_ENABLE and IRQ_STATUS. Expected failure, see the Known issues chapter.
+     - The cycle in which irq_o follows ten writes of IRQ_ENABLE and IRQ_STATUS.
    * - dv/tests/top/test_spec.py, test_elementwise_formats
      - mxu_top in mxu_tb_top
      - ELWMUL, ELWADD and ELWSUB into BF16, FP16 and INT32 accumulators with random row groups, strides and passes, accumulating over several commands.
@@ -468,7 +468,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top
      - 29 tests passed in the coverage build of the CI run (test_top, test_corners, test_datamove, test_axi_stall and test_fp8_steps). Earlier, in a coverage build of the twelve tests of test_top.py before the last sequencer change, test_utilization_strict printed 512 instructions issued over 523 cycles from the first issue of the first GEMM to the last issue of the fourth, 97.9% against the 90% target. Within that span math waited 9 cycles on a semaphore and 2 cycles for operands.
    * - dv/tests/top/test_spec.py
-     - 21 tests passed and test_irq_latency failed as expected, at ROWS = 8 without coverage, three at a time on the shared machine. Each took at most 21 s of processor time and 36 s of wall-clock time. These tests have not been run in a coverage build.
+     - 21 tests passed and test_irq_latency failed, at ROWS = 8 without coverage, three at a time on the shared machine. Each took at most 21 s of processor time and 36 s of wall-clock time. test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
    * - dv/tests/top/test_rates.py
      - Run at ROWS = 2 only (``MXU_TOP_ROWS=2``, without coverage). test_dma_outstanding, test_math_one_block, test_unpack_a_rate, test_short_command_streams and test_engine_overlap passed, test_math_short_commands failed as expected, and test_unpack_b_rate and test_pack_rate failed at once because they measure only at ROWS = 8. The eight tests took 36 s together. They have not been run at ROWS = 8.
 

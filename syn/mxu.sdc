@@ -32,6 +32,15 @@ set_input_delay -min 20 {*}$port_clock $data_inputs
 set_output_delay -max [expr {$clk_period * 0.3}] {*}$port_clock [all_outputs]
 set_output_delay -min 20 {*}$port_clock [all_outputs]
 
+# dst_i of a combiner comes from the accumulator's read data (218 ps from the clock in
+# the macro's WC model) or from math array registers, through one and-or level in
+# mxu_fwd_sel, and dst_fwd_i straight from a register there, so their outside share
+# is 20% of the period. make synth times the whole path through them in the engine.
+set dst_ports [get_ports -quiet dst_*]
+if {[llength $dst_ports] > 0} {
+  set_input_delay -max [expr {$clk_period * 0.2}] {*}$port_clock $dst_ports
+}
+
 # rst_ni of the whole block is asserted asynchronously and released through the
 # reset synchronizer, so its path into the synchronizer is not a timed data path.
 # A unit laid out alone gets the synchronized reset on rst_ni, so there its release
