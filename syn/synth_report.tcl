@@ -153,9 +153,13 @@ set rows {}
 # the levels inside a timing model are not counted, so its end of a path is marked
 proc path_point { pin } {
   global model_figures
-  set module [get_property [get_cells -of_objects $pin] ref_name]
-  if { [dict exists $model_figures $module] } {
-    return "[get_full_name $pin] (in the $module model)"
+  # a port has no cell
+  set cell [get_cells -quiet -of_objects $pin]
+  if { [llength $cell] == 1 } {
+    set module [get_property $cell ref_name]
+    if { [dict exists $model_figures $module] } {
+      return "[get_full_name $pin] (in the $module model)"
+    }
   }
   return [get_full_name $pin]
 }
