@@ -4,6 +4,7 @@ module mxu_spad
   import mxu_pkg::*;
   import mxu_spad_pkg::*;
 #(
+  parameter int unsigned BANKS = SPAD_BANKS,
   parameter int unsigned ROWS_PER_BANK = SPAD_DEPTH
 ) (
   input logic clk_i,
@@ -37,13 +38,16 @@ module mxu_spad
   output logic conflict_o
 );
 
+  localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned ROW_W = $clog2(ROWS_PER_BANK);
 
-  if ((ROWS_PER_BANK < 2) || (ROWS_PER_BANK > (1 << (GADDR_W - SPAD_BANK_W)))
+  if ((BANKS < 2) || (BANKS > SPAD_BANKS) || ((1 << BANK_W) != BANKS)) begin : g_bad_banks
+    $error("mxu_spad: BANKS must be a power of two from 2 to %0d", SPAD_BANKS);
+  end
+
+  if ((ROWS_PER_BANK < 2) || (ROWS_PER_BANK > (1 << (GADDR_W - BANK_W)))
       || ((1 << ROW_W) != ROWS_PER_BANK)) begin : g_bad_depth
-    $error(
-        "mxu_spad: ROWS_PER_BANK must be a power of two from 2 to %0d", 1 << (GADDR_W - SPAD_BANK_W)
-    );
+    $error("mxu_spad: ROWS_PER_BANK must be a power of two from 2 to %0d", 1 << (GADDR_W - BANK_W));
   end
 
   // access register, macro and read data register
@@ -85,13 +89,14 @@ module mxu_spad
   end
 
   // arbitration and request mux
-  logic     [SPAD_BANKS-1:0]            bank_req;
-  logic     [SPAD_BANKS-1:0]            bank_we;
-  logic     [SPAD_BANKS-1:0][ROW_W-1:0] bank_row;
-  granule_t [SPAD_BANKS-1:0]            bank_wdata;
-  granule_t [SPAD_BANKS-1:0]            bank_rdata;
+  logic     [BANKS-1:0]            bank_req;
+  logic     [BANKS-1:0]            bank_we;
+  logic     [BANKS-1:0][ROW_W-1:0] bank_row;
+  granule_t [BANKS-1:0]            bank_wdata;
+  granule_t [BANKS-1:0]            bank_rdata;
 
   mxu_spad_xbar #(
+    .BANKS(BANKS),
     .ROW_W(ROW_W)
   ) u_xbar (
     .clk_i       (clk_i),
@@ -110,7 +115,7 @@ module mxu_spad
 
 
   // banks
-  for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     mxu_spad_bank #(
       .ROWS_PER_BANK(ROWS_PER_BANK)
     ) u_bank (
@@ -135,11 +140,13 @@ module mxu_spad
   end
 
   for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_rdret
-    mxu_spad_rdret u_rdret (
+    mxu_spad_rdret #(
+      .BANKS(BANKS)
+    ) u_rdret (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .rd_i        (slot_rd[s]),
-      .bank_i      (slot_addr[s][SPAD_BANK_W-1:0]),
+      .bank_i      (slot_addr[s][BANK_W-1:0]),
       .bank_rdata_i(bank_rdata),
       .rvalid_o    (rvalid[s]),
       .rdata_o     (rdata[s])

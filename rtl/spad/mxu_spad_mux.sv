@@ -4,7 +4,9 @@ module mxu_spad_mux
   import mxu_pkg::*;
   import mxu_spad_pkg::*;
 #(
-  parameter int unsigned ROW_W = $clog2(SPAD_DEPTH)
+  parameter  int unsigned BANKS  = SPAD_BANKS,
+  parameter  int unsigned ROW_W  = $clog2(SPAD_DEPTH),
+  localparam int unsigned BANK_W = $clog2(BANKS)
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
@@ -21,7 +23,7 @@ module mxu_spad_mux
     wdata_o = '0;
     for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
       if (sel_i[s]) begin
-        row_o |= slot_addr_i[s][SPAD_BANK_W+:ROW_W];
+        row_o |= slot_addr_i[s][BANK_W+:ROW_W];
       end
     end
     for (int unsigned w = 0; w < SPAD_WRITE_SLOTS; w++) begin

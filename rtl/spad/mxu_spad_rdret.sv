@@ -2,23 +2,26 @@
 
 module mxu_spad_rdret
   import mxu_pkg::*;
-(
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       rd_i,
-  input  logic     [SPAD_BANK_W-1:0] bank_i,
-  input  granule_t [ SPAD_BANKS-1:0] bank_rdata_i,
-  output logic                       rvalid_o,
-  output granule_t                   rdata_o
+#(
+  parameter  int unsigned BANKS  = SPAD_BANKS,
+  localparam int unsigned BANK_W = $clog2(BANKS)
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  rd_i,
+  input  logic     [BANK_W-1:0] bank_i,
+  input  granule_t [ BANKS-1:0] bank_rdata_i,
+  output logic                  rvalid_o,
+  output granule_t              rdata_o
 );
 
   // access register, macro, read data register
-  logic                       rd_access_q;
-  logic                       rd_macro_q;
-  logic                       rvalid_q;
-  logic     [SPAD_BANK_W-1:0] bank_access_q;
-  logic     [SPAD_BANK_W-1:0] bank_macro_q;
-  granule_t                   rdata_q;
+  logic                  rd_access_q;
+  logic                  rd_macro_q;
+  logic                  rvalid_q;
+  logic     [BANK_W-1:0] bank_access_q;
+  logic     [BANK_W-1:0] bank_macro_q;
+  granule_t              rdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -4,7 +4,9 @@ module mxu_spad_xbar
   import mxu_pkg::*;
   import mxu_spad_pkg::*;
 #(
-  parameter int unsigned ROW_W = $clog2(SPAD_DEPTH)
+  parameter  int unsigned BANKS  = SPAD_BANKS,
+  parameter  int unsigned ROW_W  = $clog2(SPAD_DEPTH),
+  localparam int unsigned BANK_W = $clog2(BANKS)
 ) (
   input  logic                                       clk_i,
   input  logic                                       rst_ni,
@@ -13,30 +15,30 @@ module mxu_spad_xbar
   input  granule_t [SPAD_WRITE_SLOTS-1:0]            slot_wdata_i,
   input  logic     [ SPAD_REQUESTERS-1:0]            req_we_i,
   output logic     [      SPAD_SLOTS-1:0]            slot_gnt_o,
-  output logic     [      SPAD_BANKS-1:0]            bank_req_o,
-  output logic     [      SPAD_BANKS-1:0]            bank_we_o,
-  output logic     [      SPAD_BANKS-1:0][ROW_W-1:0] bank_row_o,
-  output granule_t [      SPAD_BANKS-1:0]            bank_wdata_o,
+  output logic     [           BANKS-1:0]            bank_req_o,
+  output logic     [           BANKS-1:0]            bank_we_o,
+  output logic     [           BANKS-1:0][ROW_W-1:0] bank_row_o,
+  output granule_t [           BANKS-1:0]            bank_wdata_o,
   output logic                                       conflict_o
 );
 
-  logic [SPAD_SLOTS-1:0][     SPAD_BANKS-1:0] slot_hit;
-  logic [SPAD_BANKS-1:0][SPAD_REQUESTERS-1:0] bank_req;
-  logic [SPAD_BANKS-1:0][SPAD_REQUESTERS-1:0] bank_gnt;
-  logic [SPAD_BANKS-1:0][     SPAD_SLOTS-1:0] bank_sel;
+  logic [SPAD_SLOTS-1:0][          BANKS-1:0] slot_hit;
+  logic [     BANKS-1:0][SPAD_REQUESTERS-1:0] bank_req;
+  logic [     BANKS-1:0][SPAD_REQUESTERS-1:0] bank_gnt;
+  logic [     BANKS-1:0][     SPAD_SLOTS-1:0] bank_sel;
 
   // bank decode
   always_comb begin
     for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
-      for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
-        slot_hit[s][b] = slot_valid_i[s] && (slot_addr_i[s][SPAD_BANK_W-1:0] == SPAD_BANK_W'(b));
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        slot_hit[s][b] = slot_valid_i[s] && (slot_addr_i[s][BANK_W-1:0] == BANK_W'(b));
       end
     end
   end
 
   always_comb begin
     bank_req = '0;
-    for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
       for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
         bank_req[b][spad_slot_owner(s)] |= slot_hit[s][b];
       end
@@ -44,7 +46,7 @@ module mxu_spad_xbar
   end
 
   // per-bank round robin
-  for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_arb
+  for (genvar b = 0; b < BANKS; b++) begin : g_arb
     mxu_spad_arb u_arb (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -55,7 +57,7 @@ module mxu_spad_xbar
 
   // granted slot of each bank
   always_comb begin
-    for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
       for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
         bank_sel[b][s] = slot_hit[s][b] && bank_gnt[b][spad_slot_owner(s)];
       end
@@ -65,7 +67,7 @@ module mxu_spad_xbar
   always_comb begin
     slot_gnt_o = '0;
     for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
-      for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
         slot_gnt_o[s] |= bank_sel[b][s];
       end
     end
@@ -73,14 +75,15 @@ module mxu_spad_xbar
 
   // bank access
   always_comb begin
-    for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
       bank_req_o[b] = |bank_req[b];
       bank_we_o[b]  = |(bank_gnt[b] & req_we_i);
     end
   end
 
-  for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_mux
+  for (genvar b = 0; b < BANKS; b++) begin : g_mux
     mxu_spad_mux #(
+      .BANKS(BANKS),
       .ROW_W(ROW_W)
     ) u_mux (
       .clk_i       (clk_i),
@@ -97,20 +100,20 @@ module mxu_spad_xbar
 
 `ifndef SYNTHESIS
   // requester rules and grant checks
-  logic [SPAD_BANKS-1:0][SPAD_REQUESTERS-1:0] multi_hit;
-  logic [SPAD_BANKS-1:0][SPAD_REQUESTERS-1:0] seen_hit;
-  logic [SPAD_BANKS-1:0][     SPAD_SLOTS-1:0] gnt_in_bank;
+  logic [BANKS-1:0][SPAD_REQUESTERS-1:0] multi_hit;
+  logic [BANKS-1:0][SPAD_REQUESTERS-1:0] seen_hit;
+  logic [BANKS-1:0][     SPAD_SLOTS-1:0] gnt_in_bank;
 
   always_comb begin
     multi_hit = '0;
     seen_hit  = '0;
-    for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
       for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
         if (slot_hit[s][b]) begin
           multi_hit[b][spad_slot_owner(s)] |= seen_hit[b][spad_slot_owner(s)];
           seen_hit[b][spad_slot_owner(s)] = 1'b1;
         end
-        gnt_in_bank[b][s] = slot_gnt_o[s] && (slot_addr_i[s][SPAD_BANK_W-1:0] == SPAD_BANK_W'(b));
+        gnt_in_bank[b][s] = slot_gnt_o[s] && (slot_addr_i[s][BANK_W-1:0] == BANK_W'(b));
       end
     end
   end
@@ -120,7 +123,7 @@ module mxu_spad_xbar
   `MXU_ASSERT(spad_conflict_matches, conflict_o == |(slot_valid_i & ~slot_gnt_o))
   `MXU_ASSERT_KNOWN(spad_valid_known, slot_valid_i)
 
-  for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_bank_chk
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
     `MXU_ASSERT(spad_one_access_per_bank, $onehot0(gnt_in_bank[b]))
   end
 

@@ -1,3 +1,4 @@
+import os
 import random
 import sys
 from collections import deque
@@ -12,13 +13,16 @@ if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 from mxu_runner import REPO, read_filelist, run  # noqa: E402
 
-BANK_BITS = 5
-BANKS = 1 << BANK_BITS
+# the bank count of the build under test, which the runner passes on to the simulation
+DEFAULT_BANKS = 32
+BANKS = int(os.environ.get("MXU_SPAD_BANKS", DEFAULT_BANKS))
+BANK_BITS = BANKS.bit_length() - 1
 ROW_BITS = 6
 ROWS_PER_BANK = 1 << ROW_BITS
 GADDR_W = 15
 ALIAS_BITS = GADDR_W - BANK_BITS - ROW_BITS
 GRANULE_W = 128
+LAYOUT_BANKS = 2
 READ_LATENCY = 3
 FAIRNESS_CYCLES = 4
 MAX_ERRORS = 5
@@ -350,10 +354,11 @@ class SpadBench:
                 requester.slots[position] = (gaddr, data)
 
     async def fill(self, rows):
+        width = min(self.pack.width, BANKS)
         for row in range(rows):
-            for half in range(2):
-                slots = {p: (granule_address(half * 16 + p, row), self.rng.getrandbits(GRANULE_W))
-                         for p in range(16)}
+            for first in range(0, BANKS, width):
+                slots = {p: (granule_address(first + p, row), self.rng.getrandbits(GRANULE_W))
+                         for p in range(width)}
                 self.request(self.pack, 1, slots)
                 await self.step()
                 await self.drain_one(self.pack)
@@ -366,9 +371,10 @@ class SpadBench:
         self.fail(f"{requester.name} slots never granted", "all granted", requester.describe())
 
     async def sweep(self, rows):
+        width = min(self.unpack_a.width, BANKS)
         for row in range(rows):
-            for part in range(BANKS // 8):
-                slots = {p: (granule_address(part * 8 + p, row), 0) for p in range(8)}
+            for first in range(0, BANKS, width):
+                slots = {p: (granule_address(first + p, row), 0) for p in range(width)}
                 self.request(self.unpack_a, 0, slots)
                 await self.drain_one(self.unpack_a)
         await self.drain()
@@ -393,9 +399,9 @@ async def spad_read_latency(dut):
             for _ in range(READ_LATENCY + 1):
                 await bench.step()
 
-    # full-width reads that hit disjoint banks
+    # reads over as many disjoint banks as the port has slots, or the build has banks
     for requester in bench.requesters:
-        slots = {p: (granule_address(p, 1), 0) for p in range(requester.width)}
+        slots = {p: (granule_address(p, 1), 0) for p in range(min(requester.width, BANKS))}
         bench.request(requester, 0, slots)
         await bench.step()
         if requester.slots:
@@ -413,7 +419,7 @@ async def spad_bank_conflict(dut):
     await bench.drain()
 
     # four requesters on one bank: one grant per cycle, all done in four cycles
-    for bank in (0, 9, 31):
+    for bank in (0, 9 % BANKS, BANKS - 1):
         bench.request(bench.unpack_a, 0, {3: (granule_address(bank, 0), 0)})
         bench.request(bench.unpack_b, 0, {5: (granule_address(bank, 1), 0)})
         bench.request(bench.pack, 1, {12: (granule_address(bank, 2), bench.rng.getrandbits(128))})
@@ -425,21 +431,24 @@ async def spad_bank_conflict(dut):
                        "; ".join(r.describe() for r in bench.requesters))
         await bench.drain()
 
-    # both unpackers over the same eight banks
-    bench.request(bench.unpack_a, 0, {p: (granule_address(p + 4, 0), 0) for p in range(8)})
-    bench.request(bench.unpack_b, 0, {p: (granule_address(11 - p, 1), 0) for p in range(8)})
+    # both unpackers over the same eight banks, or every bank of a smaller build
+    shared = min(8, BANKS)
+    bench.request(bench.unpack_a, 0, {p: (granule_address((p + 4) % BANKS, 0), 0)
+                                      for p in range(shared)})
+    bench.request(bench.unpack_b, 0, {p: (granule_address((shared + 3 - p) % BANKS, 1), 0)
+                                      for p in range(shared)})
     await bench.step()
     granted = [len(bench.unpack_a.slots), len(bench.unpack_b.slots)]
     await bench.step()
     if bench.unpack_a.slots or bench.unpack_b.slots:
-        bench.fail("two unpackers on eight shared banks", "done in 2 cycles",
+        bench.fail(f"two unpackers on {shared} shared banks", "done in 2 cycles",
                    f"left after cycle 1: {granted}")
     await bench.drain()
 
     # one granule written and read in the same cycle, in either order
     for writer in (bench.pack, bench.dma):
         for reader in (bench.unpack_a, bench.unpack_b):
-            gaddr = granule_address(17, 2)
+            gaddr = granule_address(17 % BANKS, 2)
             bench.request(writer, 1, {0: (gaddr, bench.rng.getrandbits(128))})
             bench.request(reader, 0, {1: (gaddr, 0)})
             await bench.step()
@@ -454,7 +463,7 @@ async def spad_fairness(dut):
     await bench.start()
     await bench.fill(4)
     await bench.drain()
-    hot = 7
+    hot = 7 % BANKS
     cycles = 400
     before = [bench.bank_grants[i][hot] for i in range(4)]
 
@@ -557,26 +566,44 @@ async def spad_reset_mid_traffic(dut):
         await bench.reset(2 + round_index)
 
         # first cycle out of reset: reads and writes on every port
-        bench.request(bench.unpack_a, 0, {p: (granule_address(p, 0), 0) for p in range(8)})
-        bench.request(bench.unpack_b, 0, {p: (granule_address(8 + p, 1), 0) for p in range(8)})
-        bench.request(bench.pack, 1, {p: (granule_address(16 + p, 2), bench.rng.getrandbits(128))
-                                      for p in range(16)})
-        bench.request(bench.dma, 0, {0: (granule_address(0, 0), 0), 1: (granule_address(9, 1), 0)})
+        bench.request(bench.unpack_a, 0, {p: (granule_address(p % BANKS, 0), 0)
+                                          for p in range(min(8, BANKS))})
+        bench.request(bench.unpack_b, 0, {p: (granule_address((8 + p) % BANKS, 1), 0)
+                                          for p in range(min(8, BANKS))})
+        bench.request(bench.pack, 1, {p: (granule_address((16 + p) % BANKS, 2),
+                                          bench.rng.getrandbits(128))
+                                      for p in range(min(16, BANKS))})
+        bench.request(bench.dma, 0, {0: (granule_address(0, 0), 0),
+                                     1: (granule_address(9 % BANKS, 1), 0)})
         await bench.drain()
         await bench.sweep(rows)
     bench.check()
 
 
-def test_spad():
+def run_spad(banks, build_name, parameters):
     sources = [REPO / "rtl" / "pkg" / "mxu_pkg.sv", REPO / "rtl" / "common" / "mxu_ram_1rw.sv"]
     for source in read_filelist("spad/spad.f"):
         if source not in sources:
             sources.append(source)
-    run(
-        toplevel="mxu_spad",
-        sources=sources,
-        test_module="test_spad",
-        test_dir=Path(__file__).resolve().parent,
-        build_name="mxu_spad_unit",
-        parameters={"ROWS_PER_BANK": ROWS_PER_BANK},
-    )
+    os.environ["MXU_SPAD_BANKS"] = str(banks)
+    try:
+        run(
+            toplevel="mxu_spad",
+            sources=sources,
+            test_module="test_spad",
+            test_dir=Path(__file__).resolve().parent,
+            build_name=build_name,
+            parameters=parameters,
+        )
+    finally:
+        del os.environ["MXU_SPAD_BANKS"]
+
+
+def test_spad():
+    run_spad(DEFAULT_BANKS, "mxu_spad_unit", {"ROWS_PER_BANK": ROWS_PER_BANK})
+
+
+# the bank count of the scratchpad's layout build
+def test_spad_layout_banks():
+    run_spad(LAYOUT_BANKS, f"mxu_spad_unit_b{LAYOUT_BANKS}",
+             {"BANKS": LAYOUT_BANKS, "ROWS_PER_BANK": ROWS_PER_BANK})
