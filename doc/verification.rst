@@ -23,7 +23,10 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
    * - dv/tests/unit/spad
      - mxu_spad
-     - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters and a reset in mid-traffic.
+     - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters and a reset in mid-traffic, each with the full 32 banks and again with the two banks of the layout build.
+   * - dv/tests/unit/srcrf
+     - mxu_srcrf (ROWS = 2)
+     - Both operand regions written by rows, columns and B rows, then read and refilled in turn, with the free, next-free and ready flags compared every cycle and every read operand compared with the written one. It runs at the default element width and at the layout build's (one A tile, 4-bit elements, whose upper operand bits read as zero).
    * - dv/tests/unit/math
      - mxu_math_array (ROWS = 8)
      - Reset with an idle and with a busy pipeline, directed arithmetic corners, single rounding into a BF16 accumulator, random instructions over every operation, format pair and phase into shared blocks, back-to-back chains into one block that exercise forwarding at distances 1 to 9 with special values fed forward, and the error bound over 10,000 random blocks at one to four passes (run in four shards).

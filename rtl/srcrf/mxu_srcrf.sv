@@ -5,6 +5,7 @@ module mxu_srcrf
 #(
   parameter int unsigned ROWS = 8,
   parameter int unsigned A_TILE_COUNT = A_TILES,
+  parameter int unsigned ELEMENT_W = $bits(operand_t),
   localparam int unsigned TILE_W = $clog2(A_TILES),
   localparam int unsigned BLOCK_W = $clog2(B_BLOCKS),
   localparam int unsigned ROW_W = $clog2(KDIM)
@@ -35,6 +36,7 @@ module mxu_srcrf
 );
 
   localparam int unsigned BANK_W = $clog2(SRC_BANKS);
+  localparam int unsigned OPERAND_W = $bits(operand_t);
   localparam int unsigned PORTS = UNPACK_WR_ROWS;
   localparam int unsigned PORT_W = $clog2(PORTS);
   localparam int unsigned WR_SLOT_W = $bits(a_wr_i[0].slot);
@@ -48,7 +50,14 @@ module mxu_srcrf
     $error("A_TILE_COUNT must be between 1 and %0d", A_TILES);
   end
 
+  if (ELEMENT_W < 1 || ELEMENT_W > OPERAND_W) begin : g_element_check
+    $error("ELEMENT_W must be between 1 and %0d", OPERAND_W);
+  end
+
   typedef logic [BANK_W-1:0] bank_t;
+
+  // stored part of each operand, the low ELEMENT_W bits
+  typedef logic [ELEMENT_W-1:0] element_t;
 
   // bank ownership
   logic  [SRC_BANKS-1:0] a_valid_d;
@@ -109,7 +118,7 @@ module mxu_srcrf
   logic     [A_TILE_COUNT-1:0][KDIM-1:0]           a_row_we;
   logic     [A_TILE_COUNT-1:0][COLS-1:0]           a_col_we;
   logic     [A_TILE_COUNT-1:0][KDIM-1:0][COLS-1:0] a_we;
-  operand_t [        KDIM-1:0][COLS-1:0]           a_wdata;
+  element_t [        KDIM-1:0][COLS-1:0]           a_wdata;
 
   for (genvar t = 0; t < A_TILE_COUNT; t++) begin : g_a_tile
     localparam logic [WR_SLOT_W-1:0] TILE = WR_SLOT_W'(unsigned'(t));
@@ -143,13 +152,13 @@ module mxu_srcrf
       localparam int unsigned COL_PORT = j % PORTS;
 
       assign a_wdata[k][j] = (a_wr_i[COL_PORT].valid && a_wr_i[COL_PORT].column) ?
-          a_wr_i[COL_PORT].data[k] : a_wr_i[ROW_PORT].data[j];
+          ELEMENT_W'(a_wr_i[COL_PORT].data[k]) : ELEMENT_W'(a_wr_i[ROW_PORT].data[j]);
     end
   end
 
   // B write decode, whole rows of a block
   logic     [B_BLOCKS-1:0][ROWS-1:0] b_we;
-  operand_t [    ROWS-1:0][COLS-1:0] b_wdata;
+  element_t [    ROWS-1:0][COLS-1:0] b_wdata;
 
   for (genvar i = 0; i < ROWS; i++) begin : g_b_row
     localparam int unsigned PORT = i % PORTS;
@@ -161,12 +170,14 @@ module mxu_srcrf
           && (b_wr_i[PORT].index == INDEX_W'(unsigned'(i)));
     end
 
-    assign b_wdata[i] = b_wr_i[PORT].data;
+    for (genvar j = 0; j < COLS; j++) begin : g_col
+      assign b_wdata[i][j] = ELEMENT_W'(b_wr_i[PORT].data[j]);
+    end
   end
 
   // banks
-  operand_t [SRC_BANKS-1:0][KDIM-1:0][COLS-1:0] bank_a_tile;
-  operand_t [SRC_BANKS-1:0][ROWS-1:0][COLS-1:0] bank_b_block;
+  element_t [SRC_BANKS-1:0][KDIM-1:0][COLS-1:0] bank_a_tile;
+  element_t [SRC_BANKS-1:0][ROWS-1:0][COLS-1:0] bank_b_block;
 
   for (genvar g = 0; g < SRC_BANKS; g++) begin : g_bank
     logic                                        a_sel;
@@ -190,7 +201,8 @@ module mxu_srcrf
 
     mxu_srcrf_bank #(
       .ROWS(ROWS),
-      .A_TILE_COUNT(A_TILE_COUNT)
+      .A_TILE_COUNT(A_TILE_COUNT),
+      .ELEMENT_W(ELEMENT_W)
     ) u_bank (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -209,12 +221,12 @@ module mxu_srcrf
   end
 
   // read port, registered
-  operand_t [ KDIM-1:0][COLS-1:0] a_tile_d;
-  operand_t [ ROWS-1:0][COLS-1:0] a_elw_d;
+  element_t [ KDIM-1:0][COLS-1:0] a_tile_d;
+  element_t [ ROWS-1:0][COLS-1:0] a_elw_d;
   logic     [ROW_W-1:0]           elw_base;
-  operand_t [ KDIM-1:0][COLS-1:0] a_tile_q;
-  operand_t [ ROWS-1:0][COLS-1:0] b_block_q;
-  operand_t [ ROWS-1:0][COLS-1:0] a_elw_q;
+  element_t [ KDIM-1:0][COLS-1:0] a_tile_q;
+  element_t [ ROWS-1:0][COLS-1:0] b_block_q;
+  element_t [ ROWS-1:0][COLS-1:0] a_elw_q;
 
   assign a_tile_d = bank_a_tile[rd_bank_q];
 
@@ -235,9 +247,20 @@ module mxu_srcrf
     end
   end
 
-  assign a_tile_o  = a_tile_q;
-  assign b_block_o = b_block_q;
-  assign a_elw_o   = a_elw_q;
+  // bits above ELEMENT_W read as zero
+  always_comb begin
+    for (int unsigned k = 0; k < KDIM; k++) begin
+      for (int unsigned j = 0; j < COLS; j++) begin
+        a_tile_o[k][j] = operand_t'(OPERAND_W'(a_tile_q[k][j]));
+      end
+    end
+    for (int unsigned i = 0; i < ROWS; i++) begin
+      for (int unsigned j = 0; j < COLS; j++) begin
+        b_block_o[i][j] = operand_t'(OPERAND_W'(b_block_q[i][j]));
+        a_elw_o[i][j]   = operand_t'(OPERAND_W'(a_elw_q[i][j]));
+      end
+    end
+  end
 
   // write and read rules
   logic a_wr_any;

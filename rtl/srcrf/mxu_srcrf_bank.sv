@@ -5,6 +5,7 @@ module mxu_srcrf_bank
 #(
   parameter  int unsigned ROWS    = 8,
   parameter  int unsigned A_TILE_COUNT   = A_TILES,
+  parameter  int unsigned ELEMENT_W = $bits(operand_t),
   localparam int unsigned TILE_W  = $clog2(A_TILES),
   localparam int unsigned BLOCK_W = $clog2(B_BLOCKS)
 ) (
@@ -12,21 +13,23 @@ module mxu_srcrf_bank
   input logic rst_ni,
 
   // writes, one enable per A element and per B row, data shared by all tiles and blocks
-  input logic     [A_TILE_COUNT-1:0][KDIM-1:0][COLS-1:0] a_we_i,
-  input operand_t [        KDIM-1:0][COLS-1:0]           a_wdata_i,
-  input logic     [    B_BLOCKS-1:0][ROWS-1:0]           b_we_i,
-  input operand_t [        ROWS-1:0][COLS-1:0]           b_wdata_i,
+  input logic [A_TILE_COUNT-1:0][KDIM-1:0][     COLS-1:0] a_we_i,
+  input logic [        KDIM-1:0][COLS-1:0][ELEMENT_W-1:0] a_wdata_i,
+  input logic [    B_BLOCKS-1:0][ROWS-1:0]                b_we_i,
+  input logic [        ROWS-1:0][COLS-1:0][ELEMENT_W-1:0] b_wdata_i,
 
   // read selection
-  input  logic     [ TILE_W-1:0]           rd_a_tile_i,
-  input  logic     [BLOCK_W-1:0]           rd_b_block_i,
-  output operand_t [   KDIM-1:0][COLS-1:0] a_tile_o,
-  output operand_t [   ROWS-1:0][COLS-1:0] b_block_o
+  input  logic [ TILE_W-1:0]                          rd_a_tile_i,
+  input  logic [BLOCK_W-1:0]                          rd_b_block_i,
+  output logic [   KDIM-1:0][COLS-1:0][ELEMENT_W-1:0] a_tile_o,
+  output logic [   ROWS-1:0][COLS-1:0][ELEMENT_W-1:0] b_block_o
 );
 
+  typedef logic [ELEMENT_W-1:0] element_t;
+
   // operand storage, flops without reset
-  operand_t [A_TILE_COUNT-1:0][KDIM-1:0][COLS-1:0] a_q;
-  operand_t [    B_BLOCKS-1:0][ROWS-1:0][COLS-1:0] b_q;
+  element_t [A_TILE_COUNT-1:0][KDIM-1:0][COLS-1:0] a_q;
+  element_t [    B_BLOCKS-1:0][ROWS-1:0][COLS-1:0] b_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned t = 0; t < A_TILE_COUNT; t++) begin
@@ -51,8 +54,8 @@ module mxu_srcrf_bank
   end
 
   // read multiplexers, and-or trees with decoded selects
-  typedef operand_t [KDIM-1:0][COLS-1:0] a_tile_t;
-  typedef operand_t [ROWS-1:0][COLS-1:0] b_block_t;
+  typedef element_t [KDIM-1:0][COLS-1:0] a_tile_t;
+  typedef element_t [ROWS-1:0][COLS-1:0] b_block_t;
 
   localparam int unsigned A_TILE_BITS = $bits(a_tile_o);
   localparam int unsigned B_BLOCK_BITS = $bits(b_block_o);
