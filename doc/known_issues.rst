@@ -22,9 +22,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Mutant runs
      - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine. test_formats builds its streams for 8-row blocks, so M011 and M014 run on a ROWS = 8 build of the top testbench, which costs CI one more full build.
    * - Unit layouts not finished
-     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` reached detailed routing with positive slack estimates after global routing and were stopped there, at 7.5 and 9.5 GB, to free memory for the CI runs, ``mxu_lane`` and ``mxu_combine`` were not laid out, and ``mxu_pack_r2``, ``mxu_acc_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` were not started. ``mxu_unpack_r2`` synthesizes to 196,830 cells at ROWS = 2 and has no parameter that reduces it, so it was not laid out. The shared machine ran at a load of 30 to 80 on eight cores with little or no free memory, so each layout stage took several times its usual run time. The figures are in the Physical design chapter.
-   * - Operand file layout past 40,000 cells
-     - The layout build ``mxu_srcrf_r2_a1`` keeps one A tile per bank (``A_TILE_COUNT`` = 1), but the unit stays far past 40,000 cells and its layout has not been run. Synthesized with ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'`` it has 150,897 cells, of which 60,063 are outside the banks, mostly the read register of a full 16 x 16 tile with its multiplexers. Every stored bit costs a flop and its hold multiplexer, since the kit has no enable flop and no clock gate is used.
+     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` reached detailed routing with positive slack estimates after global routing and were stopped there, at 7.5 and 9.5 GB, to free memory for the CI runs, ``mxu_lane`` and ``mxu_combine`` were not laid out, and ``mxu_pack_r2``, ``mxu_acc_r2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` were not started. ``mxu_unpack_r2`` synthesizes to 196,830 cells at ROWS = 2 and has no parameter that reduces it, so it was not laid out. The shared machine ran at a load of 30 to 80 on eight cores with little or no free memory, so each layout stage took several times its usual run time. The figures are in the Physical design chapter.
    * - Gate-level GEMM not run
      - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was killed for memory three times on the shared machine, at 2.3 to 3.8 GB. The target now synthesizes ``mxu_top`` in parts (the top and the math array with black boxes, the scratchpad and the operand file at full size, the other units from their layout builds) and links the netlists in Verilator. The largest part synthesized so far, the unpacker at 196,830 cells, peaked at 1.46 GB, and the scratchpad at 874 MB. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and the operand file part were still missing, and the test has not run on a netlist.
    * - Gate-level reset check not run for every build

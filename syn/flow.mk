@@ -122,9 +122,10 @@ $(eval $(call pnr_build,mxu_unpack_r2,mxu_unpack,ROWS 2))
 $(eval $(call pnr_build,mxu_pack_r2,mxu_pack,ROWS 2))
 $(eval $(call pnr_build,mxu_lane,mxu_lane,))
 $(eval $(call pnr_build,mxu_combine,mxu_combine,))
-# the operand file and the scratchpad (shallower banks), see doc/physical.rst
-$(eval $(call pnr_build,mxu_srcrf_r2_a1,mxu_srcrf,ROWS 2 A_TILE_COUNT 1))
-$(eval $(call pnr_build,mxu_spad_d256,mxu_spad,ROWS_PER_BANK 256))
+# the operand file (one A tile, narrow elements) and the scratchpad (two shallow banks),
+# see doc/physical.rst
+$(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4))
+$(eval $(call pnr_build,mxu_spad_b2_d256,mxu_spad,BANKS 2 ROWS_PER_BANK 256))
 
 pnr:
 	@mkdir -p $(PNR_WORK); status=0; \
