@@ -419,7 +419,7 @@ Unit layouts
      - none
    * - ``mxu_srcrf_r2_a1_e4``
      - ``mxu_srcrf``
-     - ROWS = 2, A_TILE_COUNT = 1, ELEMENT_W = 4. The A tiles do not depend on ROWS, and every stored bit is a flop with its hold multiplexer, so with one A tile per bank the unit still has 150,897 cells at ROWS = 2, most of them in the tiles, the B blocks and the read register of a whole tile. ELEMENT_W stores the low 4 bits of each 19-bit operand, and the bits above read as zero. Every element, write enable, ownership flag, read multiplexer and read register is kept, each 4 bits wide, so the layout has the unit's full structure at about a fifth of its width. Fewer B blocks alone would leave the A tile and its read register whole, far past 40,000 cells. ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4'`` gives 36,666 cells, with 1,266 ps of setup slack at WC, and 43,661 cells at 5-bit elements. The narrow element also shortens the select nets of the read multiplexers, so their full-width timing is the one of ``make synth``. The gate-level engine (``make gls-top``) synthesizes the operand file at ROWS = 2 with all four tiles and full operands as a part of its own.
+     - ROWS = 2, A_TILE_COUNT = 1, ELEMENT_W = 4. The A tiles do not depend on ROWS, and every stored bit is a flop with its hold multiplexer, so with one A tile per bank the unit still has 150,926 cells at ROWS = 2 (``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'``), most of them in the tiles, the B blocks and the read register of a whole tile. ELEMENT_W stores the low 4 bits of each 19-bit operand, and the bits above read as zero. Every element, write enable, ownership flag, read multiplexer and read register is kept, each 4 bits wide, so the layout has the unit's full structure at about a fifth of its width. Fewer B blocks alone would leave the A tile and its read register whole, far past 40,000 cells. ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4'`` gives 36,666 cells, with 1,266 ps of setup slack at WC, and 43,661 cells at 5-bit elements. The narrow element also shortens the select nets of the read multiplexers, so their full-width timing is the one of ``make synth``. The gate-level engine (``make gls-top``) synthesizes the operand file at ROWS = 2 with all four tiles and full operands as a part of its own.
    * - ``mxu_spad_b2_d256``
      - ``mxu_spad``
      - BANKS = 2, ROWS_PER_BANK = 256. The crossbar connects 34 requester slots of 128 bits to 32 banks, and its size follows the product of the two. The full unit synthesizes to 381,761 cells (Synthesis above), almost all of them outside the macros. The build keeps all 34 slots with their read return pipelines, and each bank's round-robin arbiter, request multiplexer and access register, with the conflict output. The bank is the low bit of the granule address and the row the 8 bits above it, and the address bits above those are ignored. ``make synth-unit UNIT=mxu_spad UNIT_PARAMS='BANKS 2 ROWS_PER_BANK 256'`` gives 30,196 cells and two ``fakeram_256x128`` macros, with 455 ps of setup slack at WC. The same target gives 46,563 cells at four banks and 101,505 at eight. The read return multiplexers select from 2 banks instead of 32, so the full crossbar's timing is the one of ``make synth``.
