@@ -26,7 +26,10 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - The clearing of OVF_COUNT and FLUSH_COUNT by a register write, with results counted in the setup cycle of that write, in the setup cycle of another register's write and after the write. The rule can only be tested at the register block, because at the top level no stimulus places a result in one chosen cycle of an APB transfer.
    * - dv/tests/unit/spad
      - mxu_spad
-     - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters and a reset in mid-traffic.
+     - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters and a reset in mid-traffic, each with the full 32 banks and again with the two banks of the layout build.
+   * - dv/tests/unit/srcrf
+     - mxu_srcrf (ROWS = 2)
+     - Both operand regions written by rows, columns and B rows, then read and refilled in turn, with the free, next-free and ready flags compared every cycle and every read operand compared with the written one. It runs at the default element width and at the layout build's (one A tile, 4-bit elements, whose upper operand bits read as zero).
    * - dv/tests/unit/math
      - mxu_math_array (ROWS = 8)
      - Reset with an idle and with a busy pipeline, directed arithmetic corners, single rounding into a BF16 accumulator, random instructions over every operation, format pair and phase into shared blocks, back-to-back chains into one block that exercise forwarding at distances 1 to 9 with special values fed forward, and the error bound over 10,000 random blocks at one to four passes (run in four shards).
