@@ -462,7 +462,7 @@ Gate-level checks
    * - ``mxu_spad``
      - ``up_gnt_o``, ``up_rvalid_o``, ``pk_gnt_o``, ``pk_rvalid_o``, ``dma_gnt_o``, ``dma_rvalid_o``, ``conflict_o``
 
-``make gls-top`` runs ``syn/gls/test_gls_top.py`` in Verilator on ``mxu_top`` at ROWS = 2 synthesized in parts and linked, through ``dv/tests/top/mxu_tb_top.sv`` (with ``MXU_GLS`` defined, which ties off its design probes). ``mxu_top`` is synthesized with its units as black boxes, and ``mxu_math_array`` with its lanes and combiners as black boxes. The scratchpad is synthesized at full depth, and every other unit is the netlist of its layout build, whose parameters are those that ``mxu_top`` gives it at ROWS = 2. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives.
+``make gls-top`` runs ``syn/gls/test_gls_top.py`` in Verilator on ``mxu_top`` at ROWS = 2 synthesized in parts and linked, through ``dv/tests/top/mxu_tb_top.sv`` (with ``MXU_GLS`` defined, which ties off its design probes). ``mxu_top`` is synthesized with its units as black boxes, and ``mxu_math_array`` with its lanes and combiners as black boxes. The scratchpad and the operand file, whose layout builds are reduced, are synthesized as parts of their own with the parameters that ``mxu_top`` gives them at ROWS = 2 (full bank depth, four A tiles). Every other unit is the netlist of its layout build, whose parameters are those that ``mxu_top`` gives it at ROWS = 2. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives. Before the simulator build, ``syn/gls/link_check.py`` checks that the netlists link: every module is defined once, and every instance of a module that is not a library cell or a macro names a defined module and connects exactly its ports. ``make gls-top-link`` synthesizes the parts and runs this check alone.
 
 Layout results
 --------------

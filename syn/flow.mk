@@ -174,7 +174,7 @@ GLS_TOP_NETLISTS = $(foreach part,$(GLS_PARTS),$(call orfs_results,$(GLS_WORK),$
   $(foreach build,$(GLS_TOP_LAYOUTS),$(call orfs_results,$(PNR_WORK),$(build))/1_2_yosys.v)
 GLS_PYTHON ?= $(abspath $(BUILD))/venv/bin/python
 
-.PHONY: gls-top
+.PHONY: gls-top gls-top-link
 gls:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
@@ -229,11 +229,15 @@ gls-part-%:
 	  $(call orfs_results,$(GLS_WORK),$*)/1_2_yosys.v > $(GLS_WORK)/$*.synth.log 2>&1 \
 	  || { tail -20 $(GLS_WORK)/$*.synth.log; exit 1; }
 
-gls-top:
+# the netlists of every part, checked to link before the long simulator build
+gls-top-link:
 	$(FLOW_CHECK)
 	@mkdir -p $(GLS_WORK) $(PNR_WORK)
 	@for target in $(addprefix gls-part-,$(GLS_PARTS)) $(addprefix gls-synth-,$(GLS_TOP_LAYOUTS)); do \
 	  $(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) $$target || exit 1; \
 	done
+	python3 $(MXU_SYN_DIR)/gls/link_check.py $(GLS_TOP_NETLISTS)
+
+gls-top: gls-top-link
 	MXU_BUILD_DIR=$(abspath $(BUILD)) MXU_GLS_NETLISTS='$(GLS_TOP_NETLISTS)' $(GLS_PYTHON) -m pytest -q \
 	  -p no:cacheprovider $(MXU_SYN_DIR)/gls/test_gls_top.py
