@@ -546,13 +546,126 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
 Gate-level results
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+Every figure below is from the RTL of this release. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included, and the figures in parentheses are the wall time and peak memory of ``make gls-<build>``.
 
-   * - Check
+.. list-table:: ``make gls-<build>``
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Build
+     - Cells
      - Result
-   * - ``make gls-<build>``
-     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine`` and ``mxu_unpack_r2``: every listed output was unknown before reset and known on all 32 sampled edges after it. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized. The first run of ``mxu_combine`` failed on its overflow and flush flags, which are data qualified by ``valid_o`` and are no longer checked.
-   * - ``make gls-top``
-     - Not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was stopped by the kernel's out-of-memory killer three times, once after 57 minutes in technology mapping at 3.8 GB and twice after 16 to 20 minutes at 2.3 and 2.5 GB, each time while the machine had no free memory. The target now synthesizes the design in parts. The top and math array parts synthesize (``mxu_top`` with its units as black boxes, ``mxu_math_array`` at ROWS = 2 with its lanes and combiners as black boxes). The scratchpad part synthesized to 381,761 cells in 56 minutes at a peak of 874 MB, and the math array part to 11,875 cells. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and the operand file part had not been synthesized, so the linked engine was not built in Verilator. The GEMM test has not run on a netlist.
+   * - ``mxu_csr_r2``
+     - 9,551
+     - Passed
+   * - ``mxu_cmd_r2``
+     - 19,734
+     - Passed
+   * - ``mxu_seq_r2``
+     - 4,455
+     - Passed
+   * - ``mxu_dma``
+     - 40,390
+     - Passed
+   * - ``mxu_acc_r2``
+     - 12,347
+     - Passed
+   * - ``mxu_unpack_r2``
+     - 212,359
+     - Passed (75 s, 2.2 GB)
+   * - ``mxu_pack_r2``
+     - 505,755
+     - Not run, see below
+   * - ``mxu_lane``
+     - 9,000
+     - Passed
+   * - ``mxu_combine``
+     - 8,841
+     - Passed
+   * - ``mxu_srcrf_r2_a1``
+     - 150,897
+     - Passed (254 s, 1.5 GB)
+   * - ``mxu_spad_d256``
+     - 348,117
+     - Not run, see below
+
+The reset checks of ``mxu_pack_r2`` and ``mxu_spad_d256`` were not run. The runs above took about 10 kB of memory per cell, so these two would need about 5 GB and 3.6 GB. Both waited for memory on the shared machine and had not started when these results were recorded. Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
+
+``make gls-top`` has not passed, and the GEMM has not run on a netlist. Every netlist that it links was synthesized, with the figures below from the flow's synthesis step on the shared machine, which ran at a load of 20 to 40 on six cores. ``make gls-top-link`` passed: the 218 modules of the netlists are each defined once, and every instance connects exactly the ports of its module.
+
+.. list-table:: Netlists of the gate-level engine at ROWS = 2
+   :header-rows: 1
+   :widths: 24 16 14 14 32
+
+   * - Netlist
+     - Cells
+     - Synthesis time
+     - Peak memory
+     - Build
+   * - ``mxu_top_r2``
+     - 15
+     - 9 s
+     - 168 MB
+     - Part, units as black boxes
+   * - ``mxu_math_array_r2``
+     - 14,560
+     - 51 s
+     - 183 MB
+     - Part, lanes and combiners as black boxes
+   * - ``mxu_spad``
+     - 381,761
+     - 43 min
+     - 881 MB
+     - Part
+   * - ``mxu_srcrf_r2``
+     - 306,354
+     - 18 min
+     - 719 MB
+     - Part
+   * - ``mxu_unpack_r2``
+     - 212,359
+     - 53 min
+     - 1.49 GB
+     - Layout build
+   * - ``mxu_pack_r2``
+     - 505,755
+     - 61 min
+     - 1.68 GB
+     - Layout build
+   * - ``mxu_dma``
+     - 40,390
+     - 4.4 min
+     - 194 MB
+     - Layout build
+   * - ``mxu_cmd_r2``
+     - 19,734
+     - 4.5 min
+     - 197 MB
+     - Layout build
+   * - ``mxu_acc_r2``
+     - 12,347
+     - 41 s
+     - 171 MB
+     - Layout build
+   * - ``mxu_csr_r2``
+     - 9,551
+     - 72 s
+     - 178 MB
+     - Layout build
+   * - ``mxu_seq_r2``
+     - 4,455
+     - 75 s
+     - 171 MB
+     - Layout build
+   * - ``mxu_lane``
+     - 9,000 (64 instances)
+     - 2.4 min
+     - 181 MB
+     - Layout build
+   * - ``mxu_combine``
+     - 8,841 (32 instances)
+     - 2.7 min
+     - 179 MB
+     - Layout build
+
+The linked engine has 2,366,193 cells, 1,525,122 of them in distinct modules. It was not built in Verilator. As a measure, the operand file part alone was verilated with the options of ``make gls-top`` (``-O2``, unique X assignment and initial values) and the cell models. It was stopped unfinished after 19 minutes of wall time and 436 s of processor time at 2.78 GB, before it had written any C++. Scaled by the cells in distinct modules, verilating the whole engine would take more than 35 minutes of processor time before its C++ is compiled, which did not fit in the time left on the shared machine.
