@@ -27,7 +27,5 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - The layout build ``mxu_srcrf_r2_a1`` keeps one A tile per bank (``A_TILE_COUNT`` = 1), but the unit stays far past 40,000 cells and its layout has not been run. Synthesized with ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'`` it has 150,897 cells, of which 60,063 are outside the banks, mostly the read register of a full 16 x 16 tile with its multiplexers. Every stored bit costs a flop and its hold multiplexer, since the kit has no enable flop and no clock gate is used.
    * - Gate-level GEMM not run
      - ``make gls-top`` has not passed. Every netlist it links is synthesized, and ``make gls-top-link`` checks that they link. The linked engine at ROWS = 2 has 2,366,193 cells, 1,525,122 of them in distinct modules, and it has not been built in Verilator. The operand file part alone (306,354 cells) had not finished verilating after 436 s of processor time at 2.78 GB. The figures are in the Physical design chapter.
-   * - Gate-level reset check not run for every build
-     - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_unpack_r2``, ``mxu_lane``, ``mxu_combine`` and ``mxu_srcrf_r2_a1``. The checks of ``mxu_pack_r2`` (505,755 cells) and ``mxu_spad_d256`` (348,117 cells) are estimated at about 5 GB and 3.6 GB in Icarus from the other runs, and were not run on the shared machine.
    * - irq one cycle early
      - irq_o changes at the clock edge that completes an APB write of IRQ_ENABLE or IRQ_STATUS. The Interface chapter makes it a register that holds the previous cycle's IRQ_STATUS & IRQ_ENABLE, so it should change one cycle later. Its values are right, only the cycle differs. test_irq_latency of dv/tests/top/test_spec.py measures ten such writes and is marked as an expected failure.
