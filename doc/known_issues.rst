@@ -24,8 +24,6 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Unit layouts not finished
      - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` reached detailed routing with positive slack estimates after global routing and were stopped there, at 7.5 and 9.5 GB, to free memory for the CI runs, ``mxu_lane`` and ``mxu_combine`` were not laid out, and ``mxu_pack_r2``, ``mxu_acc_r2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` were not started. ``mxu_unpack_r2`` synthesizes to 196,830 cells at ROWS = 2 and has no parameter that reduces it, so it was not laid out. The shared machine ran at a load of 30 to 80 on eight cores with little or no free memory, so each layout stage took several times its usual run time. The figures are in the Physical design chapter.
    * - Gate-level GEMM not run
-     - ``make gls-top`` has not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was killed for memory three times on the shared machine, at 2.3 to 3.8 GB. The target now synthesizes ``mxu_top`` in parts (the top and the math array with black boxes, the scratchpad, the unpack unit and the operand file at full size, the other units from their layout builds) and links the netlists in Verilator. The largest part synthesized so far, the unpacker at 196,830 cells, peaked at 1.46 GB, and the scratchpad at 874 MB. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and the operand file part were still missing, and the test has not run on a netlist.
-   * - Gate-level reset check not run for every build
-     - ``make gls-<build>`` passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine``, ``mxu_unpack_r2_w1_b2`` and ``mxu_unpack_r2`` (the unpack unit at its engine sizes, an earlier layout build). ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized.
+     - ``make gls-top`` has not passed. Every netlist it links is synthesized, and ``make gls-top-link`` checks that they link. The linked engine at ROWS = 2 has 2,366,193 cells, 1,525,122 of them in distinct modules, and it has not been built in Verilator. The operand file part alone (306,354 cells) had not finished verilating after 436 s of processor time at 2.78 GB. The figures are in the Physical design chapter.
    * - Math command refill
      - One-instruction MATH commands do not issue one per cycle across command boundaries as the Interface chapter states. In test_math_short_commands of dv/tests/top/test_rates.py, 48 such commands took 73 cycles from the first issue to the last at ROWS = 2, with five idle cycles after every eighth command, and no bank wait or hazard counted. The same stream with two or three passes per command, run once as a probe, issued one instruction per cycle. The test is marked as an expected failure.

@@ -431,7 +431,7 @@ Gate-level checks
 
 ``make gls`` runs two checks on synthesized netlists (``1_2_yosys.v`` of each build, with the macro models of ``syn/macros``).
 
-``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements. Outputs that are qualified by a valid flag and not reset, such as the overflow and flush flags of ``mxu_combine``, are data and are not checked.
+``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements. Outputs that are qualified by a valid flag and not reset, such as the overflow and flush flags of ``mxu_combine`` and the write flag ``spad_we_o`` of ``mxu_pack`` (a field of the queued beat, qualified by ``spad_valid_o``), are data and are not checked.
 
 .. list-table::
    :header-rows: 1
@@ -452,7 +452,7 @@ Gate-level checks
    * - ``mxu_unpack``
      - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``spad_valid_o``, ``srf_wr_o``/16, ``srf_step_done_o``, ``evt_o``
    * - ``mxu_pack``
-     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``acc_rd_o``/1, ``spad_valid_o``, ``spad_we_o``, ``sat_o``
+     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``acc_rd_o``/1, ``spad_valid_o``, ``sat_o``
    * - ``mxu_lane``
      - ``valid_o``
    * - ``mxu_combine``
@@ -462,7 +462,7 @@ Gate-level checks
    * - ``mxu_spad``
      - ``up_gnt_o``, ``up_rvalid_o``, ``pk_gnt_o``, ``pk_rvalid_o``, ``dma_gnt_o``, ``dma_rvalid_o``, ``conflict_o``
 
-``make gls-top`` runs ``syn/gls/test_gls_top.py`` in Verilator on ``mxu_top`` at ROWS = 2 synthesized in parts and linked, through ``dv/tests/top/mxu_tb_top.sv`` (with ``MXU_GLS`` defined, which ties off its design probes). ``mxu_top`` is synthesized with its units as black boxes, and ``mxu_math_array`` with its lanes and combiners as black boxes. The scratchpad is synthesized at full depth, the unpack unit and the operand file at ROWS = 2 as parts of their own, and every other unit is the netlist of its layout build, whose parameters are those that ``mxu_top`` gives it at ROWS = 2. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives.
+``make gls-top`` runs ``syn/gls/test_gls_top.py`` in Verilator on ``mxu_top`` at ROWS = 2 synthesized in parts and linked, through ``dv/tests/top/mxu_tb_top.sv`` (with ``MXU_GLS`` defined, which ties off its design probes). ``mxu_top`` is synthesized with its units as black boxes, and ``mxu_math_array`` with its lanes and combiners as black boxes. The scratchpad and the operand file, whose layout builds are reduced, are synthesized as parts of their own with the parameters that ``mxu_top`` gives them at ROWS = 2 (full bank depth, four A tiles). Every other unit is the netlist of its layout build, whose parameters are those that ``mxu_top`` gives it at ROWS = 2. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives. Before the simulator build, ``syn/gls/link_check.py`` checks that the netlists link: every module is defined once, and every instance of a module that is not a library cell or a macro names a defined module and connects exactly its ports. ``make gls-top-link`` synthesizes the parts and runs this check alone.
 
 Layout results
 --------------
@@ -549,13 +549,126 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
 Gate-level results
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+Every figure below is from the RTL of this release. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included, and the figures in parentheses are the wall time and peak memory of ``make gls-<build>``.
 
-   * - Check
+.. list-table:: ``make gls-<build>``
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Build
+     - Cells
      - Result
-   * - ``make gls-<build>``
-     - Passed for ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_lane``, ``mxu_combine``, ``mxu_unpack_r2_w1_b2`` and ``mxu_unpack_r2`` (the unpack unit at its engine sizes, an earlier layout build): every listed output was unknown before reset and known on all 32 sampled edges after it. ``mxu_acc_r2`` passed on an earlier revision of the RTL and was not run again. ``mxu_pack_r2``, ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` had not been synthesized. The first run of ``mxu_combine`` failed on its overflow and flush flags, which are data qualified by ``valid_o`` and are no longer checked.
-   * - ``make gls-top``
-     - Not passed. The flattened synthesis of ``mxu_top`` at ROWS = 2 was stopped by the kernel's out-of-memory killer three times, once after 57 minutes in technology mapping at 3.8 GB and twice after 16 to 20 minutes at 2.3 and 2.5 GB, each time while the machine had no free memory. The target now synthesizes the design in parts. The top and math array parts synthesize (``mxu_top`` with its units as black boxes, ``mxu_math_array`` at ROWS = 2 with its lanes and combiners as black boxes). The scratchpad part synthesized to 381,761 cells in 56 minutes at a peak of 874 MB, and the math array part to 11,875 cells. The netlists of ``mxu_pack_r2``, ``mxu_acc_r2`` and the operand file part had not been synthesized, so the linked engine was not built in Verilator. The GEMM test has not run on a netlist.
+   * - ``mxu_csr_r2``
+     - 9,551
+     - Passed
+   * - ``mxu_cmd_r2``
+     - 19,734
+     - Passed
+   * - ``mxu_seq_r2``
+     - 4,455
+     - Passed
+   * - ``mxu_dma``
+     - 40,390
+     - Passed
+   * - ``mxu_acc_r2``
+     - 12,347
+     - Passed
+   * - ``mxu_unpack_r2``
+     - 212,359
+     - Passed (75 s, 2.2 GB)
+   * - ``mxu_pack_r2``
+     - 505,755
+     - Passed (82 s, 5.0 GB), see below
+   * - ``mxu_lane``
+     - 9,000
+     - Passed
+   * - ``mxu_combine``
+     - 8,841
+     - Passed
+   * - ``mxu_srcrf_r2_a1``
+     - 150,897
+     - Passed (254 s, 1.5 GB)
+   * - ``mxu_spad_d256``
+     - 348,117
+     - Passed (55 s, 3.75 GB)
+
+The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. The RTL drives it from the write flag of the beat at the head of the write queue, a register that is not reset and is qualified by ``spad_valid_o``, so the list was at fault and the output is no longer checked. Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
+
+``make gls-top`` has not passed, and the GEMM has not run on a netlist. Every netlist that it links was synthesized, with the figures below from the flow's synthesis step on the shared machine, which ran at a load of 20 to 40 on six cores. ``make gls-top-link`` passed: the 218 modules of the netlists are each defined once, and every instance connects exactly the ports of its module.
+
+.. list-table:: Netlists of the gate-level engine at ROWS = 2
+   :header-rows: 1
+   :widths: 24 16 14 14 32
+
+   * - Netlist
+     - Cells
+     - Synthesis time
+     - Peak memory
+     - Build
+   * - ``mxu_top_r2``
+     - 15
+     - 9 s
+     - 168 MB
+     - Part, units as black boxes
+   * - ``mxu_math_array_r2``
+     - 14,560
+     - 51 s
+     - 183 MB
+     - Part, lanes and combiners as black boxes
+   * - ``mxu_spad``
+     - 381,761
+     - 43 min
+     - 881 MB
+     - Part
+   * - ``mxu_srcrf_r2``
+     - 306,354
+     - 18 min
+     - 719 MB
+     - Part
+   * - ``mxu_unpack_r2``
+     - 212,359
+     - 53 min
+     - 1.49 GB
+     - Layout build
+   * - ``mxu_pack_r2``
+     - 505,755
+     - 61 min
+     - 1.68 GB
+     - Layout build
+   * - ``mxu_dma``
+     - 40,390
+     - 4.4 min
+     - 194 MB
+     - Layout build
+   * - ``mxu_cmd_r2``
+     - 19,734
+     - 4.5 min
+     - 197 MB
+     - Layout build
+   * - ``mxu_acc_r2``
+     - 12,347
+     - 41 s
+     - 171 MB
+     - Layout build
+   * - ``mxu_csr_r2``
+     - 9,551
+     - 72 s
+     - 178 MB
+     - Layout build
+   * - ``mxu_seq_r2``
+     - 4,455
+     - 75 s
+     - 171 MB
+     - Layout build
+   * - ``mxu_lane``
+     - 9,000 (64 instances)
+     - 2.4 min
+     - 181 MB
+     - Layout build
+   * - ``mxu_combine``
+     - 8,841 (32 instances)
+     - 2.7 min
+     - 179 MB
+     - Layout build
+
+The linked engine has 2,366,193 cells, 1,525,122 of them in distinct modules. It was not built in Verilator. As a measure, the operand file part alone was verilated with the options of ``make gls-top`` (``-O2``, unique X assignment and initial values) and the cell models. It was stopped unfinished after 19 minutes of wall time and 436 s of processor time at 2.78 GB, before it had written any C++. Scaled by the cells in distinct modules, verilating the whole engine would take more than 35 minutes of processor time before its C++ is compiled, which did not fit in the time left on the shared machine.
