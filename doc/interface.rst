@@ -147,7 +147,7 @@ Reset writes no RAM. After power-up the scratchpad, the accumulator and the comm
 AXI4 requires a manager and its subordinates to leave reset together. The system must therefore reset the AXI interconnect with rst_ni whenever AXI transactions may be outstanding. A reset that must leave the interconnect running is preceded by a drain:
 
 #. Write CTRL.run to 0. Engines then start no new command, and commands already started carry on.
-#. Poll STATUS until quiet reads 1. Quiet means run is 0, the DMA engine has no command in progress and no AXI transaction is outstanding. It does not wait for the other engines or the lists, which may hold commands that can never start while run is 0.
+#. Poll STATUS until quiet reads 1. Quiet means run is 0, the DMA engine has no command in progress and no AXI transaction is outstanding. It does not wait for the other engines or the lists, which may hold commands that can never start while run is 0. A DMA command stays in progress until its post is granted, so a drain also needs room in the semaphore of every started DMA command that posts. The host can make room by writing SEM[i] or by waiting for commands already started to take from it.
 #. Assert rst_ni.
 
 Work of the unpackers, math and pack that is cut by the reset is lost, with the effect on the RAMs stated above.
