@@ -14,7 +14,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Reset recovery is not timed in the engine
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - Pack rate
-     - Pack takes two cycles per block for every output format. BF16 and FP16 outputs could run at one block per cycle with more conversion lanes.
+     - The Interface chapter gives two cycles per block for a dense FP32 output 64 columns wide. In test_pack_rate of dv/tests/top/test_rates.py at ROWS = 8, 96 more such blocks took 216 more busy cycles of pack, 2.25 cycles per block, so the test is marked as an expected failure. Pack takes the same time for every output format, so BF16 and FP16 outputs, which could run at one block per cycle with more conversion lanes, do not gain from their smaller size.
    * - CI run time
      - On commit 65c1b91, ``.ci/run`` on six cores (``taskset -c 2-7``, clean clone, empty HOME) took 3615 s, over the thirty-minute aim, while the machine also ran a synthesis and two layouts. Lint (95 s), elab (208 s) and tests (504 s) met the ten-minute aim. The mutant stage took 3597 s, about 28 minutes of it in the proofs of the equivalent rows, which ``make ci`` no longer runs. That run failed on mutant row M010, whose line was gone, and the row has been replaced since. A 2-core run (``taskset -c 0,1``) started beside it took 4691 s (78 minutes), with the equivalence proofs and with the same single failure, inside the 120-minute limit but not by a wide margin on the shared machine. The current commit has not been run through ``.ci/run`` as a whole.
    * - Negative strides
