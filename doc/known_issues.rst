@@ -10,7 +10,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Issue
      - Reason and state
    * - Stage A at the margin
-     - In the engine timing after synthesis (``make synth``), the accumulate loop of stage A in every combiner has 346 ps of setup slack at the slow corner, 2,104 ps of logic, which is 4.4 ps past the 2.1 ns aim (13 endpoints under the 350 ps margin kept for wires). The Dst path from the math array's select registers through ``dst_i`` to the same registers has 369 ps. Neither has been timed after layout. A leading-one predictor beside the adder is not built.
+     - In the engine timing after synthesis (``make synth``), the accumulate loop of stage A in every combiner has 346 ps of setup slack at the slow corner, 2,104 ps of logic, which is 4.4 ps past the 2.1 ns aim (13 endpoints under the 350 ps margin kept for wires). The Dst path from the math array's select registers through ``dst_i`` to the same registers has 369 ps. The layout of ``mxu_combine`` alone (``make pnr-mxu_combine``) passes with 49.7 ps of setup slack at WC, on the stage A loop, with wires and with 500 ps allowed for the Dst ports. The Dst path through the wires of the math array has not been timed after layout. A leading-one predictor beside the adder is not built.
    * - Reset recovery is not timed in the engine
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - Pack rate
@@ -22,7 +22,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Mutant runs
      - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine.
    * - Unit layouts not finished
-     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2`` and ``mxu_seq_r2`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` reached detailed routing with positive slack estimates after global routing and were stopped there, at 7.5 and 9.5 GB, to free memory for the CI runs, ``mxu_lane`` and ``mxu_combine`` were not laid out, and ``mxu_pack_r2``, ``mxu_acc_r2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` were not started. ``mxu_unpack_r2`` synthesizes to 196,830 cells at ROWS = 2 and has no parameter that reduces it, so it was not laid out. The shared machine ran at a load of 30 to 80 on eight cores with little or no free memory, so each layout stage took several times its usual run time. The figures are in the Physical design chapter.
+     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_lane`` and ``mxu_combine`` have passed sign-off, ``mxu_csr_r2`` on an earlier revision of mxu_csr whose layout on the current RTL was still running. ``mxu_cmd_r2`` and ``mxu_dma`` were still being laid out. ``mxu_acc_r2`` failed hold at the write data pins of its macros in clock tree synthesis, twice (-158.5 ps after 4,112 repair buffers, and -154.5 ps before repair with other clock tree options), because the macro clock tree has about 300 to 400 ps of skew. ``mxu_pack_r2`` has 505,755 cells at ROWS = 2, in its 64 conversion lanes, and no parameter that reduces it, so it was not laid out. ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256``, the reduced builds of the three units past 40,000 cells, have been synthesized but not laid out. The figures are in the Physical design chapter.
    * - Gate-level GEMM not run
      - ``make gls-top`` has not passed. Every netlist it links is synthesized, and ``make gls-top-link`` checks that they link. The linked engine at ROWS = 2 has 2,366,193 cells, 1,525,122 of them in distinct modules, and it has not been built in Verilator. The operand file part alone (306,354 cells) had not finished verilating after 436 s of processor time at 2.78 GB. The figures are in the Physical design chapter.
    * - Math command refill

@@ -50,6 +50,9 @@ Constraints
    * - Output delay, every output
      - max 750 ps, min 20 ps
      - As for inputs.
+   * - Input delay, ``dst_i`` and ``dst_fwd_i`` of ``mxu_combine``
+     - max 500 ps, min 20 ps
+     - These ports come from the Dst select of ``mxu_fwd_sel`` in the math array, ``dst_i`` through one and-or level from the accumulator's read data (218 ps from the clock in the macro's WC model) or from registers, and ``dst_fwd_i`` straight from a register. ``make synth`` times the whole path through them in the engine. Only a layout of ``mxu_combine`` alone uses this budget.
    * - Port delay reference
      - clock pin of one flip-flop of the build
      - Neighbouring registers sit on the same clock tree, so port delays count from the clock as it arrives at a register, not from the ideal edge. The tree's insertion delay would otherwise appear as a hold violation on every input. Before clock tree synthesis the reference has no latency.
@@ -467,9 +470,15 @@ Gate-level checks
 Layout results
 --------------
 
-``mxu_csr_r2`` and ``mxu_seq_r2`` have passed. The first attempt at both stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps. The second attempt of both builds passed clock tree synthesis and global routing with no setup or hold violation, routed with no violation after six router iterations and passed sign-off. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
+The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps, and both builds have passed since. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
 
-The later builds ran two at a time on a machine shared with syntheses and simulations, with a load of 30 to 80 on eight cores and, at times, no free memory. Each stage took several times its usual run time, so most builds had not finished when this was written.
+The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7 ps) on paths from ``dst_i`` and ``dst_fwd_i`` into the accumulate loop of stage A, with the general input budget of 30% of the period. Its register-to-register paths had +69.3 ps. In the engine these ports are driven by the Dst select of ``mxu_fwd_sel`` (see the port delays above), and with their 20% budget the second layout passed.
+
+``mxu_acc_r2`` stopped in clock tree synthesis. After the clock tree was built, 1,800 endpoints failed hold, all at the write data pins of the ``fakeregfile_64x64`` macros, which the unit's input ports drive without a register. The worst was -249.4 ps at BC. The clock tree of the 32 macros had 405 ps of skew at WC (222 ps to 627 ps of latency), because a leaf buffer drove four macro clock pins over long wires with a 600 ps slew. The hold repair inserted 4,112 buffers, reached the flow's buffer limit at -158.5 ps and stopped the build. A second attempt changed only the clock tree options. Clustering the macros in pairs within 10 um lowered the skew to 298 ps and the worst hold slack before repair to -154.5 ps, which the repair cannot close either, so the build was not run further. The layout needs a macro clock tree with less skew, or a register in front of the macros' write data, which would move the accumulator write one cycle later and change the forwarding distances.
+
+``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-top-link``, which synthesizes it as a part of the gate-level engine), and it has no parameter yet that reduces them. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
+
+The builds ran three or four at a time on a shared 6-core machine next to simulations and a CI run.
 
 .. list-table::
    :header-rows: 1
@@ -479,29 +488,32 @@ The later builds ran two at a time on a machine shared with syntheses and simula
      - Cells after synthesis
      - State
    * - ``mxu_csr_r2``
-     - 9,574
-     - Passed, figures below.
+     - 9,551
+     - Passed on an earlier revision of mxu_csr (figures below). A layout of the current RTL, which clears OVF_COUNT and FLUSH_COUNT without the results of the write's own cycle, was running.
    * - ``mxu_seq_r2``
-     - 3,642
+     - 4,455
      - Passed, figures below.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
-     - Layout running. Clock tree synthesis repaired hold on 258 endpoints with 1,092 buffers. After global routing the flow's estimate at WC was +1.6 ps of setup slack and +17.0 ps of hold slack, with no antenna violation. The first detailed routing iteration had reached 90% with 1,938 violations after 39 minutes, at 7.5 GB, when the run was stopped to free the machine, so the build has no sign-off result.
+     - Layout running.
    * - ``mxu_dma``
-     - 40,379
-     - Layout running. Clock tree synthesis repaired hold on 273 endpoints with 153 buffers. After global routing the flow's estimate at WC was +660.2 ps of setup slack and +16.6 ps of hold slack, with no antenna violation. Detailed routing had reached 30% of its first iteration, at 9.5 GB, when the run was stopped to free the machine, so the build has no sign-off result.
+     - 40,390
+     - Layout running.
    * - ``mxu_lane``
      - 9,000
-     - Synthesized, not laid out.
+     - Passed, figures below.
    * - ``mxu_combine``
-     - 8,799
-     - Synthesized, not laid out.
+     - 8,841
+     - Passed at the second attempt, figures below.
+   * - ``mxu_acc_r2``
+     - 12,347 (32 macros)
+     - Failed in clock tree synthesis, hold at the macros' write data pins, see above.
+   * - ``mxu_pack_r2``
+     - 505,755
+     - Not laid out, past 40,000 cells with no reducing parameter.
    * - ``mxu_unpack_r2_w1_b2``
      - 35,911
-     - Synthesized with ``make synth-unit``, not laid out. Each unpacker has about 11,200 cells of its own and one converter of 6,712 cells. About 2,200 of its own cells are buffers that drive the one converted row onto all eight write ports. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8. Between them they unpack every input format, transposed A tiles included.
-   * - ``mxu_pack_r2``, ``mxu_acc_r2``
-     - not run
-     - Not started. An earlier synthesis of ``mxu_acc_r2`` had 12,267 cells and 32 macros.
+     - Synthesized with ``make synth-unit``, not laid out. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
    * - ``mxu_srcrf_r2_a1_e4``
      - 36,666
      - Synthesized with ``make synth-unit``, not laid out.
@@ -536,13 +548,33 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
      - 0
      - 0
    * - ``mxu_seq_r2``
-     - 4,308
-     - 570.7
-     - 1,471.9
-     - 532.9 / 0
-     - 22.7 / 0
-     - 759.2 / 0
-     - 12.8 / 0
+     - 5,295
+     - 708.7
+     - 1,814.1
+     - 746.8 / 0
+     - 19.1 / 0
+     - 859.5 / 0
+     - 11.6 / 0
+     - 0
+     - 0
+   * - ``mxu_lane``
+     - 8,871
+     - 1,132.3
+     - 3,026.7
+     - 293.6 / 0
+     - 18.2 / 0
+     - 1,030.4 / 0
+     - 9.7 / 0
+     - 0
+     - 0
+   * - ``mxu_combine``
+     - 8,662
+     - 1,021.9
+     - 2,744.9
+     - 49.7 / 0
+     - 58.6 / 0
+     - 1,070.5 / 0
+     - 20.6 / 0
      - 0
      - 0
 
