@@ -581,7 +581,7 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
 Gate-level results
 ------------------
 
-Every figure below is from the RTL of this release. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included, and the figures in parentheses are the wall time and peak memory of ``make gls-<build>``.
+The reset checks ran before the last changes of this release to mxu_csr (the counter clear of OVF_COUNT and FLUSH_COUNT) and before the size parameters of mxu_unpack, mxu_srcrf and mxu_spad, whose defaults keep the design. ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` were the layout builds of those two units at the time, and ``mxu_unpack_r2_w1_b2`` was checked after its parameters were added. The new builds ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have not been checked. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included, and the figures in parentheses are the wall time and peak memory of ``make gls-<build>``.
 
 .. list-table:: ``make gls-<build>``
    :header-rows: 1
@@ -616,6 +616,9 @@ Every figure below is from the RTL of this release. A reset check passed when ev
      - Passed
    * - ``mxu_combine``
      - 8,841
+     - Passed
+   * - ``mxu_unpack_r2_w1_b2``
+     - 35,911
      - Passed
    * - ``mxu_srcrf_r2_a1``
      - 150,897
