@@ -48,7 +48,7 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, whole-engine soaks | 37 tests pass, every output datum equal to the model | `make ci`, dv/tests/top |
+| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, rates, whole-engine soaks | 65 of 67 tests pass, every output datum equal to the model; two rate tests fail and are marked as expected failures (`doc/known_issues.rst`) | `make ci`, dv/tests/top |
 | back-to-back accumulation into one block, M = N = 1 over many K steps and passes | one instruction per cycle, hazard stall counter 0 | `make test`, test_corners.py::test_single_block_rate |
 | utilization, four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating | 512 instructions in 559 math-active cycles, 91.6% (target 90%), printed before the last sequencer change; the test checks the target in CI | `make test`, test_utilization |
 | strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%), printed before the last sequencer change; the test checks the target in CI | `make test`, test_utilization_strict |
@@ -58,11 +58,13 @@ Each figure names the make target or test that produced it on this repository's 
 | test plan cover points | 39 of 39 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
-| reset of the synthesized netlists of mxu_csr, mxu_seq, mxu_cmd, mxu_dma, mxu_lane, mxu_combine and mxu_unpack in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
+| reset of the synthesized netlists of every unit (eleven builds, some on the RTL before this release's last unit changes, see `doc/physical.rst`) in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for two builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. The other builds and the gate-level GEMM on the synthesized `mxu_top` have no result yet. What exists is in `doc/physical.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for four builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_acc_r2` fails hold at its macros after clock tree synthesis, `mxu_pack_r2` is past 40,000 cells with no reducing parameter, and the other builds have no result yet. The gate-level GEMM on the synthesized `mxu_top` has not run. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
-| mxu_seq_r2 | 4,308 | 571 um² | +533 / +759 ps | +23 / +13 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
-| mxu_csr_r2 | 10,976 | 1,356 um² | +258 / +1,041 ps | +22 / +13 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
+| mxu_seq_r2 | 5,295 | 709 um² | +747 / +860 ps | +19 / +12 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
+| mxu_lane | 8,871 | 1,132 um² | +294 / +1,030 ps | +18 / +10 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
+| mxu_combine | 8,662 | 1,022 um² | +50 / +1,071 ps | +59 / +21 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
+| mxu_csr_r2 (earlier mxu_csr) | 10,976 | 1,356 um² | +258 / +1,041 ps | +22 / +13 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
