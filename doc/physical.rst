@@ -489,7 +489,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - State
    * - ``mxu_csr_r2``
      - 9,551
-     - Passed on an earlier revision of mxu_csr (figures below). A layout of the current RTL, which clears OVF_COUNT and FLUSH_COUNT without the results of the write's own cycle, was running.
+     - Passed, figures below.
    * - ``mxu_seq_r2``
      - 4,455
      - Passed, figures below.
@@ -538,13 +538,13 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
      - DRC
      - Unrouted nets
    * - ``mxu_csr_r2``
-     - 10,976
-     - 1,355.8
-     - 3,353.3
-     - 258.2 / 0
-     - 22.4 / 0
-     - 1,040.8 / 0
-     - 13.3 / 0
+     - 10,937
+     - 1,356.5
+     - 3,364.5
+     - 247.5 / 0
+     - 11.5 / 0
+     - 1,022.5 / 0
+     - 10.8 / 0
      - 0
      - 0
    * - ``mxu_seq_r2``

@@ -67,4 +67,4 @@ Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for four builds of el
 | mxu_seq_r2 | 5,295 | 709 um² | +747 / +860 ps | +19 / +12 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
 | mxu_lane | 8,871 | 1,132 um² | +294 / +1,030 ps | +18 / +10 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
 | mxu_combine | 8,662 | 1,022 um² | +50 / +1,071 ps | +59 / +21 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
-| mxu_csr_r2 (earlier mxu_csr) | 10,976 | 1,356 um² | +258 / +1,041 ps | +22 / +13 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
+| mxu_csr_r2 | 10,937 | 1,357 um² | +248 / +1,023 ps | +12 / +11 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
