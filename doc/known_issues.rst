@@ -16,13 +16,13 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Pack rate
      - The Interface chapter gives two cycles per block for a dense FP32 output 64 columns wide. In test_pack_rate of dv/tests/top/test_rates.py at ROWS = 8, 96 more such blocks took 216 more busy cycles of pack, 2.25 cycles per block, so the test is marked as an expected failure. Pack takes the same time for every output format, so BF16 and FP16 outputs, which could run at one block per cycle with more conversion lanes, do not gain from their smaller size.
    * - CI run time
-     - On commit 65c1b91, ``.ci/run`` on six cores (``taskset -c 2-7``, clean clone, empty HOME) took 3615 s, over the thirty-minute aim, while the machine also ran a synthesis and two layouts. Lint (95 s), elab (208 s) and tests (504 s) met the ten-minute aim. The mutant stage took 3597 s, about 28 minutes of it in the proofs of the equivalent rows, which ``make ci`` no longer runs. That run failed on mutant row M010, whose line was gone, and the row has been replaced since. A 2-core run (``taskset -c 0,1``) started beside it took 4691 s (78 minutes), with the equivalence proofs and with the same single failure, inside the 120-minute limit but not by a wide margin on the shared machine. The current commit has not been run through ``.ci/run`` as a whole.
+     - On this release, ``.ci/run`` on six cores of the shared machine (clean clone, empty HOME) took 2465 s, over the thirty-minute aim, with lint (250 s) and elab (393 s) inside the ten-minute aim and tests (1276 s) past it. Three or four layouts ran beside it on the same six cores, and the figure is an upper bound. On two cores (``taskset -c 4,5``) it took CIRUN2K. The landing run of the previous release took 1141 s on the CI machine. The Verification chapter gives the stages.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs
      - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine.
    * - Unit layouts not finished
-     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2``, ``mxu_seq_r2``, ``mxu_lane`` and ``mxu_combine`` have passed sign-off. ``mxu_cmd_r2`` and ``mxu_dma`` were still being laid out. ``mxu_acc_r2`` failed hold at the write data pins of its macros in clock tree synthesis, twice (-158.5 ps after 4,112 repair buffers, and -154.5 ps before repair with other clock tree options), because the macro clock tree has about 300 to 400 ps of skew. ``mxu_pack_r2`` has 505,755 cells at ROWS = 2, in its 64 conversion lanes, and no parameter that reduces it, so it was not laid out. ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256``, the reduced builds of the three units past 40,000 cells, have been synthesized but not laid out. The figures are in the Physical design chapter.
+     - Of the eleven builds of ``make pnr``, ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_lane`` and ``mxu_combine`` have passed sign-off. ``mxu_dma`` was still being laid out. ``mxu_acc_r2`` failed hold at the write data pins of its macros in clock tree synthesis, twice (-158.5 ps after 4,112 repair buffers, and -154.5 ps before repair with other clock tree options), because the macro clock tree has about 300 to 400 ps of skew. ``mxu_pack_r2`` has 505,755 cells at ROWS = 2, in its 64 conversion lanes, and no parameter that reduces it, so it was not laid out. ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256``, the reduced builds of the three units past 40,000 cells, have been synthesized but not laid out. The figures are in the Physical design chapter.
    * - Gate-level GEMM not run
      - ``make gls-top`` has not passed. Every netlist it links is synthesized, and ``make gls-top-link`` checks that they link. The linked engine at ROWS = 2 has 2,366,193 cells, 1,525,122 of them in distinct modules, and it has not been built in Verilator. The operand file part alone (306,354 cells) had not finished verilating after 436 s of processor time at 2.78 GB. The figures are in the Physical design chapter.
    * - Math command refill

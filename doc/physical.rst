@@ -495,7 +495,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed, figures below.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
-     - Layout running.
+     - Passed, figures below. The RTL laid out differs from this release's mxu_cmd in comments only.
    * - ``mxu_dma``
      - 40,390
      - Layout running.
@@ -545,6 +545,16 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
      - 11.5 / 0
      - 1,022.5 / 0
      - 10.8 / 0
+     - 0
+     - 0
+   * - ``mxu_cmd_r2``
+     - 22,591 (4 macros)
+     - 3,924.2
+     - 9,492.8
+     - 15.8 / 0
+     - 30.0 / 0
+     - 562.4 / 0
+     - 5.9 / 0
      - 0
      - 0
    * - ``mxu_seq_r2``
