@@ -16,7 +16,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Pack rate
      - The Interface chapter gives two cycles per block for a dense FP32 output 64 columns wide. In test_pack_rate of dv/tests/top/test_rates.py at ROWS = 8, 96 more such blocks took 216 more busy cycles of pack, 2.25 cycles per block, so the test is marked as an expected failure. Pack takes the same time for every output format, so BF16 and FP16 outputs, which could run at one block per cycle with more conversion lanes, do not gain from their smaller size.
    * - CI run time
-     - On this release, ``.ci/run`` on six cores of the shared machine (clean clone, empty HOME) took 2465 s, over the thirty-minute aim, with lint (250 s) and elab (393 s) inside the ten-minute aim and tests (1276 s) past it. Three or four layouts ran beside it on the same six cores, and the figure is an upper bound. On two cores (``taskset -c 4,5``) it took CIRUN2K. The landing run of the previous release took 1141 s on the CI machine. The Verification chapter gives the stages.
+     - On this release, ``.ci/run`` on six cores of the shared machine (clean clone, empty HOME) took 2465 s, over the thirty-minute aim, with lint (250 s) and elab (393 s) inside the ten-minute aim and tests (1276 s) past it. Three or four layouts ran beside it on the same six cores, and the figure is an upper bound. On two cores (``taskset -c 4,5``) the same release passed in 2681 s, 45 minutes, well inside the 120-minute limit. The landing run of the previous release took 1141 s on the CI machine. The Verification chapter gives the stages.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs

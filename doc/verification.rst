@@ -435,11 +435,11 @@ The whole of ``.ci/run`` is timed on a clean clone with an empty HOME, pinned to
    * - mutants
      - 3597 s (5018 s), with the proofs of the equivalent rows
      - 2450 s (2682 s)
-     - MUTANTS2
+     - 2663 s (2547 s)
    * - .ci/run
      - 3615 s, failed on mutant row M010
      - 2465 s, failed on test_pack_rate
-     - CIRUN2
+     - 2681 s, passed
 
 Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The shared 6-core machine ran three or four layouts beside both runs of this release, and the 2-core run was started 30 minutes after the 6-core one, so the two overlapped. From about ten minutes after its start, the other processes were kept off the two cores of the 2-core run. Its wall-clock figures and those of the 6-core run are therefore upper bounds. The 6-core run of this release failed only on test_pack_rate, which was then marked as an expected failure (:doc:`known_issues`), so its coverage report did not run. The 2-core run is of the commit that marks it. In the run of commit 65c1b91 ``make ci`` still proved the four equivalent rows, about 28 minutes of its mutant stage, which ``make mutants`` now does instead, and the mutant stage built a top-level model at ROWS = 8 for two rows. The landing run of the previous release (commit 6dd7a33) took 1141 s in all on the CI machine.
 
