@@ -498,7 +498,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed, figures below. The RTL laid out differs from this release's mxu_cmd in comments only.
    * - ``mxu_dma``
      - 40,390
-     - Layout running.
+     - Passed, figures below. The RTL laid out differs from this release's mxu_dma in a comment only.
    * - ``mxu_lane``
      - 9,000
      - Passed, figures below.
@@ -555,6 +555,16 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
      - 30.0 / 0
      - 562.4 / 0
      - 5.9 / 0
+     - 0
+     - 0
+   * - ``mxu_dma``
+     - 40,772
+     - 5,802.5
+     - 14,480.5
+     - 694.1 / 0
+     - 31.6 / 0
+     - 826.6 / 0
+     - 14.5 / 0
      - 0
      - 0
    * - ``mxu_seq_r2``

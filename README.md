@@ -60,11 +60,12 @@ Each figure names the make target or test that produced it on this repository's 
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
 | reset of the synthesized netlists of every unit (eleven builds, some on the RTL before this release's last unit changes, see `doc/physical.rst`) in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for five builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_acc_r2` fails hold at its macros after clock tree synthesis, `mxu_pack_r2` is past 40,000 cells with no reducing parameter, and the other builds have no result yet. The gate-level GEMM on the synthesized `mxu_top` has not run. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for six builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_acc_r2` fails hold at its macros after clock tree synthesis, `mxu_pack_r2` is past 40,000 cells with no reducing parameter, and the other builds have no result yet. The gate-level GEMM on the synthesized `mxu_top` has not run. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
 | mxu_cmd_r2 | 22,591 + 4 macros | 3,924 um² | +16 / +562 ps | +30 / +6 ps | 0 | 0 | all nets | `make pnr-mxu_cmd_r2` |
+| mxu_dma | 40,772 | 5,803 um² | +694 / +827 ps | +32 / +15 ps | 0 | 0 | all nets | `make pnr-mxu_dma` |
 | mxu_seq_r2 | 5,295 | 709 um² | +747 / +860 ps | +19 / +12 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
 | mxu_lane | 8,871 | 1,132 um² | +294 / +1,030 ps | +18 / +10 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
 | mxu_combine | 8,662 | 1,022 um² | +50 / +1,071 ps | +59 / +21 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
