@@ -846,6 +846,8 @@ Ordering
      - The bank's round robin grants one granule access per cycle. The order among the requesters is free. Every access is atomic on its 16-byte granule, and a read returns the granule as left by every write granted before it.
    * - Scratchpad, accesses of two commands of any engines, the same engine included
      - The order is free, because an engine may overlap consecutive commands. Software orders them with a semaphore that the later command waits on and the earlier one posts.
+   * - Scratchpad bytes written more than once by one PACK or DMA load command (rows that overlap or repeat)
+     - The order is free. Each byte holds one of the values that the command wrote to it, because the command's granule writes may reach a bank out of row order.
    * - One semaphore, several requests in one cycle
      - Resolved by the rules of the Semaphores section.
    * - Accumulator half, math read and pack read in one cycle
