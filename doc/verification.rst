@@ -397,7 +397,7 @@ Every job count follows from ``nproc``, which counts only the cores that ``tasks
    * - formal
      - The SymbiYosys jobs run side by side, at most one per core.
    * - tests
-     - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The 67 top-level tests thus share the ROWS = 8 coverage build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt.
+     - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The 67 top-level tests thus share the ROWS = 8 coverage build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt. The runner takes the outcome of each process from its exit code and its JUnit report and prints it as PASS, XFAIL or FAIL. XFAIL is a test marked as an expected failure that failed, and the closing line counts these apart from the passes. Every such mark runs as strict, so an unexpected pass fails, and so do a skipped test and a report that is missing, unreadable or empty.
    * - mutants
      - One job per core, each keeping one copy of the tree (``make mutants``, which also proves the equivalent rows, runs three). The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. The baselines and rows are ordered so that no job compiles a model that the cache is about to hold or waits while another item is ready (:doc:`mutants`). Every top-level row uses the ROWS = 2 build (:doc:`mutants`), so the mutant stage builds no top-level model at ROWS = 8. The proofs of the four equivalent rows are left to ``make mutants`` and are not part of ``make ci``.
 

@@ -9,6 +9,7 @@ import sys
 import time
 from contextlib import contextmanager
 from pathlib import Path
+from xml.etree import ElementTree
 
 import cocotb_tools.runner
 
@@ -57,6 +58,27 @@ class Verilator(cocotb_tools.runner.Verilator):
         return prefix + os.path.relpath(path.resolve(), self.build_dir)
 
 
+class TestsFailed(AssertionError):
+    """Some cocotb tests of one simulator run failed; failed holds their names."""
+
+    def __init__(self, test_module, failed, total):
+        super().__init__(f"{len(failed)} of {total} cocotb tests failed in {test_module}: {', '.join(failed)}")
+        self.failed = failed
+
+
+def cocotb_outcomes(results_xml):
+    """{test name: passed} from a cocotb results file, or None when it is missing or unreadable.
+
+    A skipped test did not pass.
+    """
+    try:
+        root = ElementTree.parse(results_xml).getroot()
+    except (OSError, ElementTree.ParseError):
+        return None
+    return {case.get("name"): all(case.find(tag) is None for tag in ("failure", "error", "skipped"))
+            for case in root.iter("testcase")}
+
+
 @contextmanager
 def build_lock(build_dir):
     """Holds the build folder's lock, so that one of several parallel runs builds the model."""
@@ -85,8 +107,8 @@ def read_filelist(name):
 
 def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=None,
         defines=None, testcase=None, seed=12345, timeout_s=None, extra_args=(),
-        coverage=True, coverage_off=(), public_modules=()):
-    """Builds (once per build_name) and runs test_module; raises when a test fails.
+        coverage=True, coverage_off=(), public_modules=(), extra_env=None):
+    """Builds (once per build_name) and runs test_module; raises TestsFailed when a test fails.
 
     With MXU_COVERAGE=1 the model is built apart with line and user coverage, and the run
     writes COVERAGE_DIR/<build_name>-<test_module>[-<testcase>].dat. A build with
@@ -99,14 +121,14 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     build_dir = BUILD_ROOT / (f"{name}-coverage" if coverage else name)
     coverage_args = []
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
+    cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
+    stem = "-".join([name, test_module, *cases])
     if coverage:
         # toggle coverage stays off: it is not part of the sign-off figures
         build_dir.mkdir(parents=True, exist_ok=True)
         off = build_dir / "coverage_off.vlt"
         off.write_text("`verilator_config\n" + "".join(f'coverage_off -file "{glob}"\n' for glob in coverage_off))
         coverage_args = ["--coverage-line", "--coverage-user", str(off)]
-        cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
-        stem = "-".join([name, test_module, *cases])
         data = COVERAGE_DIR / f"{stem}.dat"
         COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
         data.unlink(missing_ok=True)
@@ -147,20 +169,33 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
             build_dir=str(build_dir),
             always=False,
         )
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        test_dir=str(test_dir),
-        build_dir=str(build_dir),
-        testcase=testcase,
-        seed=seed,
-        plusargs=plusargs,
-        extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])},
-    )
-    from cocotb_tools.runner import get_results
-    total, failed = get_results(results)
-    assert failed == 0, f"{failed} of {total} cocotb tests failed in {test_module}"
-    assert total > 0, f"no cocotb test ran in {test_module}"
+    # under pytest the cocotb runner exits on a failed test, so the outcome of each test is
+    # read back from a results file of this run's own
+    results = build_dir / "results" / f"{stem}.xml"
+    results.parent.mkdir(parents=True, exist_ok=True)
+    results.unlink(missing_ok=True)
+    try:
+        runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            test_dir=str(test_dir),
+            build_dir=str(build_dir),
+            testcase=testcase,
+            seed=seed,
+            plusargs=plusargs,
+            results_xml=str(results),
+            extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)]), **(extra_env or {})},
+        )
+    except SystemExit:
+        outcomes = cocotb_outcomes(results)
+        if not outcomes or all(outcomes.values()):
+            raise
+        raise TestsFailed(test_module, [case for case, passed in outcomes.items() if not passed], len(outcomes))
+    outcomes = cocotb_outcomes(results)
+    assert outcomes, f"no cocotb test ran in {test_module}, or its results file {results} is unreadable"
+    failed = [case for case, passed in outcomes.items() if not passed]
+    if failed:
+        raise TestsFailed(test_module, failed, len(outcomes))
 
 
 def run_top_level(test_module, testcase, seed, rows):
@@ -176,7 +211,8 @@ def run_top_level(test_module, testcase, seed, rows):
         if value:
             defines[f"MXU_UNPACK_{name}"] = int(value)
             build_name += f"_{suffix}{int(value)}"
-    # the lanes and combiners are measured by the math array testbench at ROWS = 2
+    # the lanes and combiners are measured by the math array testbench at ROWS = 2, and the
+    # coverage figures of the other units are those of the ROWS = 8 build alone
     run(
         toplevel="mxu_tb_top",
         sources=sources,
@@ -187,8 +223,10 @@ def run_top_level(test_module, testcase, seed, rows):
         defines=defines,
         testcase=testcase,
         seed=seed,
+        coverage=rows == 8,
         coverage_off=["*rtl/math/*"],
         public_modules=["mxu_cover"],
+        extra_env={"MXU_TOP_ROWS": str(rows)},
     )
 
 
@@ -221,16 +259,48 @@ def plan(nodes):
     return sorted(folders.values(), key=len, reverse=True)
 
 
+def outcome(returncode, report):
+    """(verdict, expected failures) of one pytest process from its exit code and JUnit report.
+
+    The verdict is PASS, XFAIL or FAIL. A process passes only with exit code 0 and a readable
+    report in which every test passed or, for XFAIL, failed as expected. A skipped test, a
+    missing or unreadable report and a report without tests are failures.
+    """
+    if returncode != 0:
+        return "FAIL", []
+    try:
+        cases = list(ElementTree.parse(report).getroot().iter("testcase"))
+    except (OSError, ElementTree.ParseError):
+        return "FAIL", []
+    expected = []
+    for case in cases:
+        marks = [child for child in case if child.tag in ("failure", "error", "skipped")]
+        if not marks:
+            continue
+        if len(marks) == 1 and marks[0].tag == "skipped" and marks[0].get("type") == "pytest.xfail":
+            expected.append(case.get("name"))
+        else:
+            return "FAIL", []
+    if not cases:
+        return "FAIL", []
+    return ("XFAIL" if expected else "PASS"), expected
+
+
 def run_item(item, logs):
-    """(passed, wall seconds, processor seconds) of one pytest process, its output in logs."""
+    """(verdict, expected failures, wall seconds, processor seconds, log) of one pytest process."""
     log = logs / (item.replace("/", ".").replace("::", "-").replace("[", "-").replace("]", "") + ".log")
-    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", item]
+    report = log.with_suffix(".xml")
+    report.unlink(missing_ok=True)
+    # every expected failure is strict, so a test that passes against its mark fails
+    command = [sys.executable, "-m", "pytest", "-q", "-rfEsxX", "-p", "no:cacheprovider", "-o", "xfail_strict=true",
+               f"--junitxml={report}", item]
     started = time.time()
     with log.open("w") as out:
         process = subprocess.Popen(command, cwd=REPO, stdout=out, stderr=subprocess.STDOUT)
         _, status, usage = os.wait4(process.pid, 0)
         process.returncode = os.waitstatus_to_exitcode(status)
-    return (process.returncode == 0, time.time() - started, usage.ru_utime + usage.ru_stime, log)
+    verdict, expected = outcome(process.returncode, report)
+    return (verdict, expected, time.time() - started, usage.ru_utime + usage.ru_stime, log)
 
 
 def main():
@@ -258,20 +328,22 @@ def main():
             for future in done:
                 item = running.pop(future)
                 results[item] = future.result()
-                passed, wall, processor, log = results[item]
-                print(f"{'PASS' if passed else 'FAIL'} {item}: {wall:.0f} s wall, {processor:.0f} s processor",
-                      flush=True)
-                if not passed:
+                verdict, expected, wall, processor, log = results[item]
+                # a whole file names its expected failures
+                names = f" ({', '.join(expected)})" if verdict == "XFAIL" and "::" not in item else ""
+                print(f"{verdict} {item}{names}: {wall:.0f} s wall, {processor:.0f} s processor", flush=True)
+                if verdict == "FAIL":
                     print("".join(log.read_text(errors="replace").splitlines(keepends=True)[-40:]), flush=True)
                 ready += waiting.pop(item, [])
 
     lines = [f"{item} {wall:.0f} s wall, {processor:.0f} s processor"
-             for item, (_, wall, processor, _) in sorted(results.items(), key=lambda entry: -entry[1][2])]
+             for item, (_, _, wall, processor, _) in sorted(results.items(), key=lambda entry: -entry[1][3])]
     if args.times:
         args.times.write_text("\n".join(lines) + "\n")
-    failed = [item for item, result in results.items() if not result[0]]
-    print(f"{len(results) - len(failed)} passed, {len(failed)} failed, "
-          f"{sum(result[2] for result in results.values()):.0f} s processor")
+    verdicts = [result[0] for result in results.values()]
+    failed = len(results) - verdicts.count("PASS") - verdicts.count("XFAIL")
+    print(f"{verdicts.count('PASS')} passed, {verdicts.count('XFAIL')} expected failures (doc/known_issues.rst), "
+          f"{failed} failed, {sum(result[3] for result in results.values()):.0f} s processor")
     return 1 if failed else 0
 
 
