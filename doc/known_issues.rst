@@ -26,4 +26,4 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Gate-level GEMM not run
      - ``make gls-top`` has not passed. Every netlist it links is synthesized, and ``make gls-top-link`` checks that they link. The linked engine at ROWS = 2 has 2,366,193 cells, 1,525,122 of them in distinct modules, and it has not been built in Verilator. The operand file part alone (306,354 cells) had not finished verilating after 436 s of processor time at 2.78 GB. The figures are in the Physical design chapter.
    * - Math command refill
-     - One-instruction MATH commands do not issue one per cycle across command boundaries as the Interface chapter states. In test_math_short_commands of dv/tests/top/test_rates.py, 48 such commands took 73 cycles from the first issue to the last at ROWS = 2, with five idle cycles after every eighth command, and no bank wait or hazard counted. The same stream with two or three passes per command, run once as a probe, issued one instruction per cycle. The test is marked as an expected failure.
+     - One-instruction MATH commands do not issue one per cycle across command boundaries as the Interface chapter states. In test_math_short_commands of dv/tests/top/test_rates.py, 48 such commands took 73 cycles from the first issue to the last at ROWS = 2, with five idle cycles after every eighth command, and no bank wait or hazard counted. The same stream with two or three passes per command, run once as a probe, issued one instruction per cycle. The test is marked as an expected failure. test_math_stream of dv/tests/top/test_math_stream.py, random bursts of 48 commands of one to three instructions per pass and one to four passes, is marked as an expected failure for the same miss. With its seed 6101, the six bursts of one accumulator format lost 15 cycles in all at ROWS = 2 (1 to 6 per burst) and 12 at ROWS = 8 (0 to 4 per burst) between the first issue and the last, with no wait counted. Each loss fell at a command boundary after a run of one- and two-instruction commands. Every accumulator datum matched the model.

@@ -132,6 +132,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_rates.py, test_engine_overlap
      - mxu_top in mxu_tb_top
      - Four GEMMs of 4 x ROWS by 64 by 64 from AXI memory and back, every dependency carried by a semaphore, with the store of the first job queued between the loads of later jobs. An R beat must fall between the first and the last math issue, and the first W beat must come before the last issue.
+   * - dv/tests/top/test_math_stream.py, test_math_stream
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - Every A tile and B block of one operand bank is loaded and left valid. Random MATH commands of MATMUL, ELWMUL, ELWADD and ELWSUB then follow in eight bursts of 48, each pushed with run clear before run is set. A command has one to three instructions per pass and one to four passes, and about a third of them are a single instruction. The commands write six blocks of each half at random bases and strides, so one block is often hit again and neighbouring blocks alternate, and the clear bit is random once a block has been written. The first six bursts keep the FP32 accumulator format, and from the first issue to the last they must issue one instruction per cycle (PERF[2] and the issue cycles of mxu_cover) with no bank, semaphore or hazard wait. The last two mix every legal format pair, and there every cycle without issue must be a hazard wait (PERF[5]), at most 9 per read after a change of acc_fmt and at least one when such a read follows its write directly. PERF[1] must cover the span of issue. Every accumulator datum is compared with the model after each burst, and the probes must show Dst reads from the RAM and at distances 1 to 4. A rate miss alone is an expected failure (Math command refill in the Known issues chapter). A datum that differs fails the test.
 
 Testbench probes
 ----------------
@@ -397,7 +400,7 @@ Every job count follows from ``nproc``, which counts only the cores that ``tasks
    * - formal
      - The SymbiYosys jobs run side by side, at most one per core.
    * - tests
-     - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The 67 top-level tests thus share the ROWS = 8 coverage build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt. The runner takes the outcome of each process from its exit code and its JUnit report and prints it as PASS, XFAIL or FAIL. XFAIL is a test marked as an expected failure that failed, and the closing line counts these apart from the passes. Every such mark runs as strict, so an unexpected pass fails, and so do a skipped test and a report that is missing, unreadable or empty.
+     - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The top-level tests thus share the ROWS = 8 coverage build, except the ROWS = 2 case of test_math_stream, which has an uninstrumented build of its own, because the coverage figures are those of the ROWS = 8 build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt. The runner takes the outcome of each process from its exit code and its JUnit report and prints it as PASS, XFAIL or FAIL. XFAIL is a test marked as an expected failure that failed, and the closing line counts these apart from the passes. Every such mark runs as strict, so an unexpected pass fails, and so do a skipped test and a report that is missing, unreadable or empty.
    * - mutants
      - One job per core, each keeping one copy of the tree (``make mutants``, which also proves the equivalent rows, runs three). The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. The baselines and rows are ordered so that no job compiles a model that the cache is about to hold or waits while another item is ready (:doc:`mutants`). Every top-level row uses the ROWS = 2 build (:doc:`mutants`), so the mutant stage builds no top-level model at ROWS = 8. The proofs of the four equivalent rows are left to ``make mutants`` and are not part of ``make ci``.
 
@@ -472,6 +475,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - All 22 tests passed in the CI runs of this release. In their first run, at ROWS = 8 without coverage, 21 passed and test_irq_latency failed. test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
    * - dv/tests/top/test_rates.py
      - In the 2-core CI run of this release (ROWS = 8) six tests passed, and test_math_short_commands and test_pack_rate failed as expected. test_pack_rate measured 2.25 busy cycles of pack per dense FP32 block against the specified two. At ROWS = 2, 48 one-instruction MATH commands took 73 cycles from the first issue to the last.
+   * - dv/tests/top/test_math_stream.py
+     - Run with seed 6101 through dv/mxu_runner.py without coverage, at ROWS = 2 and 8, both cases an expected failure on the rate alone. Every accumulator datum matched the model after each of the eight bursts. The six bursts of one accumulator format lost 1, 6, 2, 2, 1 and 3 cycles between the first issue and the last at ROWS = 2, and 3, 3, 0, 1, 4 and 1 at ROWS = 8, with no wait counted. In the two mixed-format bursts every cycle without issue but two (one burst at each size) was a hazard wait. The simulation took about 10 s at either size. The first run at ROWS = 2, its build included, took 203 s on the loaded machine at two compile jobs.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 67 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 2-core CI run of this release timed above:
 
