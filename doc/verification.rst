@@ -132,6 +132,18 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_rates.py, test_engine_overlap
      - mxu_top in mxu_tb_top
      - Four GEMMs of 4 x ROWS by 64 by 64 from AXI memory and back, every dependency carried by a semaphore, with the store of the first job queued between the loads of later jobs. An R beat must fall between the first and the last math issue, and the first W beat must come before the last issue.
+   * - dv/tests/top/test_pack_stress.py, test_pack_strides
+     - mxu_top in mxu_tb_top
+     - Twenty packs of 64 output rows, covering every pair of slot and output format with and without relu and INT8 with per-column scale words, read from blocks of all four accumulator formats. The row strides put every row in the same banks (512, 1024 and 2048 bytes), move each row by one to three banks (0x1F0, 0x210, 0x230, 0x410 and 0x1010 bytes), leave the rows dense, overlap them (16 to 64 bytes) or repeat one row (0), and one dense pack runs across the end of the scratchpad. The packs run back to back in rounds, each on granules that no other pack of its round touches. The scratchpad is filled with random bytes first, and all of it is compared with the model. A granule that one pack writes more than once with different values may hold any of them, because the Interface chapter does not order the writes of one pack.
+   * - dv/tests/top/test_pack_stress.py, test_pack_contention
+     - mxu_top in mxu_tb_top
+     - Six rounds in which a pack, a DMA load, a DMA store, unpacker A, unpacker B and a MATMUL that consumes their operands start together on the same eight banks, at row strides that are multiples of 512 bytes or move by one bank, with AXI stall probabilities of 0, 0.2, 0.5 or 0.8 drawn per channel and round. Every round must count scratchpad conflicts (PERF[12]), and the scratchpad, the accumulator and the stored AXI bytes are compared with the model after every round.
+   * - dv/tests/top/test_pack_stress.py, test_pack_boundaries
+     - mxu_top in mxu_tb_top
+     - Seven packs back to back whose rows all fall in the same banks: four on alternating accumulator halves, each waiting on the math of its half, whose next math waits in turn for the store after that pack, then three on one half. After each post of a pack, a DMA store reads its last two rows and a DMA load overwrites the two rows before them, both starting from the row written last (a scratchpad stride that wraps downwards), so that a pack that completes before its last write is granted is caught. Two INT8 packs follow each other with scale tables of their own, the second in the banks of the first one's writes, and the last pack overwrites half of the one before it after waiting on its post. Data, SEM and LAST_TAG are compared with the model, and the cycles of each pack start and the idle cycles of pack before it are printed.
+   * - dv/tests/top/test_pack_stress.py, test_pack_reset
+     - mxu_top in mxu_tb_top
+     - Two long packs (E4M3 and FP32 outputs, every row in the same four or eight banks) beside a DMA store, both unpackers and math on those banks, with AXI stalls. The time of the pack is measured uncut, and the same stream is then cut by rst_ni for four cycles at 35% and at 70% of that time, after a scratchpad conflict and before the pack's LAST_TAG appears. The push of a pack of the same blocks to another area starts in the first cycle after rst_ni rises and must be exact. Every granule of the cut pack must hold its old or its new value, except at most 48 (the writes of three cycles at 16 granules per cycle), both values must occur, and the rest of the scratchpad and accumulator half 0 must keep their contents. Accumulator half 1, where math was cut, and the AXI bytes of the cut store are not compared.
 
 Testbench probes
 ----------------
@@ -472,6 +484,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - All 22 tests passed in the CI runs of this release. In their first run, at ROWS = 8 without coverage, 21 passed and test_irq_latency failed. test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
    * - dv/tests/top/test_rates.py
      - In the 2-core CI run of this release (ROWS = 8) six tests passed, and test_math_short_commands and test_pack_rate failed as expected. test_pack_rate measured 2.25 busy cycles of pack per dense FP32 block against the specified two. At ROWS = 2, 48 one-instruction MATH commands took 73 cycles from the first issue to the last.
+   * - dv/tests/top/test_pack_stress.py
+     - The four tests passed on this release's RTL through dv/mxu_runner.py with two jobs on the shared machine, at ROWS = 8 (30 to 43 s of wall-clock time each), at ROWS = 2 with MXU_TOP_ROWS=2 (14 to 19 s each) and in the ROWS = 8 coverage build. They have not been part of a CI run. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_boundaries at ROWS = 2, five of the six pack starts after the first came with no idle cycle of pack before them, the second one 32 cycles after the first, while the first still had rows to write. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 67 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 2-core CI run of this release timed above:
 
