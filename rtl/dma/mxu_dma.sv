@@ -164,8 +164,10 @@ module mxu_dma
   logic                      rd_port_sel;
   logic                      wr_port_sel;
   logic                      rd_turn_q;
+  logic                      sel_served;
 
-  // both presenting: the turn alternates, and a path that is not selected holds its granules
+  // both presenting: the turn passes once the selected path has every granule it presents
+  // granted, and a path that is not selected holds its granules
   assign rd_port_req  = (rd_spad_valid != '0);
   assign wr_port_req  = (wr_spad_valid != '0);
   assign rd_port_sel  = rd_port_req && (!wr_port_req || rd_turn_q);
@@ -177,10 +179,14 @@ module mxu_dma
   assign rd_spad_gnt  = rd_port_sel ? spad_gnt_i : '0;
   assign wr_spad_gnt  = wr_port_sel ? spad_gnt_i : '0;
 
+  // The turn stays with a path until its beat is granted. A beat withdrawn every other cycle
+  // can stay out of step with a bank's round robin for as long as the other traffic lasts.
+  assign sel_served   = (spad_valid_o & ~spad_gnt_i) == '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_turn_q <= 1'b0;
-    end else if (rd_port_req && wr_port_req) begin
+    end else if (rd_port_req && wr_port_req && sel_served) begin
       rd_turn_q <= !rd_turn_q;
     end
   end
@@ -314,11 +320,16 @@ module mxu_dma
   `MXU_ASSERT(dma_start_load_idle, rd_start |-> rd_split_idle)
   `MXU_ASSERT(dma_start_store_idle, wr_start |-> wr_split_idle)
 
-  // port sharing: an unserved path holds its request and is served in the next cycle
-  `MXU_ASSERT(dma_port_rd_held, (rd_port_req && !rd_port_sel) |=> (rd_port_sel && $stable
+  // port sharing: an unserved path holds its request, and is served once the other path's
+  // beat is granted, within the four cycles of a bank's round robin
+  `MXU_ASSERT(dma_port_rd_held, (rd_port_req && !rd_port_sel) |=> (rd_port_req && $stable
                                 ({rd_spad_valid, rd_spad_addr, spad_wdata_o})))
-  `MXU_ASSERT(dma_port_wr_held, (wr_port_req && !wr_port_sel) |=> (wr_port_sel && $stable
+  `MXU_ASSERT(dma_port_wr_held, (wr_port_req && !wr_port_sel) |=> (wr_port_req && $stable
                                 ({wr_spad_valid, wr_spad_addr})))
+  `MXU_ASSERT(dma_port_rd_served, (rd_port_req && !rd_port_sel) |-> ##[1:4] rd_port_sel)
+  `MXU_ASSERT(dma_port_wr_served, (wr_port_req && !wr_port_sel) |-> ##[1:4] wr_port_sel)
+  `MXU_ASSERT(dma_port_turn_kept,
+              (rd_port_req && wr_port_req && !sel_served) |=> (rd_port_sel == $past(rd_port_sel)))
   `MXU_ASSERT(dma_done_two_commands,
               (rd_done.valid && wr_done.valid) |-> (rd_done.cmd != wr_done.cmd))
 
