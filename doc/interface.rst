@@ -953,4 +953,6 @@ An unpacker reads whole scratchpad rows of one tile or block, as many in one cyc
 
 Densely stored rows (a row stride of 64, 32 or 16 bytes) run at full rate. A row stride that is a multiple of 512 bytes puts every row in the same banks and reads one row per cycle.
 
+An FP8 row's scale granule is read in the same cycle as the row, and it counts as one more row of one granule in the bank rule above. The E4M3 and E5M2 strides of the table therefore give 64 bytes per cycle only when no scale granule falls in a bank of a row read with it. A scale granule in the bank of its own row, for example a row stride of 0x210 with scale_addr 0x4000, halves the rate.
+
 For an FP32 output pack writes two rows of two column-adjacent blocks per cycle, 16 granules. A dense output 64 columns wide (a row stride of 256 bytes) is conflict free and takes two cycles per block.
