@@ -434,7 +434,7 @@ Gate-level checks
 
 ``make gls`` runs two checks on synthesized netlists (``1_2_yosys.v`` of each build, with the macro models of ``syn/macros``).
 
-``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements. Outputs that are qualified by a valid flag and not reset, such as the overflow and flush flags of ``mxu_combine`` and the write flag ``spad_we_o`` of ``mxu_pack`` (a field of the queued beat, qualified by ``spad_valid_o``), are data and are not checked.
+``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements. Outputs that are qualified by a valid flag and not reset, such as the overflow and flush flags of ``mxu_combine``, are data and are not checked.
 
 .. list-table::
    :header-rows: 1
@@ -455,7 +455,7 @@ Gate-level checks
    * - ``mxu_unpack``
      - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``spad_valid_o``, ``srf_wr_o``/16, ``srf_step_done_o``, ``evt_o``
    * - ``mxu_pack``
-     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``acc_rd_o``/1, ``spad_valid_o``, ``sat_o``
+     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``acc_rd_o``/1, ``spad_valid_o``, ``spad_we_o``, ``sat_o``
    * - ``mxu_lane``
      - ``valid_o``
    * - ``mxu_combine``
@@ -647,7 +647,7 @@ The reset checks ran before the last changes of this release to mxu_csr (the cou
      - 348,117
      - Passed (55 s, 3.75 GB)
 
-The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. The RTL drives it from the write flag of the beat at the head of the write queue, a register that is not reset and is qualified by ``spad_valid_o``, so the list was at fault and the output is no longer checked. Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
+The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. It came from the write flag of the beat at the head of the write queue, a register that was not reset. The flag is control state, so it is now reset and ``spad_we_o`` is checked. The reset check has not been run since that change, and the pass in the table is that of the second run, without ``spad_we_o``. Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
 
 ``make gls-top`` has not passed, and the GEMM has not run on a netlist. Every netlist that it links was synthesized, with the figures below from the flow's synthesis step on the shared machine, which ran at a load of 20 to 40 on six cores. ``make gls-top-link`` passed: the 218 modules of the netlists are each defined once, and every instance connects exactly the ports of its module.
 

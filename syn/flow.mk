@@ -160,7 +160,7 @@ GLS_OUTPUTS.mxu_dma := cmd_ready_o done_valid_o busy_o spad_valid_o spad_we_o ax
   axi_wvalid_o axi_bready_o axi_arvalid_o axi_rready_o err_o/1 axi_idle_o
 GLS_OUTPUTS.mxu_acc := pack_rd_gnt_o pack_rvalid_o
 GLS_OUTPUTS.mxu_unpack := cmd_ready_o done_valid_o busy_o spad_valid_o srf_wr_o/16 srf_step_done_o evt_o
-GLS_OUTPUTS.mxu_pack := cmd_ready_o done_valid_o busy_o acc_rd_o/1 spad_valid_o sat_o
+GLS_OUTPUTS.mxu_pack := cmd_ready_o done_valid_o busy_o acc_rd_o/1 spad_valid_o spad_we_o sat_o
 GLS_OUTPUTS.mxu_lane := valid_o
 GLS_OUTPUTS.mxu_combine := valid_o
 GLS_OUTPUTS.mxu_srcrf := a_free_o b_free_o rd_ready_o

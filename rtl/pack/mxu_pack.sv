@@ -40,7 +40,6 @@ module mxu_pack
 );
 
   localparam int unsigned GRANULES = PACK_GRANULES;
-  localparam int unsigned BANK_W = SPAD_BANK_W;
   localparam int unsigned BEAT_ROWS = 4;
   localparam int unsigned LANES = BEAT_ROWS * COLS;
   localparam int unsigned ROW_GRANULES = GRANULES / BEAT_ROWS;
@@ -56,7 +55,6 @@ module mxu_pack
   localparam int unsigned JOB_IDX_W = $clog2(JOBS);
   localparam int unsigned JOB_PTR_W = JOB_IDX_W + 1;
   localparam int unsigned JOB_CNT_W = $clog2(JOBS + 1);
-  localparam int unsigned PAIRS = GRANULES * (GRANULES - 1) / 2;
   localparam int unsigned SCALE_COLS = 4 * COLS;
   localparam int unsigned COUNT_W = 6;
 
@@ -186,24 +184,8 @@ module mxu_pack
   logic                                    p2_sat;
 
   // scratchpad writer
-  logic       [      PAIRS-1:0]            p2_clash;
-  logic                                    wq_head_valid_q;
-  logic                                    wq_tail_valid_q;
-  beat_t                                   wq_head_q;
-  beat_t                                   wq_tail_q;
-  granule_t   [   GRANULES-1:0]            wq_head_data_q;
-  granule_t   [   GRANULES-1:0]            wq_tail_data_q;
-  logic       [   GRANULES-1:0]            wq_head_pend_q;
-  logic       [   GRANULES-1:0]            wq_tail_pend_q;
-  logic       [      PAIRS-1:0]            wq_head_clash_q;
-  logic       [      PAIRS-1:0]            wq_tail_clash_q;
   logic                                    wq_push;
-  logic                                    wq_pop;
-  logic                                    head_from_input;
-  logic                                    head_from_tail;
-  logic                                    tail_from_input;
-  logic       [   GRANULES-1:0]            present;
-  logic       [   GRANULES-1:0]            granted;
+  logic                                    wq_full;
   logic                                    sat_q;
 
   assign cmd  = pack_cmd_t'(cmd_i);
@@ -470,7 +452,7 @@ module mxu_pack
 
   // conversion pipeline, whose stages all hold while the write queue may fill, with the hold
   // taken from registered state so that the scratchpad grant never reaches the lanes
-  assign pipe_en = !wq_tail_valid_q;
+  assign pipe_en = !wq_full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -537,90 +519,35 @@ module mxu_pack
     end
   end
 
-  assign p2_sat = |lane_sat;
+  assign p2_sat  = |lane_sat;
 
-  // granule pairs of a beat that share a bank, found before the beat enters the queue
-  always_comb begin
-    int unsigned pair;
-    pair = 0;
-    for (int unsigned p = 0; p < GRANULES; p++) begin
-      for (int unsigned q = 0; q < p; q++) begin
-        p2_clash[pair] = (p2_q.beat.addr[q][BANK_W-1:0] == p2_q.beat.addr[p][BANK_W-1:0]);
-        pair++;
-      end
-    end
-  end
-
-  // scratchpad write queue of two beats with the head in fixed registers, so that the
-  // scratchpad requests come from flops and a lower pending granule of the same bank
-  // holds a granule back
+  // scratchpad write queue
   assign wq_push = pipe_en && p2_valid_q;
 
-  always_comb begin
-    int unsigned pair;
-    pair = 0;
-    for (int unsigned p = 0; p < GRANULES; p++) begin
-      present[p] = wq_head_pend_q[p];
-      for (int unsigned q = 0; q < p; q++) begin
-        if (wq_head_pend_q[q] && wq_head_clash_q[pair]) begin
-          present[p] = 1'b0;
-        end
-        pair++;
-      end
-    end
-  end
-
-  assign spad_valid_o    = present;
-  assign spad_we_o       = wq_head_q.we;
-  assign spad_addr_o     = wq_head_q.addr;
-  assign spad_wdata_o    = wq_head_data_q;
-  assign granted         = present & spad_gnt_i;
-  assign wq_pop          = wq_head_valid_q && ((wq_head_pend_q & ~granted) == '0);
-  assign complete        = wq_pop && wq_head_q.we && wq_head_q.last;
-
-  // a push goes to the head when it is free or leaves in this cycle, and a push only
-  // happens while the tail is free
-  assign head_from_input = wq_push && (!wq_head_valid_q || wq_pop);
-  assign head_from_tail  = wq_pop && wq_tail_valid_q;
-  assign tail_from_input = wq_push && wq_head_valid_q && !wq_pop;
-
-  always_ff @(posedge clk_i) begin
-    if (head_from_input) begin
-      wq_head_q       <= p2_q.beat;
-      wq_head_data_q  <= p2_data;
-      wq_head_clash_q <= p2_clash;
-    end else if (head_from_tail) begin
-      wq_head_q       <= wq_tail_q;
-      wq_head_data_q  <= wq_tail_data_q;
-      wq_head_clash_q <= wq_tail_clash_q;
-    end
-    if (tail_from_input) begin
-      wq_tail_q       <= p2_q.beat;
-      wq_tail_data_q  <= p2_data;
-      wq_tail_clash_q <= p2_clash;
-    end
-  end
+  mxu_pack_wq #(
+    .GRANULES(GRANULES)
+  ) u_wq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (wq_push),
+    .push_we_i   (p2_q.beat.we),
+    .push_last_i (p2_q.beat.last),
+    .push_mask_i (p2_q.mask),
+    .push_addr_i (p2_q.beat.addr),
+    .push_data_i (p2_data),
+    .full_o      (wq_full),
+    .last_done_o (complete),
+    .spad_valid_o(spad_valid_o),
+    .spad_we_o   (spad_we_o),
+    .spad_addr_o (spad_addr_o),
+    .spad_wdata_o(spad_wdata_o),
+    .spad_gnt_i  (spad_gnt_i)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wq_head_valid_q <= 1'b0;
-      wq_tail_valid_q <= 1'b0;
-      wq_head_pend_q  <= '0;
-      wq_tail_pend_q  <= '0;
-      sat_q           <= 1'b0;
+      sat_q <= 1'b0;
     end else begin
-      wq_head_valid_q <= head_from_input || head_from_tail || (wq_head_valid_q && !wq_pop);
-      wq_tail_valid_q <= tail_from_input || (wq_tail_valid_q && !wq_pop);
-      if (head_from_input) begin
-        wq_head_pend_q <= p2_q.mask;
-      end else if (head_from_tail) begin
-        wq_head_pend_q <= wq_tail_pend_q;
-      end else begin
-        wq_head_pend_q <= wq_head_pend_q & ~granted;
-      end
-      if (tail_from_input) begin
-        wq_tail_pend_q <= p2_q.mask;
-      end
       sat_q <= wq_push && p2_sat;
     end
   end
@@ -628,31 +555,13 @@ module mxu_pack
   assign sat_o = sat_q;
 
   // checks
-  logic bank_clash;
-
-  always_comb begin
-    bank_clash = 1'b0;
-    for (int unsigned p = 0; p < GRANULES; p++) begin
-      for (int unsigned q = 0; q < p; q++) begin
-        if (present[p] && present[q] && spad_addr_o[p][BANK_W-1:0] == spad_addr_o[q][BANK_W-1:0]) begin
-          bank_clash = 1'b1;
-        end
-      end
-    end
-  end
-
-  `MXU_ASSERT(pack_bank_unique, !bank_clash)
   `MXU_ASSERT(pack_start_when_ready, cmd_start_i |-> cmd_ready_o)
   `MXU_ASSERT(pack_done_stable, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
   `MXU_ASSERT(pack_done_bound, done_count_q <= job_count_q)
   `MXU_ASSERT(pack_ring_bound, ring_alloc_q <= RING_CNT_W'(RING) && ring_landed_q <= ring_alloc_q)
   `MXU_ASSERT(pack_rvalid_allocated, acc_rvalid_i |-> (ring_alloc_q > ring_landed_q))
-  `MXU_ASSERT(pack_write_queue_order, wq_tail_valid_q |-> wq_head_valid_q)
-  `MXU_ASSERT(pack_write_queue_idle, !wq_head_valid_q |-> (wq_head_pend_q == '0))
-  `MXU_ASSERT(pack_write_queue_push, wq_push |-> !wq_tail_valid_q)
   `MXU_ASSERT(pack_scale_reads_only, (spad_rvalid_i & ~scale_need_q) == '0)
   `MXU_ASSERT(pack_int8_columns, bg_active && bg_needs_scale |-> bg_job.n_last < COUNT_W'(3'd4))
   `MXU_ASSERT_KNOWN(pack_ctrl_known, {spad_valid_o, acc_rd_o.valid, done_valid_o, cmd_ready_o})
-  `MXU_ASSERT(pack_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
 
 endmodule

@@ -1,2 +1,3 @@
 rtl/pack/mxu_pack_conv.sv
+rtl/pack/mxu_pack_wq.sv
 rtl/pack/mxu_pack.sv
