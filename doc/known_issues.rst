@@ -13,8 +13,6 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - In the engine timing after synthesis (``make synth``), the accumulate loop of stage A in every combiner has 346 ps of setup slack at the slow corner, 2,104 ps of logic, which is 4.4 ps past the 2.1 ns aim (13 endpoints under the 350 ps margin kept for wires). The Dst path from the math array's select registers through ``dst_i`` to the same registers has 369 ps. The layout of ``mxu_combine`` alone (``make pnr-mxu_combine``) passes with 49.7 ps of setup slack at WC, on the stage A loop, with wires and with 500 ps allowed for the Dst ports. The Dst path through the wires of the math array has not been timed after layout. A leading-one predictor beside the adder is not built.
    * - Reset recovery is not timed in the engine
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
-   * - Pack rate
-     - The Interface chapter gives two cycles per block for a dense FP32 output 64 columns wide. In test_pack_rate of dv/tests/top/test_rates.py at ROWS = 8, 96 more such blocks took 216 more busy cycles of pack, 2.25 cycles per block, so the test is marked as an expected failure. Pack takes the same time for every output format, so BF16 and FP16 outputs, which could run at one block per cycle with more conversion lanes, do not gain from their smaller size.
    * - CI run time
      - On this release, ``.ci/run`` on six cores of the shared machine (clean clone, empty HOME) took 2465 s, over the thirty-minute aim, with lint (250 s) and elab (393 s) inside the ten-minute aim and tests (1276 s) past it. Three or four layouts ran beside it on the same six cores, and the figure is an upper bound. On two cores (``taskset -c 4,5``) the same release passed in 2681 s, 45 minutes, well inside the 120-minute limit. The landing run of the previous release took 1141 s on the CI machine. The Verification chapter gives the stages.
    * - Negative strides

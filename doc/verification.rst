@@ -471,7 +471,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_spec.py
      - All 22 tests passed in the CI runs of this release. In their first run, at ROWS = 8 without coverage, 21 passed and test_irq_latency failed. test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
    * - dv/tests/top/test_rates.py
-     - In the 2-core CI run of this release (ROWS = 8) six tests passed, and test_math_short_commands and test_pack_rate failed as expected. test_pack_rate measured 2.25 busy cycles of pack per dense FP32 block against the specified two. At ROWS = 2, 48 one-instruction MATH commands took 73 cycles from the first issue to the last.
+     - In the 2-core CI run of this release (ROWS = 8) six tests passed, and test_math_short_commands and test_pack_rate failed as expected. test_pack_rate measured 2.25 busy cycles of pack per dense FP32 block against the specified two. Pack has since read a block from the accumulator port in the cycle it lands, and test_pack_rate, run alone at ROWS = 8, measured 2.00 busy cycles per dense block for every output format and passed. It is no longer marked as an expected failure. At ROWS = 2, 48 one-instruction MATH commands took 73 cycles from the first issue to the last.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 67 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 2-core CI run of this release timed above:
 

@@ -312,15 +312,17 @@ module mxu_pack
   assign bg_needs_scale = (bg_job.out_fmt == OUT_INT8);
   assign bg_emit_read = pipe_en && bg_active && bg_needs_scale && !bg_scale_sent_q;
   assign bg_emit_data   = pipe_en && bg_active && (!bg_needs_scale || (bg_scale_sent_q && scale_loaded_q))
-                        && (ring_landed_q >= bg_blocks);
+                        && (ring_landed_q + RING_CNT_W'(acc_rvalid_i) >= bg_blocks);
 
   always_comb begin
-    logic   [           1:0] block;
-    logic   [           2:0] row;
-    logic   [RING_IDX_W-1:0] entry;
-    logic   [           1:0] column_block;
-    gaddr_t                  row_off;
-    gaddr_t                  col_off;
+    logic        [           1:0] block;
+    logic        [           2:0] row;
+    logic        [RING_IDX_W-1:0] entry;
+    logic        [           1:0] column_block;
+    logic                         landing;
+    int unsigned                  slot;
+    gaddr_t                       row_off;
+    gaddr_t                       col_off;
 
     bg_stage           = '0;
     bg_valid           = bg_emit_read || bg_emit_data;
@@ -344,10 +346,15 @@ module mxu_pack
         bg_stage.mask[br*ROW_GRANULES+g] = (br < 32'(bg_rows)) && (g < (1 << bg_job.out_log));
       end
 
+      // a block is read from the accumulator port in the cycle it lands, because waiting
+      // for the ring write would leave a dense output a cycle short of its rate, and a
+      // block that lands has not started, so only the rows of the first beat are selected
       entry        = ring_read_ptr_q + block;
+      landing      = acc_rvalid_i && (entry == ring_land_ptr_q);
       column_block = bg_n_q[1:0] + block;
       for (int unsigned j = 0; j < COLS; j++) begin
-        bg_slot[br*COLS+j]  = ring_q[entry][((32'(bg_beat_q)<<bg_rows_log)+32'(row))*COLS+j];
+        slot                = ((32'(bg_beat_q) << bg_rows_log) + 32'(row)) * COLS + j;
+        bg_slot[br*COLS+j]  = landing ? acc_rd_data_i[32'(row)*COLS+j] : ring_q[entry][slot];
         bg_scale[br*COLS+j] = scale_q[32'(column_block[1:0])*COLS+j];
       end
     end
@@ -560,6 +567,9 @@ module mxu_pack
   `MXU_ASSERT(pack_done_bound, done_count_q <= job_count_q)
   `MXU_ASSERT(pack_ring_bound, ring_alloc_q <= RING_CNT_W'(RING) && ring_landed_q <= ring_alloc_q)
   `MXU_ASSERT(pack_rvalid_allocated, acc_rvalid_i |-> (ring_alloc_q > ring_landed_q))
+  `MXU_ASSERT(
+      pack_landing_first_beat,
+      acc_rvalid_i && (ring_landed_q == '0 || (bg_pair && ring_landed_q == RING_CNT_W'(1'b1))) |-> bg_beat_q == '0)
   `MXU_ASSERT(pack_scale_reads_only, (spad_rvalid_i & ~scale_need_q) == '0)
   `MXU_ASSERT(pack_int8_columns, bg_active && bg_needs_scale |-> bg_job.n_last < COUNT_W'(3'd4))
   `MXU_ASSERT_KNOWN(pack_ctrl_known, {spad_valid_o, acc_rd_o.valid, done_valid_o, cmd_ready_o})

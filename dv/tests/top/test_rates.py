@@ -550,8 +550,6 @@ def test_unpack_b_rate():
     run_rates("unpack_b_rate")
 
 
-@pytest.mark.xfail(strict=True, reason="dense FP32 pack takes more than two cycles per block, "
-                   "see doc/known_issues.rst")
 def test_pack_rate():
     run_rates("pack_rate")
 
