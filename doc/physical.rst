@@ -183,6 +183,8 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
 
 The figures come from ``make synth-unit`` (cmd at ROWS = 8, seq, acc, spad, srcrf, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). ``mxu_unpack`` and ``mxu_pack`` were synthesized with their conversion module as a black box (the flow's ``SYNTH_BLACKBOXES``) and timed linked with the netlist of that module synthesized alone, as ``make synth`` does for the lanes, because the front end gives each of the 16 and 64 conversion instances its own module and a plain synthesis maps every copy again. Their cell counts include the conversions. Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic.
 
+The ``mxu_pack`` figures predate two changes to the unit: a block is now read from the accumulator port in the cycle it lands, and the write queue is the module ``mxu_pack_wq``, with its write flag reset. The first adds a path from the accumulator's read valid register through the select of 2,048 slot multiplexers to the first pipeline register. The unit has not been synthesized at ROWS = 8 since. At ROWS = 2, ``make synth-unit UNIT=mxu_pack UNIT_PARAMS='ROWS 2' SYNTH_BLACKBOXES=mxu_pack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gave 76,727 cells without the lanes before the changes and 83,977 after them. The timing step of the same target, run by hand with the netlist of ``make synth-unit UNIT=mxu_pack_conv`` added to ``MXU_NETLISTS``, links 520,777 cells and gives a worst register-to-register slack of 533 ps at WC, from the slot format register into the first register of a lane (28 levels). Its inputs, the read valid flag included, reach their registers with at least 1,068 ps, and the worst hold slack at BC is 17 ps.
+
 Engine timing
 ~~~~~~~~~~~~~
 
@@ -476,7 +478,7 @@ The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7
 
 ``mxu_acc_r2`` stopped in clock tree synthesis. After the clock tree was built, 1,800 endpoints failed hold, all at the write data pins of the ``fakeregfile_64x64`` macros, which the unit's input ports drive without a register. The worst was -249.4 ps at BC. The clock tree of the 32 macros had 405 ps of skew at WC (222 ps to 627 ps of latency), because a leaf buffer drove four macro clock pins over long wires with a 600 ps slew. The hold repair inserted 4,112 buffers, reached the flow's buffer limit at -158.5 ps and stopped the build. A second attempt changed only the clock tree options. Clustering the macros in pairs within 10 um lowered the skew to 298 ps and the worst hold slack before repair to -154.5 ps, which the repair cannot close either, so the build was not run further. The layout needs a macro clock tree with less skew, or a register in front of the macros' write data, which would move the accumulator write one cycle later and change the forwarding distances.
 
-``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-top-link``, which synthesizes it as a part of the gate-level engine), and it has no parameter yet that reduces them. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
+``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-top-link``, which synthesizes it as a part of the gate-level engine). It has no reduced build. Without its lanes the unit has 83,977 cells (Synthesis above), 14,438 of them flip-flops and 23,981 in the write queue (``mxu_pack_wq``). Most of the flip-flops hold the block ring (4,096 bits at ROWS = 2), the INT8 scales (1,408 bits) and the two queued beats of 16 granules (4,854 bits with their addresses and flags), which every command needs at these widths. A parameter that converts fewer columns per cycle therefore leaves the unit far past 40,000 cells, and narrower beats would change how column-adjacent blocks are paired and how the INT8 scales are read, so they would not lay out the same unit. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
 
 The builds ran three or four at a time on a shared 6-core machine next to simulations and a CI run.
 
@@ -510,7 +512,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Failed in clock tree synthesis, hold at the macros' write data pins, see above.
    * - ``mxu_pack_r2``
      - 505,755
-     - Not laid out, past 40,000 cells with no reducing parameter.
+     - Not laid out, past 40,000 cells with no reduced build, see above.
    * - ``mxu_unpack_r2_w1_b2``
      - 35,911
      - Synthesized with ``make synth-unit``, not laid out. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
