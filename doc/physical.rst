@@ -649,7 +649,7 @@ The reset checks ran before the last changes of this release to mxu_csr (the cou
      - 348,117
      - Passed (55 s, 3.75 GB)
 
-The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. It came from the write flag of the beat at the head of the write queue, a register that was not reset. The flag is control state, so it is now reset and ``spad_we_o`` is checked. The reset check has not been run since that change, and the pass in the table is that of the second run, without ``spad_we_o``. Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
+The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. It came from the write flag of the beat at the head of the write queue, a register that was not reset. The flag is control state, so it is now reset and ``spad_we_o`` is checked. The pass in the table is that of the second run, without ``spad_we_o``. ``make gls-mxu_pack_r2``, which synthesizes the unit in one piece, has not been run since. The same reset testbench, run by hand on the netlists of the Synthesis section (``mxu_pack`` at ROWS = 2 with its lanes as black boxes, linked with the netlist of ``mxu_pack_conv``, whose parameter overrides on the instances were removed for Icarus Verilog), passed with ``spad_we_o`` in the list (65 s, 1.9 GB). Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
 
 ``make gls-top`` has not passed, and the GEMM has not run on a netlist. Every netlist that it links was synthesized, with the figures below from the flow's synthesis step on the shared machine, which ran at a load of 20 to 40 on six cores. ``make gls-top-link`` passed: the 218 modules of the netlists are each defined once, and every instance connects exactly the ports of its module.
 
