@@ -486,7 +486,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_spec.py
      - All 22 tests passed in the CI runs of this release. In their first run, at ROWS = 8 without coverage, 21 passed and test_irq_latency failed. test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
    * - dv/tests/top/test_rates.py
-     - In the 2-core CI run of this release (ROWS = 8) six tests passed, and test_math_short_commands and test_pack_rate failed as expected. test_pack_rate measured 2.25 busy cycles of pack per dense FP32 block against the specified two. At ROWS = 2, 48 one-instruction MATH commands took 73 cycles from the first issue to the last.
+     - In the 2-core CI run of this release (ROWS = 8) six tests passed, and test_math_short_commands and test_pack_rate failed as expected. test_pack_rate measured 2.25 busy cycles of pack per dense FP32 block against the specified two. Pack has since read a block from the accumulator port in the cycle it lands, and test_pack_rate, run alone at ROWS = 8, measured 2.00 busy cycles per dense block for every output format and passed. It is no longer marked as an expected failure. At ROWS = 2, 48 one-instruction MATH commands took 73 cycles from the first issue to the last.
    * - dv/tests/top/test_math_stream.py
      - Run with seed 6101 through dv/mxu_runner.py without coverage, at ROWS = 2 and 8, both cases an expected failure on the rate alone. Every accumulator datum matched the model after each of the eight bursts. The six bursts of one accumulator format lost 1, 6, 2, 2, 1 and 3 cycles between the first issue and the last at ROWS = 2, and 3, 3, 0, 1, 4 and 1 at ROWS = 8, with no wait counted. In the two mixed-format bursts every cycle without issue but two (one burst at each size) was a hazard wait. The simulation took about 10 s at either size. The first run at ROWS = 2, its build included, took 203 s on the loaded machine at two compile jobs.
    * - dv/tests/top/test_pack_stress.py
