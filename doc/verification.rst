@@ -147,6 +147,15 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_pack_stress.py, test_pack_reset
      - mxu_top in mxu_tb_top
      - Two long packs (E4M3 and FP32 outputs, every row in the same four or eight banks) beside a DMA store, both unpackers and math on those banks, with AXI stalls. The time of the pack is measured uncut, and the same stream is then cut by rst_ni for four cycles at 35% and at 70% of that time, after a scratchpad conflict and before the pack's LAST_TAG appears. The push of a pack of the same blocks to another area starts in the first cycle after rst_ni rises and must be exact. Every granule of the cut pack must hold its old or its new value, except at most 48 (the writes of three cycles at 16 granules per cycle), both values must occur, and the rest of the scratchpad and accumulator half 0 must keep their contents. Accumulator half 1, where math was cut, and the AXI bytes of the cut store are not compared.
+   * - dv/tests/top/test_spad_fairness.py, test_dma_store_fairness, test_dma_load_fairness
+     - mxu_top in mxu_tb_top
+     - Unpackers A and B read INT8 rows at a row stride of 512 bytes, so that both keep presenting a granule to bank 0 for 40 steps, while math consumes the steps. A long DMA transfer of 512 rows of 32 bytes at a scratchpad stride of 512 bytes moves data through banks 4 and 5, and a short transfer of the other direction, 8 such rows, moves a beat through banks 0 and 1 in each row. In test_dma_store_fairness the long transfer is a load and the short one a store, which starts when the host posts its semaphore. In test_dma_load_fairness the long transfer is a store and the short one a load, whose R beats the memory holds back until the same moment. That moment is shifted by one cycle over four runs, and the short transfer must arrive on cycles of both parities. Its time runs from its start to its last B response (store) or from its first R beat to irq_o (load). It must stay within the time of the same transfer alone on idle banks plus five cycles per beat, which allows one turn of the other direction (the DMA serves its load and its store in alternate cycles) and four cycles for bank 0 (a requester that keeps presenting a granule is granted within four cycles). The unpackers and the long transfer must still be at work when it ends. The scratchpad, the accumulator and the AXI bytes are compared with the model after every run.
+   * - dv/tests/top/test_spad_fairness.py, test_dma_fairness_with_pack
+     - mxu_top in mxu_tb_top
+     - The runs of the two tests above, two shifts for each direction of the short transfer, with six packs of BF16 output rows at a row stride of 512 bytes writing to banks 0 and 1 as a fourth requester.
+   * - dv/tests/top/test_spad_fairness.py, test_fp8_unpack_rate
+     - mxu_top in mxu_tb_top
+     - Unpacker A reads four E4M3 tiles per step at a row stride of 0x210 for 2 and for 10 steps, beside a BF16 block whose rows lie in banks 24 and 25. The scale addresses that meet the bank rule of the Interface chapter are derived from its addressing, which gives a scale granule a bank offset of 4 to 28 from its row. At the first of them that stays clear of the B rows (scale_addr 0x4040), the eight extra steps must take at most one busy cycle (PERF[7]) per 64 bytes. At scale_addr 0x4000, which puts each scale granule in its own row's bank, they must take at most one per 32 bytes. No scratchpad conflict may be counted, and the accumulator is compared with the model after both.
 
 Testbench probes
 ----------------
@@ -491,6 +500,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - Run with seed 6101 through dv/mxu_runner.py without coverage, at ROWS = 2 and 8, both cases an expected failure on the rate alone. Every accumulator datum matched the model after each of the eight bursts. The six bursts of one accumulator format lost 1, 6, 2, 2, 1 and 3 cycles between the first issue and the last at ROWS = 2, and 3, 3, 0, 1, 4 and 1 at ROWS = 8, with no wait counted. In the two mixed-format bursts every cycle without issue but two (one burst at each size) was a hazard wait. The simulation took about 10 s at either size. The first run at ROWS = 2, its build included, took 203 s on the loaded machine at two compile jobs.
    * - dv/tests/top/test_pack_stress.py
      - The four tests passed on this release's RTL through dv/mxu_runner.py with two jobs on the shared machine, at ROWS = 8 (30 to 43 s of wall-clock time each), at ROWS = 2 with MXU_TOP_ROWS=2 (14 to 19 s each) and in the ROWS = 8 coverage build. They have not been part of a CI run. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_boundaries at ROWS = 2, five of the six pack starts after the first came with no idle cycle of pack before them, the second one 32 cycles after the first, while the first still had rows to write. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
+   * - dv/tests/top/test_spad_fairness.py
+     - The four tests passed on this release's RTL through dv/mxu_runner.py at ROWS = 2 with MXU_TOP_ROWS=2 (5 to 40 s of wall-clock time each on the shared machine) and through pytest at ROWS = 8 without coverage (6 to 61 s each). They have not been part of a CI run or of the coverage build. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store) and 27 to 28 cycles (load) beside the unpackers and the long transfer, against bounds of 58 and 52 cycles from 18 and 12 cycles alone, and 40 to 42 and 34 to 35 cycles with pack as a fourth requester. The E4M3 unpack read 64.0 bytes per cycle at scale_addr 0x4040 and 32.0 at 0x4000. On the RTL before the DMA kept its scratchpad turn on a path until the beat is granted (commit cac6723 reverted), test_dma_store_fairness and test_dma_load_fairness failed at ROWS = 2 in every run with traffic, on cycles of both parities. The short store took 652 to 657 cycles and the short load 648 to 654, and each ended only after the long transfer had finished. test_dma_fairness_with_pack passed on that RTL, taking at most 43 cycles, so only the runs with three requesters on bank 0 catch that fault.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 67 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 2-core CI run of this release timed above:
 
