@@ -757,7 +757,7 @@ An element-wise command (ELWMUL, ELWADD, ELWSUB) runs the loops s, p and m and i
 
 An instruction clears, that is it uses a Dst datum of +0 and does not read the block, when the command's clear bit is 1, s = 0 and p = 0. Every other instruction accumulates into the value of its block left by all earlier instructions, of this command and of earlier math commands. Contributions to one block are therefore applied in issue order. Slots are written in the command's acc_fmt, and a block read in a format other than the one that wrote it is reinterpreted bit for bit.
 
-Math issues one instruction per cycle while its operand bank is valid, across the boundary between two commands as well, because the sequencer holds two started commands behind the one it is issuing. An instruction that reads a block with writes still in flight to it is not held. The result of the nearest earlier instruction into the block is forwarded to it instead, and accumulation into one block, for example a MATMUL with m_count = n_count = 1 over many K steps and passes, runs at one instruction per cycle. A change of passes or of opnd_fmt between two instructions into one block does not hold the later one either. The single exception is a change of accumulator format. An instruction that reads a block while the newest write in flight to that block has another acc_fmt waits until the block has no write in flight, which is at most 9 cycles (the math pipeline latency from issue to the accumulator write). An instruction that clears does not read its block and does not wait. These waits are counted by PERF[5].
+Math issues one instruction per cycle while its operand bank is valid, across the boundary between two commands as well, because the sequencer holds two started commands behind the one it is issuing and keeps the completions of 16 started commands. Commands of one instruction each, started in consecutive cycles, need 13 of these places, because each command keeps its place until its completion is accepted, 12 cycles after its start. A completion that waits for its post keeps its place too, so math starts no command while 16 started commands are not accepted. An instruction that reads a block with writes still in flight to it is not held. The result of the nearest earlier instruction into the block is forwarded to it instead, and accumulation into one block, for example a MATMUL with m_count = n_count = 1 over many K steps and passes, runs at one instruction per cycle. A change of passes or of opnd_fmt between two instructions into one block does not hold the later one either. The single exception is a change of accumulator format. An instruction that reads a block while the newest write in flight to that block has another acc_fmt waits until the block has no write in flight, which is at most 9 cycles (the math pipeline latency from issue to the accumulator write). An instruction that clears does not read its block and does not wait. These waits are counted by PERF[5].
 
 PACK
 ~~~~

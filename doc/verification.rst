@@ -116,7 +116,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 32 KiB load, a 32 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
    * - dv/tests/top/test_rates.py, test_math_short_commands
      - mxu_top in mxu_tb_top
-     - 48 one-instruction MATH commands from a bank left valid, some accumulating into the block of the command before, must issue in 48 consecutive cycles with no bank wait or hazard. Expected failure, see the Known issues chapter.
+     - 48 one-instruction MATH commands from a bank left valid, some accumulating into the block of the command before, must issue in 48 consecutive cycles with no bank wait or hazard.
    * - dv/tests/top/test_rates.py, test_math_one_block
      - mxu_top in mxu_tb_top
      - A MATMUL into one block over 32 K steps and 4 passes must issue its 128 instructions in 128 consecutive cycles.

@@ -283,15 +283,16 @@ module mxu_seq_hazard_fv
 
   assign head_watched = (u_dut.instr.half == watch_half_i) && (u_dut.instr.block == watch_block_i);
 
-  // completions whose last write has landed and that are not yet accepted
-  logic [3:0] landed_q;
+  // completions whose last write has landed and that are not yet accepted, as wide as the
+  // sequencer's count of up to 16 started commands
+  logic [4:0] landed_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       landed_q <= '0;
     end else begin
-      landed_q <= landed_q + 4'(stage_q[STAGE_W].valid && stage_q[STAGE_W].last)
-                - 4'(done_valid && done_ready_i);
+      landed_q <= landed_q + 5'(stage_q[STAGE_W].valid && stage_q[STAGE_W].last)
+                - 5'(done_valid && done_ready_i);
     end
   end
 

@@ -38,7 +38,9 @@ module mxu_seq
   output math_perf_t  perf_o
 );
 
-  localparam int unsigned DONE_DEPTH = 8;
+  // one-instruction commands started in every cycle hold 13 slots, each for 2 cycles to
+  // issue, 9 in the math pipeline and 2 until its completion is accepted
+  localparam int unsigned DONE_DEPTH = 16;
   localparam int unsigned DONE_PTR_W = $clog2(DONE_DEPTH);
   localparam int unsigned DONE_COUNT_W = DONE_PTR_W + 1;
 
@@ -197,6 +199,11 @@ module mxu_seq
   `MXU_ASSERT(seq_start_ready, cmd_start_i |-> cmd_ready_o)
   `MXU_ASSERT(seq_done_held, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
   `MXU_ASSERT(seq_land_expected, land_last_q |-> (landed_q < count_q))
+
+  // completion queue
+  `MXU_ASSERT(seq_done_count_range, (count_q <= DONE_COUNT_W'(DONE_DEPTH)) && (landed_q <= count_q))
+  `MXU_ASSERT(seq_done_pointers, (tail_q - head_q) == DONE_PTR_W'(count_q))
+  `MXU_ASSERT(seq_done_busy, done_valid_o |-> busy_o)
 
   // commands arrive validated
   logic cmd_counts_legal;

@@ -532,8 +532,6 @@ def test_dma_outstanding():
     run_rates("dma_outstanding")
 
 
-@pytest.mark.xfail(strict=True, reason="one-instruction MATH commands do not issue one per cycle, "
-                   "see doc/known_issues.rst")
 def test_math_short_commands():
     run_rates("math_short_commands")
 
