@@ -299,7 +299,7 @@ A write answered with PSLVERR changes no register, except the status that record
      - PERF[n]
      - RO
      - 0
-     - Counter n, n = 0 to 12. See the PERF table.
+     - Counter n, n = 0 to 13. See the PERF table.
 
 Writing 1 to a bit of a W1C register clears it and writing 0 has no effect. When hardware sets a bit in the cycle in which the host clears it, the bit stays set. The DMA error record fields are undefined while the log is empty.
 
@@ -894,7 +894,7 @@ Each result datum that math writes into the accumulator is counted in OVF_COUNT 
    * - 0
      - Every cycle.
    * - 1
-     - Math active, a math command started and not yet complete.
+     - Math active, a cycle after the cycle in which a math command starts and before the command is complete.
    * - 2
      - Instructions issued.
    * - 3
@@ -902,13 +902,17 @@ Each result datum that math writes into the accumulator is counted in OVF_COUNT 
    * - 4
      - Semaphore wait of math, math's decode register holding a command that could start but for its wait.
    * - 5
-     - Hazard, an instruction waiting because the newest write in flight to its block has another accumulator format.
+     - Hazard, an instruction waiting because the newest write in flight to its block has another accumulator format, while both regions of its operand bank are valid.
    * - 6 to 10
      - Busy DMA, unpacker A, unpacker B, math and pack, an engine with a command started and its completion not yet accepted.
    * - 11
      - DMA bytes moved. Each complete DMA command has added rows x row_bytes.
    * - 12
      - Scratchpad conflict, a cycle in which some requested granule was not granted.
+   * - 13
+     - Empty, a math-active cycle in which the sequencer holds no instruction to issue.
+
+In every math-active cycle math either issues an instruction, has its next instruction waiting for the operand bank or for a hazard, or holds no instruction, so PERF[1] = PERF[2] + PERF[3] + PERF[5] + PERF[13] (modulo 2^32). An instruction issues two cycles after the start of its command at the earliest, and its result is written 9 cycles after it issues. A math command that starts while math is not active therefore adds one PERF[13] cycle before its first instruction, and the last instruction before math goes idle adds 9 after it. A command that starts at least one cycle before the last instruction of the command ahead of it issues its first instruction right after that one, so it adds none.
 
 The fraction of math-active cycles that issue an instruction is PERF[2] / PERF[1].
 

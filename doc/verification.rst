@@ -86,7 +86,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Waits of all five engines on one semaphore, granted in the order DMA, unpacker A, unpacker B, math and pack as a host write and then host posts make room.
    * - dv/tests/top/test_spec.py, test_perf_program
      - mxu_top in mxu_tb_top
-     - PERF[0] to PERF[12] after short programs with a semaphore wait of math (with run clear and set), a bank wait, an accumulator format change with and without clear, changes of operand format and pass count, and a load alone.
+     - PERF[0] to PERF[13] after short programs with a semaphore wait of math (with run clear and set), a bank wait, an accumulator format change with and without clear, changes of operand format and pass count, five MATH commands back to back from a valid bank, and a load alone. PERF[1] must equal PERF[2] + PERF[3] + PERF[5] + PERF[13] after every program, and the back-to-back commands must give the PERF[1], PERF[2] and PERF[13] counts that the Interface chapter derives.
    * - dv/tests/top/test_spec.py, test_dma_limits
      - mxu_top in mxu_tb_top
      - The largest row (65,520 bytes), an AXI stride of 0 and a scratchpad stride that wraps downwards, for loads and stores, with PERF[11] and every burst checked.
@@ -116,10 +116,10 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 32 KiB load, a 32 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
    * - dv/tests/top/test_rates.py, test_math_short_commands
      - mxu_top in mxu_tb_top
-     - 48 one-instruction MATH commands from a bank left valid, some accumulating into the block of the command before, must issue in 48 consecutive cycles with no bank wait or hazard.
+     - 48 one-instruction MATH commands from a bank left valid, some accumulating into the block of the command before, must issue in 48 consecutive cycles with no bank wait or hazard, and PERF[1] and PERF[13] must count exactly the 10 cycles without an instruction that the Interface chapter gives for math starting from idle.
    * - dv/tests/top/test_rates.py, test_math_one_block
      - mxu_top in mxu_tb_top
-     - A MATMUL into one block over 32 K steps and 4 passes must issue its 128 instructions in 128 consecutive cycles.
+     - A MATMUL into one block over 32 K steps and 4 passes must issue its 128 instructions in 128 consecutive cycles, with the same checks of PERF[1] and PERF[13].
    * - dv/tests/top/test_rates.py, test_unpack_a_rate, test_unpack_b_rate
      - mxu_top in mxu_tb_top
      - BF16 unpacks of 2 and of 10 steps, A and B on banks no other requester uses. The eight extra steps must add no more busy cycles (PERF[7] or PERF[8]) than 128 bytes per cycle allows, with no scratchpad conflict. Unpacker B is measured at ROWS = 8 only, since a smaller block is read as fast as math issues.

@@ -35,7 +35,7 @@
 #define MXU_SEMAPHORES    8u
 #define MXU_POOL_ENTRIES  64u
 #define MXU_DMA_ERR_DEPTH 8u
-#define MXU_PERF_COUNTERS 13u
+#define MXU_PERF_COUNTERS 14u
 
 /* lists, also the engines */
 #define MXU_LIST_DMA      0u
@@ -177,6 +177,7 @@
 #define MXU_PERF_BUSY_PACK     10u
 #define MXU_PERF_DMA_BYTES     11u
 #define MXU_PERF_SPAD_CONFLICT 12u
+#define MXU_PERF_EMPTY         13u
 
 /* command word 0 */
 #define MXU_CMD_OPCODE_SHIFT   0u

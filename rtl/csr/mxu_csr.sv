@@ -92,7 +92,7 @@ module mxu_csr
   localparam logic [11:0] PERF_OFFSET = 12'h200;
 
   localparam logic [31:0] ID_VALUE = 32'h4D58_5530;
-  localparam int unsigned PERF_COUNTERS = 13;
+  localparam int unsigned PERF_COUNTERS = 14;
   localparam int unsigned PERF_INC_W = 7;
   localparam int unsigned INDEX_W = 4;
   localparam int unsigned STICKY_W = 9;
@@ -128,6 +128,7 @@ module mxu_csr
   localparam int unsigned PERF_BUSY = 6;
   localparam int unsigned PERF_DMA_BYTES = 11;
   localparam int unsigned PERF_SPAD_CONFLICT = 12;
+  localparam int unsigned PERF_EMPTY = 13;
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -533,6 +534,7 @@ module mxu_csr
     perf_inc[PERF_DMA_BYTES] = PERF_INC_W'(GRANULE_BYTES) *
         PERF_INC_W'($unsigned($countones(dma_moved_i)));
     perf_inc[PERF_SPAD_CONFLICT] = PERF_INC_W'(spad_conflict_i);
+    perf_inc[PERF_EMPTY] = PERF_INC_W'(math_perf_i.empty);
   end
 
   mxu_csr_perf #(

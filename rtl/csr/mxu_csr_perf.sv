@@ -1,7 +1,7 @@
 `include "mxu_assert.svh"
 
 module mxu_csr_perf #(
-  parameter int unsigned COUNTERS = 13,
+  parameter int unsigned COUNTERS = 14,
   parameter int unsigned INC_W = 6,
   parameter int unsigned COUNT_W = 32
 ) (

@@ -363,6 +363,7 @@ package mxu_pkg;
     logic issue;
     logic stall_bank;
     logic stall_hazard;
+    logic empty;
   } math_perf_t;
 
 endpackage

@@ -192,6 +192,7 @@ module mxu_seq
     perf_o.issue        = fire;
     perf_o.stall_bank   = instr_valid && bank_wait;
     perf_o.stall_hazard = instr_valid && !bank_wait && hazard_wait;
+    perf_o.empty        = perf_o.active && !instr_valid;
   end
 
   // command handshake
@@ -204,6 +205,13 @@ module mxu_seq
   `MXU_ASSERT(seq_done_count_range, (count_q <= DONE_COUNT_W'(DONE_DEPTH)) && (landed_q <= count_q))
   `MXU_ASSERT(seq_done_pointers, (tail_q - head_q) == DONE_PTR_W'(count_q))
   `MXU_ASSERT(seq_done_busy, done_valid_o |-> busy_o)
+
+  // every math-active cycle counted once
+  logic [3:0] perf_parts;
+
+  assign perf_parts = {perf_o.issue, perf_o.stall_bank, perf_o.stall_hazard, perf_o.empty};
+
+  `MXU_ASSERT(seq_perf_partition, perf_o.active ? $onehot(perf_parts) : (perf_parts == '0))
 
   // commands arrive validated
   logic cmd_counts_legal;

@@ -56,7 +56,7 @@ REGISTERS = {
     "DMA_ERR_ADDR_HI": (0x18C, 1, "RO"),
     "DMA_ERR_POP": (0x190, 1, "WO"),
     "PERF_CLEAR": (0x1FC, 1, "WO"),
-    "PERF": (0x200, 13, "RO"),
+    "PERF": (0x200, 14, "RO"),
 }
 
 
@@ -70,9 +70,10 @@ STATUS_IDLE, STATUS_QUIET, STATUS_RUN, STATUS_HALTED = 1, 2, 4, 8
 CTRL_RUN, CTRL_HALT_ON_ERROR = 1, 2
 STICKY_REFUSED, STICKY_ILLEGAL = 1 << 3, 1 << 4
 PERF_CYCLES, PERF_MATH_ACTIVE, PERF_ISSUED, PERF_STALL_BANK, PERF_STALL_SEM, PERF_STALL_HAZARD = range(6)
-PERF_DMA_BYTES, PERF_CONFLICT = 11, 12
+PERF_DMA_BYTES, PERF_CONFLICT, PERF_EMPTY = 11, 12, 13
+PERF_COUNTERS = 14
 PERF_NAMES = ("cycles", "math active", "issued", "stall bank", "stall semaphore", "stall hazard", "busy dma",
-              "busy unpack A", "busy unpack B", "busy math", "busy pack", "dma bytes", "spad conflict")
+              "busy unpack A", "busy unpack B", "busy math", "busy pack", "dma bytes", "spad conflict", "empty")
 
 
 class CheckFailure(AssertionError):
@@ -432,7 +433,7 @@ class MxuEnv:
     async def report_state(self):
         queues = [await self.read(reg("QUEUE", q)) for q in range(5)]
         sems = [await self.read(reg("SEM", s)) for s in range(8)]
-        perf = [await self.read(reg("PERF", n)) for n in range(13)]
+        perf = [await self.read(reg("PERF", n)) for n in range(PERF_COUNTERS)]
         self.log.error("queues %s", [(q & 0x7F, q >> 16 & 0x7F) for q in queues])
         self.log.error("semaphores %s", [(s & 0xF, s >> 8 & 0xF) for s in sems])
         self.log.error("perf %s", dict(zip(PERF_NAMES, perf)))
@@ -593,7 +594,7 @@ class MxuEnv:
                     self.fail(f"{label}: {name} {got}, expected {value}")
 
     async def perf(self):
-        return [await self.read(reg("PERF", n)) for n in range(13)]
+        return [await self.read(reg("PERF", n)) for n in range(PERF_COUNTERS)]
 
 
 class PoolModel:

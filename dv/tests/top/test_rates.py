@@ -26,6 +26,8 @@ OUTSTANDING_LIMIT = 16
 UNPACK_BYTES_PER_CYCLE = 128
 # FP32 output of 8-row blocks, 64 columns at a row stride of 256 bytes
 PACK_FP32_CYCLES_PER_BLOCK = 2
+# issue to the accumulator write
+MATH_LATENCY = 9
 
 PERF_BUSY_DMA, PERF_BUSY_UNPACK_A, PERF_BUSY_UNPACK_B, PERF_BUSY_MATH, PERF_BUSY_PACK = range(6, 11)
 AXI_IN = 0x100000
@@ -193,6 +195,11 @@ def check_issue_rate(env, perf, count, label):
     for index, name in ((env_module.PERF_STALL_BANK, "bank wait"), (env_module.PERF_STALL_HAZARD, "hazard")):
         if perf[index]:
             env.fail(f"{label}: PERF {name} counted {perf[index]} cycles, expected 0")
+    # from idle math, only the cycle before the first issue and the pipeline latency after the last have no instruction
+    empty = 1 + MATH_LATENCY
+    if perf[env_module.PERF_EMPTY] != empty or perf[env_module.PERF_MATH_ACTIVE] != count + empty:
+        env.fail(f"{label}: PERF empty {perf[env_module.PERF_EMPTY]} and math active "
+                 f"{perf[env_module.PERF_MATH_ACTIVE]}, expected {empty} and {count + empty}")
 
 
 async def load_operands(env, a_addr=0x0000, b_addr=0x1000):

@@ -913,7 +913,7 @@ async def register_rules(dut):
     perf = await env.perf()
     if not 0 < perf[6] < perf[0] or perf[env_module.PERF_DMA_BYTES] != rows * row_bytes:
         env.fail(f"PERF {perf} after one load of {rows} x {row_bytes} bytes")
-    if any(perf[n] for n in (1, 2, 3, 4, 5, 7, 8, 9, 10)):
+    if any(perf[n] for n in (1, 2, 3, 4, 5, 7, 8, 9, 10, 13)):
         env.fail(f"PERF {perf}: counters of engines that did not run")
     await env.check("register_rules", final=True)
     env.finish()

@@ -28,6 +28,8 @@ VALID = 1 << 31
 STATUS_IDLE, STATUS_QUIET, STATUS_RUN = env_module.STATUS_IDLE, env_module.STATUS_QUIET, env_module.STATUS_RUN
 STICKY_DMA_ERROR, STICKY_PACK_SAT = 1 << 5, 1 << 8
 IRQ_DMA_ERROR = 1 << 5
+# issue to the accumulator write, from the interface chapter
+MATH_LATENCY = 9
 
 # fields of the interface chapter's command tables as (word, lsb, width); every other bit is reserved
 HEAD_FIELDS = [(0, 0, 4), (0, 4, 1), (0, 5, 3), (0, 8, 1), (0, 9, 3), (0, 12, 1), (0, 16, 8)]
@@ -1013,7 +1015,8 @@ async def semaphore_priority(dut):
 
 @cocotb.test()
 async def perf_program(dut):
-    """PERF[1] to PERF[12] after programs with a semaphore wait, a bank wait, a format hazard and a lone load."""
+    """PERF[1] to PERF[13] after programs with a semaphore wait, a bank wait, a format hazard, back-to-back math
+    from a valid bank and a lone load."""
     env = make_env(dut, "perf_program", backpressure=0)
     await env.start()
     gemm = Gemm(8, 16, 16, a_addr=0x02000, b_addr=0x03000, c_addr=0x04000)
@@ -1045,6 +1048,10 @@ async def perf_program(dut):
             env.fail(f"{label}: PERF[2] {perf[2]}, expected {env.model.status.issued - issued}")
         if perf[2] and not perf[9] >= perf[1] >= perf[2]:
             env.fail(f"{label}: busy math {perf[9]}, math active {perf[1]}, issued {perf[2]} out of order")
+        # every math-active cycle issues, waits for its bank, waits on a hazard or has no instruction
+        parts = perf[2] + perf[3] + perf[5] + perf[13]
+        if perf[1] != parts:
+            env.fail(f"{label}: PERF[1] {perf[1]}, expected PERF[2] + PERF[3] + PERF[5] + PERF[13] = {parts}")
         return perf, posted
 
     def expect_zero(label, perf, counters):
@@ -1115,13 +1122,29 @@ async def perf_program(dut):
     perf, _ = await run_phase(label, [gemm.unpack_a(), gemm.unpack_b(), first, second, third])
     expect_zero(label, perf, (4, 5, 6, 10, 11))
 
+    # commands back to back from a bank that stays valid: one start cycle before the first instruction and
+    # the pipeline latency after the last are the only cycles without an instruction
+    label = "math back to back"
+    await run_phase("operands for " + label, [gemm.unpack_a(), gemm.unpack_b()])
+    shapes = [(3, 2, 24, 1)] + [(1, 1, block, 0) for block in (25, 25, 26, 24)]
+    commands = [mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=clear, release_step=0,
+                        passes=passes, m_count=1, n_count=1, half=0, k_steps=k_steps, acc_base=block, tag=0x46 + index)
+                for index, (k_steps, passes, block, clear) in enumerate(shapes)]
+    instructions = sum(k_steps * passes for k_steps, passes, _, _ in shapes)
+    perf, _ = await run_phase(label, commands)
+    expected = {1: instructions + 1 + MATH_LATENCY, 2: instructions, 13: 1 + MATH_LATENCY}
+    for n, value in expected.items():
+        if perf[n] != value:
+            env.fail(f"{label}: PERF[{n}] ({env_module.PERF_NAMES[n]}) {perf[n]}, expected {value}")
+    expect_zero(label, perf, (3, 4, 5, 6, 7, 8, 10, 11))
+
     # a load alone has no scratchpad conflict
     label = "lone load"
     perf, _ = await run_phase(label, [mm.dma(dir_store=0, axi_addr=0x30000, spad_addr=0x20000, row_bytes=0x400,
                                              rows=4, axi_stride=0x400, spad_stride=0x400, tag=0x50)])
     if perf[11] != 0x1000 or not 0 < perf[6] <= perf[0]:
         env.fail(f"{label}: PERF[11] {perf[11]} (expected 4096), PERF[6] {perf[6]}")
-    expect_zero(label, perf, (1, 2, 3, 4, 5, 7, 8, 9, 10, 12))
+    expect_zero(label, perf, (1, 2, 3, 4, 5, 7, 8, 9, 10, 12, 13))
     await env.check("perf_program", final=True)
     env.finish()
 
