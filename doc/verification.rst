@@ -117,6 +117,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_rates.py, test_math_short_commands
      - mxu_top in mxu_tb_top
      - 48 one-instruction MATH commands from a bank left valid, some accumulating into the block of the command before, must issue in 48 consecutive cycles with no bank wait or hazard, and PERF[1] and PERF[13] must count exactly the 10 cycles without an instruction that the Interface chapter gives for math starting from idle.
+   * - dv/tests/top/test_rates.py, test_math_short_commands_beside_dma
+     - mxu_top in mxu_tb_top
+     - 32 one-instruction MATH commands from a bank left valid, with 16 DMA loads of 64 bytes started beside them, must issue in 32 consecutive cycles with the same counter checks. Expected failure, see the Known issues chapter.
    * - dv/tests/top/test_rates.py, test_math_one_block
      - mxu_top in mxu_tb_top
      - A MATMUL into one block over 32 K steps and 4 passes must issue its 128 instructions in 128 consecutive cycles, with the same checks of PERF[1] and PERF[13].

@@ -318,6 +318,25 @@ async def math_short_commands(dut):
 
 
 @cocotb.test()
+async def math_short_commands_beside_dma(dut):
+    """One-instruction MATH commands back to back while short DMA loads start beside them."""
+    name = "math_short_commands_beside_dma"
+    env = make_env(dut, name)
+    count, loads = case(name)["commands"], case(name)["loads"]
+    await env.start()
+    await load_operands(env)
+    commands = [one_instruction(index % 32, True, index) for index in range(count)]
+    commands += [mm.dma(dir_store=0, axi_addr=AXI_IN + 0x40 * index, spad_addr=0x60000 + 0x40 * index, row_bytes=0x40,
+                        rows=1, tag=0x80 + index) for index in range(loads)]
+    trace = IssueTrace(env)
+    perf = await run_clean(env, commands)
+    env.log.info("cycles between consecutive issues: %s", trace.gaps())
+    check_issue_rate(env, perf, count, name)
+    await env.check(name, final=True)
+    env.finish()
+
+
+@cocotb.test()
 async def math_one_block(dut):
     """A MATMUL into one block over many K steps and passes, from a bank that stays valid."""
     name = "math_one_block"
@@ -541,6 +560,12 @@ def test_dma_outstanding():
 
 def test_math_short_commands():
     run_rates("math_short_commands")
+
+
+@pytest.mark.xfail(strict=True, reason="DMA command refills take pool reads that math needs, "
+                   "see doc/known_issues.rst")
+def test_math_short_commands_beside_dma():
+    run_rates("math_short_commands_beside_dma")
 
 
 def test_math_one_block():
