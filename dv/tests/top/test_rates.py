@@ -26,6 +26,8 @@ OUTSTANDING_LIMIT = 16
 UNPACK_BYTES_PER_CYCLE = 128
 # FP32 output of 8-row blocks, 64 columns at a row stride of 256 bytes
 PACK_FP32_CYCLES_PER_BLOCK = 2
+# issue to the accumulator write
+MATH_LATENCY = 9
 
 PERF_BUSY_DMA, PERF_BUSY_UNPACK_A, PERF_BUSY_UNPACK_B, PERF_BUSY_MATH, PERF_BUSY_PACK = range(6, 11)
 AXI_IN = 0x100000
@@ -193,6 +195,11 @@ def check_issue_rate(env, perf, count, label):
     for index, name in ((env_module.PERF_STALL_BANK, "bank wait"), (env_module.PERF_STALL_HAZARD, "hazard")):
         if perf[index]:
             env.fail(f"{label}: PERF {name} counted {perf[index]} cycles, expected 0")
+    # from idle math, only the cycle before the first issue and the pipeline latency after the last have no instruction
+    empty = 1 + MATH_LATENCY
+    if perf[env_module.PERF_EMPTY] != empty or perf[env_module.PERF_MATH_ACTIVE] != count + empty:
+        env.fail(f"{label}: PERF empty {perf[env_module.PERF_EMPTY]} and math active "
+                 f"{perf[env_module.PERF_MATH_ACTIVE]}, expected {empty} and {count + empty}")
 
 
 async def load_operands(env, a_addr=0x0000, b_addr=0x1000):
@@ -306,6 +313,25 @@ async def math_short_commands(dut):
     env.log.info("cycles between consecutive issues: %s", trace.gaps())
     note(env, f"{count} one-instruction MATH commands: math busy {perf[PERF_BUSY_MATH]} cycles, math active "
               f"{perf[env_module.PERF_MATH_ACTIVE]}")
+    await env.check(name, final=True)
+    env.finish()
+
+
+@cocotb.test()
+async def math_short_commands_beside_dma(dut):
+    """One-instruction MATH commands back to back while short DMA loads start beside them."""
+    name = "math_short_commands_beside_dma"
+    env = make_env(dut, name)
+    count, loads = case(name)["commands"], case(name)["loads"]
+    await env.start()
+    await load_operands(env)
+    commands = [one_instruction(index % 32, True, index) for index in range(count)]
+    commands += [mm.dma(dir_store=0, axi_addr=AXI_IN + 0x40 * index, spad_addr=0x60000 + 0x40 * index, row_bytes=0x40,
+                        rows=1, tag=0x80 + index) for index in range(loads)]
+    trace = IssueTrace(env)
+    perf = await run_clean(env, commands)
+    env.log.info("cycles between consecutive issues: %s", trace.gaps())
+    check_issue_rate(env, perf, count, name)
     await env.check(name, final=True)
     env.finish()
 
@@ -532,10 +558,14 @@ def test_dma_outstanding():
     run_rates("dma_outstanding")
 
 
-@pytest.mark.xfail(strict=True, reason="one-instruction MATH commands do not issue one per cycle, "
-                   "see doc/known_issues.rst")
 def test_math_short_commands():
     run_rates("math_short_commands")
+
+
+@pytest.mark.xfail(strict=True, reason="DMA command refills take pool reads that math needs, "
+                   "see doc/known_issues.rst")
+def test_math_short_commands_beside_dma():
+    run_rates("math_short_commands_beside_dma")
 
 
 def test_math_one_block():
