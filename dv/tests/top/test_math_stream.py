@@ -15,7 +15,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, reg  # noqa: E402
-from mxu_runner import TestsFailed, run_top_level  # noqa: E402
+from mxu_runner import run_top_level  # noqa: E402
 
 mm = env_module.mm
 CASE = json.loads((HERE.parents[0] / "cases" / "math_stream.json").read_text())["math_stream"]
@@ -286,18 +286,6 @@ async def math_stream_rate(dut):
 
 # pytest entry points, on the top-level builds at both sizes
 
-class RateMissed(AssertionError):
-    """Only math_stream_rate failed, so every datum matched the model and the issue rate was missed."""
-
-
-@pytest.mark.xfail(strict=True, raises=RateMissed,
-                   reason="one-instruction MATH commands do not issue one per cycle, see Math command refill "
-                   "in doc/known_issues.rst")
 @pytest.mark.parametrize("rows", [pytest.param(2, id="rows2"), pytest.param(8, id="rows8")])
 def test_math_stream(rows):
-    try:
-        run_top_level("test_math_stream", ["math_stream", "math_stream_rate"], CASE["seed"], rows)
-    except TestsFailed as failure:
-        if failure.failed == ["math_stream_rate"]:
-            raise RateMissed(str(failure)) from failure
-        raise
+    run_top_level("test_math_stream", ["math_stream", "math_stream_rate"], CASE["seed"], rows)
