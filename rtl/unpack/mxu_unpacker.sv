@@ -714,4 +714,12 @@ module mxu_unpacker
   `MXU_ASSERT(unpacker_job_shape, ag_valid_q |-> (ag_job_q.count != '0 && ag_job_q.k_steps != '0))
   `MXU_ASSERT_KNOWN(unpacker_ctrl_known, {spad_valid_o, srf_step_done_o, done_valid_o, cmd_ready_o})
 
+  // ungranted granules are presented again
+  logic [SLOTS-1:0] held_back;
+
+  assign held_back = present & ~granted;
+
+  `MXU_ASSERT(unpacker_ungranted_held, held_back != '0 |=> ((present & $past(held_back)) == $past
+                                       (held_back)) && $stable(req_addr_q))
+
 endmodule
