@@ -85,14 +85,15 @@ def read_filelist(name):
 
 def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=None,
         defines=None, testcase=None, seed=12345, timeout_s=None, extra_args=(),
-        coverage=True, coverage_off=(), public_modules=()):
+        coverage=True, coverage_off=(), public_modules=(), times=None):
     """Builds (once per build_name) and runs test_module; raises when a test fails.
 
     With MXU_COVERAGE=1 the model is built apart with line and user coverage, and the run
     writes COVERAGE_DIR/<build_name>-<test_module>[-<testcase>].dat. A build with
     coverage=False stays uninstrumented, and coverage_off names source globs that are
     measured by another testbench. public_modules are the modules whose signals the
-    tests read besides the toplevel's.
+    tests read besides the toplevel's. A times dict receives the wall seconds of the build
+    and of the test run.
     """
     name = build_name or toplevel
     coverage = coverage and os.environ.get("MXU_COVERAGE") == "1"
@@ -136,6 +137,8 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
         *coverage_args,
         *extra_args,
     ]
+    times = {} if times is None else times
+    started = time.time()
     with build_lock(build_dir):
         runner.build(
             sources=[str(s) for s in sources],
@@ -147,6 +150,8 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
             build_dir=str(build_dir),
             always=False,
         )
+    times["build"] = time.time() - started
+    started = time.time()
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -157,6 +162,7 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
         plusargs=plusargs,
         extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])},
     )
+    times["test"] = time.time() - started
     from cocotb_tools.runner import get_results
     total, failed = get_results(results)
     assert failed == 0, f"{failed} of {total} cocotb tests failed in {test_module}"

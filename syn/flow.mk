@@ -150,8 +150,8 @@ pnr-%:
 	@grep -q "result pass" $(PNR_WORK)/$*.summary
 
 # gate-level checks: every laid-out unit leaves reset with its control outputs known
-# (port/N checks the valid flag, the top bit, of each of N elements), and the
-# synthesized mxu_top at two rows runs one GEMM against the model
+# (port/N checks the valid flag, the top bit, of each of N elements), and the netlist of
+# each unit of mxu_top at two rows runs one GEMM in place of its RTL
 GLS_OUTPUTS.mxu_csr := pready_o pslverr_o run_o push_valid_o sem_req_valid_o irq_o
 GLS_OUTPUTS.mxu_cmd := push_ack_o push_refused_o sem_ack_o sem_refused_o queues_empty_o \
   pool_free_o queue_count_o eng_cmd_valid_o eng_cmd_start_o eng_sem_wait_o eng_done_ready_o done_valid_o
@@ -160,7 +160,7 @@ GLS_OUTPUTS.mxu_dma := cmd_ready_o done_valid_o busy_o spad_valid_o spad_we_o ax
   axi_wvalid_o axi_bready_o axi_arvalid_o axi_rready_o err_o/1 axi_idle_o
 GLS_OUTPUTS.mxu_acc := pack_rd_gnt_o pack_rvalid_o
 GLS_OUTPUTS.mxu_unpack := cmd_ready_o done_valid_o busy_o spad_valid_o srf_wr_o/16 srf_step_done_o evt_o
-GLS_OUTPUTS.mxu_pack := cmd_ready_o done_valid_o busy_o acc_rd_o/1 spad_valid_o sat_o
+GLS_OUTPUTS.mxu_pack := cmd_ready_o done_valid_o busy_o acc_rd_o/1 spad_valid_o spad_we_o sat_o
 GLS_OUTPUTS.mxu_lane := valid_o
 GLS_OUTPUTS.mxu_combine := valid_o
 GLS_OUTPUTS.mxu_srcrf := a_free_o b_free_o rd_ready_o
@@ -168,21 +168,16 @@ GLS_OUTPUTS.mxu_spad := up_gnt_o up_rvalid_o pk_gnt_o pk_rvalid_o dma_gnt_o dma_
 
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-# the units of mxu_top at two rows whose layout builds have the parameters mxu_top gives them
-GLS_TOP_LAYOUTS = mxu_csr_r2 mxu_cmd_r2 mxu_dma mxu_seq_r2 mxu_acc_r2 mxu_pack_r2 mxu_lane \
-  mxu_combine
-GLS_TOP_NETLISTS = $(foreach part,$(GLS_PARTS),$(call orfs_results,$(GLS_WORK),$(part))/1_2_yosys.v) \
-  $(foreach build,$(GLS_TOP_LAYOUTS),$(call orfs_results,$(PNR_WORK),$(build))/1_2_yosys.v)
 GLS_PYTHON ?= $(abspath $(BUILD))/venv/bin/python
 
-.PHONY: gls-top gls-top-link
+.PHONY: gls-units
 gls:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
 	  $(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) \
 	    gls-$$build || status=1; \
 	done; \
-	$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) gls-top || status=1; \
+	$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) gls-units || status=1; \
 	exit $$status
 
 # the synthesized netlist of a layout build, shared with its layout
@@ -204,10 +199,10 @@ gls-%:
 	vvp -n $(GLS_WORK)/$*.vvp > $(GLS_WORK)/$*.gls.log 2>&1; tail -3 $(GLS_WORK)/$*.gls.log
 	@grep -q "^PASS" $(GLS_WORK)/$*.gls.log
 
-# mxu_top at two rows is synthesized in parts and linked, because one flattened synthesis
-# runs out of memory next to the other jobs of the machine: the top and the math array
-# hold their units as black boxes, the scratchpad, the unpack unit and the operand file are
-# synthesized at their full sizes, and the other units come from their layout builds
+# netlists of the gate-level units that no layout build gives at the sizes of mxu_top at two
+# rows: name, unit, top parameters, black boxes
+# A module repeated inside a unit is a black box there and synthesized once on its own, so
+# that the simulator compiles its netlist once.
 define gls_part
 GLS_PARTS += $(1)
 GLS_UNIT.$(1) := $(2)
@@ -215,31 +210,79 @@ GLS_PARAMS.$(1) := $(3)
 GLS_BLACKBOXES.$(1) := $(4)
 endef
 
-$(eval $(call gls_part,mxu_top_r2,mxu_top,ROWS 2,$(SYN_TOP_UNITS)))
 $(eval $(call gls_part,mxu_math_array_r2,mxu_math_array,ROWS 2,$(SYN_MATH_UNITS)))
-$(eval $(call gls_part,mxu_unpack_r2,mxu_unpack,ROWS 2,))
-$(eval $(call gls_part,mxu_srcrf_r2,mxu_srcrf,ROWS 2,))
-$(eval $(call gls_part,mxu_spad,mxu_spad,,))
+$(eval $(call gls_part,mxu_unpack_r2_bb,mxu_unpack,ROWS 2,mxu_unpack_conv))
+$(eval $(call gls_part,mxu_unpack_conv,mxu_unpack_conv,,))
+$(eval $(call gls_part,mxu_pack_r2_bb,mxu_pack,ROWS 2,mxu_pack_conv))
+$(eval $(call gls_part,mxu_pack_conv,mxu_pack_conv,,))
+$(eval $(call gls_part,mxu_srcrf_r2_bb,mxu_srcrf,ROWS 2,mxu_srcrf_bank))
+$(eval $(call gls_part,mxu_srcrf_bank_r2,mxu_srcrf_bank,ROWS 2,))
+$(eval $(call gls_part,mxu_spad_bb,mxu_spad,,mxu_spad_bank mxu_spad_rdret))
+$(eval $(call gls_part,mxu_spad_bank,mxu_spad_bank,,))
+$(eval $(call gls_part,mxu_spad_rdret,mxu_spad_rdret,,))
 
 gls-part-%:
 	$(FLOW_CHECK)
 	@test -n "$(GLS_UNIT.$*)" || { echo "no gate-level part named $*"; exit 1; }
 	@mkdir -p $(GLS_WORK)
-	@echo "synthesizing $*"
 	@$(ORFS) WORK_HOME=$(GLS_WORK) MXU_UNIT=$(GLS_UNIT.$*) MXU_PARAMS='$(GLS_PARAMS.$*)' MXU_BUILD=$* \
 	  $(if $(GLS_BLACKBOXES.$*),SYNTH_BLACKBOXES='$(GLS_BLACKBOXES.$*)' SYNTH_MINIMUM_KEEP_SIZE=) \
 	  $(call orfs_results,$(GLS_WORK),$*)/1_2_yosys.v > $(GLS_WORK)/$*.synth.log 2>&1 \
 	  || { tail -20 $(GLS_WORK)/$*.synth.log; exit 1; }
 
-# the netlists of every part, checked to link before the long simulator build
-gls-top-link:
-	$(FLOW_CHECK)
-	@mkdir -p $(GLS_WORK) $(PNR_WORK)
-	@for target in $(addprefix gls-part-,$(GLS_PARTS)) $(addprefix gls-synth-,$(GLS_TOP_LAYOUTS)); do \
-	  $(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) $$target || exit 1; \
-	done
-	python3 $(MXU_SYN_DIR)/gls/link_check.py $(GLS_TOP_NETLISTS)
+# a netlist comes from the layout build of its name, or else from the part
+gls_netlist = $(call orfs_results,$(if $(PNR_UNIT.$(1)),$(PNR_WORK),$(GLS_WORK)),$(1))/1_2_yosys.v
+gls_module = $(if $(PNR_UNIT.$(1)),$(PNR_UNIT.$(1)),$(GLS_UNIT.$(1)))
+gls_params = $(if $(PNR_UNIT.$(1)),$(PNR_PARAMS.$(1)),$(GLS_PARAMS.$(1)))
 
-gls-top: gls-top-link
-	MXU_BUILD_DIR=$(abspath $(BUILD)) MXU_GLS_NETLISTS='$(GLS_TOP_NETLISTS)' $(GLS_PYTHON) -m pytest -q \
-	  -p no:cacheprovider $(MXU_SYN_DIR)/gls/test_gls_top.py
+gls-netlist-%:
+	@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) \
+	  $(if $(PNR_UNIT.$*),gls-synth-$*,gls-part-$*)
+
+# gate-level units: name, netlists
+define gls_unit
+GLS_UNITS += $(1)
+GLS_BUILDS.$(1) := $(2)
+endef
+
+$(eval $(call gls_unit,csr,mxu_csr_r2))
+$(eval $(call gls_unit,cmd,mxu_cmd_r2))
+$(eval $(call gls_unit,dma,mxu_dma))
+$(eval $(call gls_unit,spad,mxu_spad_bb mxu_spad_bank mxu_spad_rdret))
+$(eval $(call gls_unit,unpack,mxu_unpack_r2_bb mxu_unpack_conv))
+$(eval $(call gls_unit,srcrf,mxu_srcrf_r2_bb mxu_srcrf_bank_r2))
+$(eval $(call gls_unit,seq,mxu_seq_r2))
+$(eval $(call gls_unit,math_array,mxu_math_array_r2))
+$(eval $(call gls_unit,lanes,mxu_lane mxu_combine))
+$(eval $(call gls_unit,acc,mxu_acc_r2))
+$(eval $(call gls_unit,pack,mxu_pack_r2_bb mxu_pack_conv))
+
+# a simulation that has not finished by then, or that needs more memory (KB), fails
+GLS_UNIT_TIMEOUT ?= 1200
+GLS_UNIT_MEMORY ?= 6000000
+
+gls-units:
+	@status=0; \
+	for unit in $(GLS_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) \
+	    gls-unit-$$unit || { echo "FAIL gate-level unit $$unit"; status=1; }; \
+	done; \
+	exit $$status
+
+# the netlists replace the RTL of their modules in the top-level testbench at two rows
+gls-unit-%:
+	@test -n "$(GLS_BUILDS.$*)" || { echo "no gate-level unit named $*"; exit 1; }
+	@mkdir -p $(GLS_WORK)
+	@for build in $(GLS_BUILDS.$*); do \
+	  $(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) \
+	    gls-netlist-$$build || exit 1; \
+	done
+	python3 $(MXU_SYN_DIR)/gls/param_check.py --rows 2 \
+	  $(foreach build,$(GLS_BUILDS.$*),--netlist $(call gls_netlist,$(build))) \
+	  $(foreach build,$(GLS_BUILDS.$*),'$(call gls_module,$(build)):$(call gls_params,$(build))')
+	ulimit -v $(GLS_UNIT_MEMORY); MXU_BUILD_DIR=$(abspath $(BUILD)) MXU_BUILD_JOBS=2 MXU_GLS_UNIT=$* \
+	  MXU_GLS_NETLISTS='$(foreach build,$(GLS_BUILDS.$*),$(call gls_netlist,$(build)))' \
+	  timeout -k 30 $(GLS_UNIT_TIMEOUT) $(GLS_PYTHON) -m pytest -q -s -p no:cacheprovider \
+	  $(MXU_SYN_DIR)/gls/test_gls_top.py \
+	  || { status=$$?; test $$status -ne 124 || echo "gate-level unit $* stopped after $(GLS_UNIT_TIMEOUT) s"; \
+	    exit $$status; }

@@ -1,7 +1,14 @@
-"""Gate-level run of the synthesized mxu_top at ROWS = 2, netlists named by MXU_GLS_NETLISTS."""
+"""Gate-level GEMM at ROWS = 2 with the netlists named by MXU_GLS_NETLISTS in place of their RTL.
+
+MXU_GLS_UNIT names the build. The RTL source of each netlist's top module is left out, and
+every other unit stays RTL.
+"""
 
 import os
+import re
 import sys
+import time
+from collections import Counter
 from pathlib import Path
 
 import cocotb
@@ -13,7 +20,7 @@ sys.path[:0] = [str(REPO / "dv"), str(TOP_TESTS)]
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import MxuEnv  # noqa: E402
-from mxu_runner import run  # noqa: E402
+from mxu_runner import BUILD_ROOT, read_filelist, run  # noqa: E402
 from mxu_streams import Gemm, float_bits  # noqa: E402
 
 mm = env_module.mm
@@ -41,31 +48,108 @@ async def gemm_bf16_gls(dut):
     env.finish()
 
 
+MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(", re.M)
+INSTANCE = re.compile(r"^\s+(\\\S+|\w+)\s+(\\\S+|\w+)\s*\(", re.M)
+PARAMETERIZED = re.compile(r"^(\s+)(\\\S+|\w+) #\(\n(?:\s+\.\w+\(.*\),?\n)+\s+\) ", re.M)
+
+
+def netlist_modules(path):
+    """{module: Counter of the modules and cells it instantiates} of one netlist."""
+    text = Path(path).read_text()
+    starts = list(MODULE.finditer(text))
+    modules = {}
+    for index, match in enumerate(starts):
+        end = starts[index + 1].start() if index + 1 < len(starts) else len(text)
+        body = text[match.end():end]
+        modules[match.group(1)] = Counter(kind for kind, _ in INSTANCE.findall(body) if kind != "module")
+    return modules
+
+
+def cells(modules, name):
+    """Cells and macros under module name, counting each instance of a submodule in full."""
+    total = 0
+    for kind, count in modules[name].items():
+        if kind in modules:
+            total += count * cells(modules, kind)
+        elif kind.endswith("_ASAP7_75t_R") or kind.startswith("fake"):
+            total += count
+    return total
+
+
+def without_parameters(path, folder):
+    """A copy of a netlist in folder, its black boxes without the parameter values of the synthesis.
+
+    syn/gls/param_check.py compares those values with the engine's. Verilator would refuse
+    them, because they include local parameters and genvars.
+    """
+    text = Path(path).read_text()
+    stripped = PARAMETERIZED.sub(lambda match: f"{match.group(1)}{match.group(2)} ", text)
+    if stripped == text:
+        return Path(path)
+    folder.mkdir(parents=True, exist_ok=True)
+    copy = folder / (Path(path).parent.parent.name + ".v")
+    if not copy.exists() or copy.read_text() != stripped:
+        copy.write_text(stripped)
+    return copy
+
+
 def test_gemm_bf16_gls():
+    unit = os.environ.get("MXU_GLS_UNIT", "")
     netlists = os.environ.get("MXU_GLS_NETLISTS", "").split()
-    assert netlists, "MXU_GLS_NETLISTS names no netlist"
-    cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
+    assert unit and netlists, "MXU_GLS_UNIT and MXU_GLS_NETLISTS must name the build and its netlists"
+
+    # a netlist's top module is the one whose name yosys did not derive from a parent's
+    replaced = set()
+    for path in netlists:
+        modules = netlist_modules(path)
+        tops = [name for name in modules if not name.startswith("\\")]
+        assert len(tops) == 1, f"{path} has top modules {tops}, one expected"
+        replaced.add(tops[0])
+        print(f"netlist {tops[0]}: {path}, {cells(modules, tops[0])} cells")
+
+    engine = list(dict.fromkeys(read_filelist("mxu.f")))
+    rtl = [path for path in engine if not set(re.findall(r"^module\s+(\w+)", path.read_text(), re.M)) & replaced]
+    dropped = len(engine) - len(rtl)
+    assert dropped == len(replaced), f"{dropped} RTL files left out for the {len(replaced)} netlist modules"
+
+    # each netlist module is compiled once, however many instances the engine has, and
+    # inlining the 96 lanes and combiners took Verilator past 10 GB
+    folder = BUILD_ROOT / f"mxu_top_gls_{unit}-netlists"
+    folder.mkdir(parents=True, exist_ok=True)
+    config = folder / "no_inline.vlt"
+    config.write_text("`verilator_config\n" + "".join(f'no_inline -module "{name}"\n' for name in sorted(replaced)))
+
+    cell_models = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
     # the library's flops are replaced by syn/gls/mxu_asap7_seq.sv
-    combinational = [path for path in sorted(cells.glob("*RVT*.v")) if "_SEQ_" not in path.name]
+    combinational = [path for path in sorted(cell_models.glob("*RVT*.v")) if "_SEQ_" not in path.name]
     sources = [
-        REPO / "rtl" / "pkg" / "mxu_pkg.sv",
-        *map(Path, netlists),
+        *rtl,
+        *(without_parameters(path, folder) for path in netlists),
         *combinational,
-        cells / "empty.v",
+        cell_models / "empty.v",
         REPO / "syn" / "gls" / "mxu_asap7_seq.sv",
         *sorted((REPO / "syn" / "macros").glob("*.sv")),
         TOP_TESTS / "mxu_tb_top.sv",
     ]
-    run(
-        toplevel="mxu_tb_top",
-        sources=sources,
-        test_module="test_gls_top",
-        test_dir=Path(__file__).resolve().parent,
-        build_name="mxu_top_gls",
-        parameters={"ROWS": ROWS},
-        defines={"MXU_GLS": 1},
-        testcase="gemm_bf16_gls",
-        seed=SEED,
-        extra_args=["-Wno-PINNOTFOUND", "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD", "-Wno-lint", "-Wno-style",
-                    "-Wno-MULTIDRIVEN"],
-    )
+    times = {}
+    started = time.time()
+    try:
+        run(
+            toplevel="mxu_tb_top",
+            sources=sources,
+            test_module="test_gls_top",
+            test_dir=Path(__file__).resolve().parent,
+            build_name=f"mxu_top_gls_{unit}",
+            parameters={"ROWS": ROWS},
+            defines={"MXU_GLS": 1},
+            testcase="gemm_bf16_gls",
+            seed=SEED,
+            coverage=False,
+            times=times,
+            # the C++ compiler takes most of the build time, and the run is short
+            extra_args=["-CFLAGS", "-O0", str(REPO / "syn" / "gls" / "netlist.vlt"), str(config), "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD",
+                        "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN"],
+        )
+    finally:
+        print(f"gate-level unit {unit}: build {times.get('build', float('nan')):.0f} s, "
+              f"run {times.get('test', float('nan')):.0f} s, {time.time() - started:.0f} s wall")
