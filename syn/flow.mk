@@ -201,8 +201,8 @@ gls-%:
 
 # netlists of the gate-level units that no layout build gives at the sizes of mxu_top at two
 # rows: name, unit, top parameters, black boxes
-# A module repeated inside a unit is a black box there and synthesized once on its own, so
-# that the simulator compiles its netlist once.
+# A module repeated inside a unit is a black box there and synthesized once on its own,
+# because the front end gives every instance its own module.
 define gls_part
 GLS_PARTS += $(1)
 GLS_UNIT.$(1) := $(2)
@@ -260,6 +260,7 @@ $(eval $(call gls_unit,pack,mxu_pack_r2_bb mxu_pack_conv))
 # a simulation that has not finished by then, or that needs more memory (KB), fails
 GLS_UNIT_TIMEOUT ?= 1200
 GLS_UNIT_MEMORY ?= 6000000
+GLS_BUILD_JOBS ?= 2
 
 gls-units:
 	@status=0; \
@@ -280,7 +281,7 @@ gls-unit-%:
 	python3 $(MXU_SYN_DIR)/gls/param_check.py --rows 2 \
 	  $(foreach build,$(GLS_BUILDS.$*),--netlist $(call gls_netlist,$(build))) \
 	  $(foreach build,$(GLS_BUILDS.$*),'$(call gls_module,$(build)):$(call gls_params,$(build))')
-	ulimit -v $(GLS_UNIT_MEMORY); MXU_BUILD_DIR=$(abspath $(BUILD)) MXU_BUILD_JOBS=2 MXU_GLS_UNIT=$* \
+	ulimit -v $(GLS_UNIT_MEMORY); MXU_BUILD_DIR=$(abspath $(BUILD)) MXU_BUILD_JOBS=$(GLS_BUILD_JOBS) MXU_GLS_UNIT=$* \
 	  MXU_GLS_NETLISTS='$(foreach build,$(GLS_BUILDS.$*),$(call gls_netlist,$(build)))' \
 	  timeout -k 30 $(GLS_UNIT_TIMEOUT) $(GLS_PYTHON) -m pytest -q -s -p no:cacheprovider \
 	  $(MXU_SYN_DIR)/gls/test_gls_top.py \

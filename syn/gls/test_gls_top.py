@@ -112,12 +112,12 @@ def test_gemm_bf16_gls():
     dropped = len(engine) - len(rtl)
     assert dropped == len(replaced), f"{dropped} RTL files left out for the {len(replaced)} netlist modules"
 
-    # each netlist module is compiled once, however many instances the engine has, and
-    # inlining the 96 lanes and combiners took Verilator past 10 GB
+    # Verilator gives every instance its own copy of a module's logic, which took the 96 lanes
+    # and combiners past 8 GB, so each netlist module is verilated once as a hierarchical block
     folder = BUILD_ROOT / f"mxu_top_gls_{unit}-netlists"
     folder.mkdir(parents=True, exist_ok=True)
-    config = folder / "no_inline.vlt"
-    config.write_text("`verilator_config\n" + "".join(f'no_inline -module "{name}"\n' for name in sorted(replaced)))
+    blocks = folder / "hier_blocks.vlt"
+    blocks.write_text("`verilator_config\n" + "".join(f'hier_block -module "{name}"\n' for name in sorted(replaced)))
 
     cell_models = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
     # the library's flops are replaced by syn/gls/mxu_asap7_seq.sv
@@ -147,7 +147,8 @@ def test_gemm_bf16_gls():
             coverage=False,
             times=times,
             # the C++ compiler takes most of the build time, and the run is short
-            extra_args=["-CFLAGS", "-O0", str(REPO / "syn" / "gls" / "netlist.vlt"), str(config), "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD",
+            extra_args=["-CFLAGS", "-O0", str(REPO / "syn" / "gls" / "netlist.vlt"), "--hierarchical", str(blocks),
+                        "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD",
                         "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN"],
         )
     finally:
