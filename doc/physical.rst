@@ -21,7 +21,7 @@ The block is implemented with the stock OpenROAD flow scripts on the ASAP7 kit. 
    * - ``make pnr``
      - Every layout build listed below, in turn. ``make pnr-<build>`` runs one. Each build leaves ``build/pnr/<build>.summary`` and fails unless the sign-off rules below hold.
    * - ``make gls``
-     - The reset check of every layout build's synthesized netlist in Icarus, and one GEMM on the synthesized ``mxu_top`` at ROWS = 2 in Verilator. ``make gls-<build>`` and ``make gls-top`` run one part.
+     - The reset check of every layout build's synthesized netlist in Icarus, and the top-level GEMM at ROWS = 2 in Verilator with each unit's netlist in place of its RTL, one unit at a time. ``make gls-<build>``, ``make gls-units`` and ``make gls-unit-<unit>`` run one part.
 
 Timing is checked at two corners: WC (slow process, the SS libraries) and BC (fast process, the FF libraries). Setup and hold are both checked at both corners. Synthesis maps to the RVT cells. The SystemVerilog front end is slang, and adders are left to the flow's own mapping (no ABC adder map).
 
@@ -410,7 +410,7 @@ Unit layouts
      - ROWS = 2
    * - ``mxu_unpack_r2_w1_b2``
      - ``mxu_unpack``
-     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level engine (``make gls-top``) synthesizes the unpack unit at ROWS = 2 with its engine sizes as a part of its own.
+     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level run of the unit (``make gls-unit-unpack``) synthesizes it at ROWS = 2 with its engine sizes as a build of its own.
    * - ``mxu_pack_r2``
      - ``mxu_pack``
      - ROWS = 2
@@ -422,7 +422,7 @@ Unit layouts
      - none
    * - ``mxu_srcrf_r2_a1_e4``
      - ``mxu_srcrf``
-     - ROWS = 2, A_TILE_COUNT = 1, ELEMENT_W = 4. The A tiles do not depend on ROWS, and every stored bit is a flop with its hold multiplexer, so with one A tile per bank the unit still has 150,926 cells at ROWS = 2 (``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'``), most of them in the tiles, the B blocks and the read register of a whole tile. ELEMENT_W stores the low 4 bits of each 19-bit operand, and the bits above read as zero. Every element, write enable, ownership flag, read multiplexer and read register is kept, each 4 bits wide, so the layout has the unit's full structure at about a fifth of its width. Fewer B blocks alone would leave the A tile and its read register whole, far past 40,000 cells. ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4'`` gives 36,666 cells, with 1,266 ps of setup slack at WC, and 43,661 cells at 5-bit elements. The narrow element also shortens the select nets of the read multiplexers, so their full-width timing is the one of ``make synth``. The gate-level engine (``make gls-top``) synthesizes the operand file at ROWS = 2 with all four tiles and full operands as a part of its own.
+     - ROWS = 2, A_TILE_COUNT = 1, ELEMENT_W = 4. The A tiles do not depend on ROWS, and every stored bit is a flop with its hold multiplexer, so with one A tile per bank the unit still has 150,926 cells at ROWS = 2 (``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'``), most of them in the tiles, the B blocks and the read register of a whole tile. ELEMENT_W stores the low 4 bits of each 19-bit operand, and the bits above read as zero. Every element, write enable, ownership flag, read multiplexer and read register is kept, each 4 bits wide, so the layout has the unit's full structure at about a fifth of its width. Fewer B blocks alone would leave the A tile and its read register whole, far past 40,000 cells. ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4'`` gives 36,666 cells, with 1,266 ps of setup slack at WC, and 43,661 cells at 5-bit elements. The narrow element also shortens the select nets of the read multiplexers, so their full-width timing is the one of ``make synth``. The gate-level run of the unit (``make gls-unit-srcrf``) synthesizes the operand file at ROWS = 2 with all four tiles and full operands as a build of its own.
    * - ``mxu_spad_b2_d256``
      - ``mxu_spad``
      - BANKS = 2, ROWS_PER_BANK = 256. The crossbar connects 34 requester slots of 128 bits to 32 banks, and its size follows the product of the two. The full unit synthesizes to 381,761 cells (Synthesis above), almost all of them outside the macros. The build keeps all 34 slots with their read return pipelines, and each bank's round-robin arbiter, request multiplexer and access register, with the conflict output. The bank is the low bit of the granule address and the row the 8 bits above it, and the address bits above those are ignored. ``make synth-unit UNIT=mxu_spad UNIT_PARAMS='BANKS 2 ROWS_PER_BANK 256'`` gives 30,196 cells and two ``fakeram_256x128`` macros, with 455 ps of setup slack at WC. The same target gives 46,563 cells at four banks and 101,505 at eight. The read return multiplexers select from 2 banks instead of 32, so the full crossbar's timing is the one of ``make synth``.
@@ -434,7 +434,7 @@ Gate-level checks
 
 ``make gls`` runs two checks on synthesized netlists (``1_2_yosys.v`` of each build, with the macro models of ``syn/macros``).
 
-``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements. Outputs that are qualified by a valid flag and not reset, such as the overflow and flush flags of ``mxu_combine`` and the write flag ``spad_we_o`` of ``mxu_pack`` (a field of the queued beat, qualified by ``spad_valid_o``), are data and are not checked.
+``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements. Outputs that are qualified by a valid flag and not reset, such as the overflow and flush flags of ``mxu_combine``, are data and are not checked. The write flag ``spad_we_o`` of ``mxu_pack`` is reset and checked.
 
 .. list-table::
    :header-rows: 1
@@ -455,7 +455,7 @@ Gate-level checks
    * - ``mxu_unpack``
      - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``spad_valid_o``, ``srf_wr_o``/16, ``srf_step_done_o``, ``evt_o``
    * - ``mxu_pack``
-     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``acc_rd_o``/1, ``spad_valid_o``, ``sat_o``
+     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``acc_rd_o``/1, ``spad_valid_o``, ``spad_we_o``, ``sat_o``
    * - ``mxu_lane``
      - ``valid_o``
    * - ``mxu_combine``
@@ -465,7 +465,56 @@ Gate-level checks
    * - ``mxu_spad``
      - ``up_gnt_o``, ``up_rvalid_o``, ``pk_gnt_o``, ``pk_rvalid_o``, ``dma_gnt_o``, ``dma_rvalid_o``, ``conflict_o``
 
-``make gls-top`` runs ``syn/gls/test_gls_top.py`` in Verilator on ``mxu_top`` at ROWS = 2 synthesized in parts and linked, through ``dv/tests/top/mxu_tb_top.sv`` (with ``MXU_GLS`` defined, which ties off its design probes). ``mxu_top`` is synthesized with its units as black boxes, and ``mxu_math_array`` with its lanes and combiners as black boxes. The scratchpad and the operand file, whose layout builds are reduced, are synthesized as parts of their own with the parameters that ``mxu_top`` gives them at ROWS = 2 (full bank depth, four A tiles). Every other unit is the netlist of its layout build, whose parameters are those that ``mxu_top`` gives it at ROWS = 2. The test loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives. Before the simulator build, ``syn/gls/link_check.py`` checks that the netlists link: every module is defined once, and every instance of a module that is not a library cell or a macro names a defined module and connects exactly its ports. ``make gls-top-link`` synthesizes the parts and runs this check alone.
+``make gls-units`` runs the top-level GEMM once for each unit of ``mxu_top``, with that unit's synthesized netlist in place of its RTL and every other unit as RTL, and ``make gls-unit-<unit>`` runs one. The testbench is the top-level one (``dv/tests/top/mxu_tb_top.sv``) at ROWS = 2, with ``MXU_GLS`` defined, which ties off its design probes, and the test is ``syn/gls/test_gls_top.py``. It loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The target fails if a synthesis, a check, a build or a run fails, and a run that has not finished after ``GLS_UNIT_TIMEOUT`` seconds (1,200 by default) fails. Each run prints its netlists with their cell counts, and the wall time of the simulator build and of the run.
+
+Every netlist is synthesized at the parameters that ``mxu_top`` gives its module at ROWS = 2. A module that a unit repeats is a black box in the unit's synthesis and is synthesized once on its own, because the front end gives every instance a module of its own and the flow would map each copy again. The lanes and combiners are the netlists of their layout builds, in a run of their own, and they stay RTL in the run of the math array.
+
+.. list-table:: Netlists of the gate-level runs
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Unit
+     - Builds
+     - Black boxes
+   * - ``csr``
+     - ``mxu_csr_r2``
+     - none
+   * - ``cmd``
+     - ``mxu_cmd_r2``
+     - none
+   * - ``dma``
+     - ``mxu_dma``
+     - none
+   * - ``spad``
+     - ``mxu_spad_bb``, ``mxu_spad_bank``, ``mxu_spad_rdret``
+     - the 32 banks and the 34 read return stages
+   * - ``unpack``
+     - ``mxu_unpack_r2_bb``, ``mxu_unpack_conv``
+     - the 16 conversions
+   * - ``srcrf``
+     - ``mxu_srcrf_r2_bb``, ``mxu_srcrf_bank_r2``
+     - the two banks
+   * - ``seq``
+     - ``mxu_seq_r2``
+     - none
+   * - ``math_array``
+     - ``mxu_math_array_r2``
+     - the 64 lanes and 32 combiners, which stay RTL
+   * - ``lanes``
+     - ``mxu_lane``, ``mxu_combine``
+     - none
+   * - ``acc``
+     - ``mxu_acc_r2``
+     - none
+   * - ``pack``
+     - ``mxu_pack_r2_bb``, ``mxu_pack_conv``
+     - the 64 conversions
+
+A build name that is also a layout build shares that build's synthesis (``make gls-synth-<build>``), and the others are built by ``make gls-part-<build>`` under ``build/gls``. The RTL file of each netlist's top module is left out of the simulator build. The submodules of a netlist are named after their place in it (``mxu_csr_perf$mxu_csr.u_perf``), so they cannot collide with RTL modules.
+
+A netlist has no parameters. The overrides that ``mxu_top`` puts on a unit therefore find none, and ``syn/gls/netlist.vlt`` waives Verilator's PINNOTFOUND for parameters in ``mxu_top.sv``, in the gate-level builds only. A port that is not found is still an error. Inside a netlist, yosys writes the parameter values of the synthesis on every black box, genvars included, which Verilator refuses as overrides of local parameters, so the test drops them from a copy of the netlist. Before each build ``syn/gls/param_check.py`` elaborates ``mxu_top`` at ROWS = 2 and each netlist's module alone with the parameters of its synthesis, both in slang. It fails unless every instance of the module in the engine has exactly the parameter values of the module as synthesized, and every value written on a black box equals the value of that parameter at every instance of its module in the engine. Equal parameters on the same source give ports of equal width, which the flattened ports of the netlist keep.
+
+The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives. Each netlist module is verilated once, as a hierarchical block (Verilator's ``--hierarchical``), and every instance in the engine shares that model. Verilator otherwise gives every instance its own copy of the logic before it orders the design, and the 96 lanes and combiners took it past 8 GB. The blocks' outputs are seen as combinational, so the path from a combiner's result back to its ``dst_i`` through the math array is reported as a loop (UNOPTFLAT), and Verilator evaluates it until it settles. The model's C++ is compiled at ``-O0``, which cut the build of the ``csr`` run from 332 s to 209 s, because the compiler takes most of the build time and the run is about 400 cycles. A run is also limited to ``GLS_UNIT_MEMORY`` KB of virtual memory (6,000,000 by default), so that it fails instead of taking the memory of the layouts beside it, and its compiler runs ``GLS_BUILD_JOBS`` jobs (2 by default).
 
 Layout results
 --------------
@@ -476,7 +525,7 @@ The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7
 
 ``mxu_acc_r2`` stopped in clock tree synthesis. After the clock tree was built, 1,800 endpoints failed hold, all at the write data pins of the ``fakeregfile_64x64`` macros, which the unit's input ports drive without a register. The worst was -249.4 ps at BC. The clock tree of the 32 macros had 405 ps of skew at WC (222 ps to 627 ps of latency), because a leaf buffer drove four macro clock pins over long wires with a 600 ps slew. The hold repair inserted 4,112 buffers, reached the flow's buffer limit at -158.5 ps and stopped the build. A second attempt changed only the clock tree options. Clustering the macros in pairs within 10 um lowered the skew to 298 ps and the worst hold slack before repair to -154.5 ps, which the repair cannot close either, so the build was not run further. The layout needs a macro clock tree with less skew, or a register in front of the macros' write data, which would move the accumulator write one cycle later and change the forwarding distances.
 
-``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-top-link``, which synthesizes it as a part of the gate-level engine), and it has no parameter yet that reduces them. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
+``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-synth-mxu_pack_r2``), and it has no parameter yet that reduces them. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
 
 The builds ran three or four at a time on a shared 6-core machine next to simulations and a CI run.
 
@@ -601,129 +650,130 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
 Gate-level results
 ------------------
 
-The reset checks ran before the last changes of this release to mxu_csr (the counter clear of OVF_COUNT and FLUSH_COUNT) and before the size parameters of mxu_unpack, mxu_srcrf and mxu_spad, whose defaults keep the design. ``mxu_srcrf_r2_a1`` and ``mxu_spad_d256`` were the layout builds of those two units at the time, and ``mxu_unpack_r2_w1_b2`` was checked after its parameters were added. The new builds ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have not been checked. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included, and the figures in parentheses are the wall time and peak memory of ``make gls-<build>``.
+The reset checks below ran on netlists of this release's RTL, synthesized on a machine shared with two layouts. ``mxu_csr_r2`` and ``mxu_seq_r2`` were checked before the last changes to those units, and ``mxu_pack_r2`` has not been checked since ``spad_we_o`` was added to its list. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. The time is the wall time of ``make gls-<build>`` with its netlist already synthesized.
 
 .. list-table:: ``make gls-<build>``
    :header-rows: 1
-   :widths: 22 14 64
+   :widths: 24 14 14 48
 
    * - Build
      - Cells
+     - Time
      - Result
    * - ``mxu_csr_r2``
-     - 9,551
-     - Passed
+     - 9,543
+     - 5 s
+     - Passed, 6 outputs, before the last change to ``mxu_csr``
    * - ``mxu_cmd_r2``
      - 19,734
-     - Passed
+     - 7 s
+     - Passed, 12 outputs
    * - ``mxu_seq_r2``
      - 4,455
-     - Passed
+     - 4 s
+     - Passed, 7 outputs, before the last change to ``mxu_seq``
    * - ``mxu_dma``
      - 40,390
-     - Passed
+     - 13 s
+     - Passed, 12 outputs
    * - ``mxu_acc_r2``
      - 12,347
-     - Passed
-   * - ``mxu_unpack_r2``
-     - 212,359
-     - Passed (75 s, 2.2 GB)
+     - 11 s
+     - Passed, 2 outputs
    * - ``mxu_pack_r2``
-     - 505,755
-     - Passed (82 s, 5.0 GB), see below
+     - not synthesized
+     - 
+     - Not run on this release
    * - ``mxu_lane``
      - 9,000
-     - Passed
+     - 7 s
+     - Passed, 1 output
    * - ``mxu_combine``
      - 8,841
-     - Passed
+     - 7 s
+     - Passed, 1 output
    * - ``mxu_unpack_r2_w1_b2``
      - 35,911
-     - Passed
-   * - ``mxu_srcrf_r2_a1``
-     - 150,897
-     - Passed (254 s, 1.5 GB)
-   * - ``mxu_spad_d256``
-     - 348,117
-     - Passed (55 s, 3.75 GB)
+     - 10 s
+     - Passed, 22 outputs
+   * - ``mxu_srcrf_r2_a1_e4``
+     - 36,666
+     - 11 s
+     - Passed, 3 outputs
+   * - ``mxu_spad_b2_d256``
+     - 30,196
+     - 11 s
+     - Passed, 7 outputs
 
-The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. The RTL drives it from the write flag of the beat at the head of the write queue, a register that is not reset and is qualified by ``spad_valid_o``, so the list was at fault and the output is no longer checked. Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
+The gate-level GEMM ran once for each unit, with the lanes and combiners as one unit. Every run that finished had every byte of AXI memory equal to the model. The GEMM takes 254 cycles from the first command to the last store, and the test 424 cycles with reset and checks. Cells are those of the unit in the engine, with every instance of a black-box module counted. The build time covers the hierarchical blocks, Verilator and the C++ compiler with one job, as printed by the run. Two runs went side by side on the machine shared with two layouts, at a load of 10 to 13 on 8 cores.
 
-``make gls-top`` has not passed, and the GEMM has not run on a netlist. Every netlist that it links was synthesized, with the figures below from the flow's synthesis step on the shared machine, which ran at a load of 20 to 40 on six cores. ``make gls-top-link`` passed: the 218 modules of the netlists are each defined once, and every instance connects exactly the ports of its module.
-
-.. list-table:: Netlists of the gate-level engine at ROWS = 2
+.. list-table:: ``make gls-unit-<unit>``
    :header-rows: 1
-   :widths: 24 16 14 14 32
+   :widths: 14 38 10 8 30
 
-   * - Netlist
-     - Cells
-     - Synthesis time
-     - Peak memory
+   * - Unit
+     - Netlists (cells)
      - Build
-   * - ``mxu_top_r2``
-     - 15
-     - 9 s
-     - 168 MB
-     - Part, units as black boxes
-   * - ``mxu_math_array_r2``
-     - 14,560
-     - 51 s
-     - 183 MB
-     - Part, lanes and combiners as black boxes
-   * - ``mxu_spad``
-     - 381,761
-     - 43 min
-     - 881 MB
-     - Part
-   * - ``mxu_srcrf_r2``
-     - 306,354
-     - 18 min
-     - 719 MB
-     - Part
-   * - ``mxu_unpack_r2``
-     - 212,359
-     - 53 min
-     - 1.49 GB
-     - Layout build
-   * - ``mxu_pack_r2``
-     - 505,755
-     - 61 min
-     - 1.68 GB
-     - Layout build
-   * - ``mxu_dma``
-     - 40,390
-     - 4.4 min
-     - 194 MB
-     - Layout build
-   * - ``mxu_cmd_r2``
-     - 19,734
-     - 4.5 min
-     - 197 MB
-     - Layout build
-   * - ``mxu_acc_r2``
-     - 12,347
-     - 41 s
-     - 171 MB
-     - Layout build
-   * - ``mxu_csr_r2``
-     - 9,551
-     - 72 s
-     - 178 MB
-     - Layout build
-   * - ``mxu_seq_r2``
-     - 4,455
-     - 75 s
-     - 171 MB
-     - Layout build
-   * - ``mxu_lane``
-     - 9,000 (64 instances)
-     - 2.4 min
-     - 181 MB
-     - Layout build
-   * - ``mxu_combine``
-     - 8,841 (32 instances)
-     - 2.7 min
-     - 179 MB
-     - Layout build
+     - Run
+     - Result
+   * - ``csr``
+     - ``mxu_csr_r2`` (9,543)
+     - 206 s
+     - 4 s
+     - Passed, before the last change to ``mxu_csr``
+   * - ``cmd``
+     - ``mxu_cmd_r2`` (19,734)
+     - 223 s
+     - 3 s
+     - Passed
+   * - ``dma``
+     - ``mxu_dma`` (40,390)
+     - 331 s
+     - 3 s
+     - Passed
+   * - ``spad``
+     - ``mxu_spad_bb`` (64,844), 32 x ``mxu_spad_bank`` (1,466), 34 x ``mxu_spad_rdret`` (7,929), 381,342 in all
+     - 536 s
+     - 8 s
+     - Passed
+   * - ``unpack``
+     - ``mxu_unpack_r2_bb`` (102,482), 16 x ``mxu_unpack_conv`` (6,639), 208,706 in all
+     - 504 s
+     - 3 s
+     - Passed
+   * - ``srcrf``
+     - ``mxu_srcrf_r2_bb`` (62,277), 2 x ``mxu_srcrf_bank_r2`` (122,245), 306,767 in all
+     - 1,200 s, then 165 s
+     - 6 s
+     - Failed at the 1,200 s limit, passed when the build was continued, see below
+   * - ``seq``
+     - ``mxu_seq_r2`` (4,455)
+     - 285 s
+     - 4 s
+     - Passed, before the last change to ``mxu_seq``
+   * - ``math_array``
+     - ``mxu_math_array_r2`` (14,464), lanes and combiners RTL
+     - 260 s
+     - 4 s
+     - Passed
+   * - ``lanes``
+     - 64 x ``mxu_lane`` (9,000), 32 x ``mxu_combine`` (8,841), 858,912 in all
+     - 123 s
+     - 4 s
+     - Passed, with two build jobs
+   * - ``acc``
+     - ``mxu_acc_r2`` (12,347)
+     - 205 s
+     - 3 s
+     - Passed
+   * - ``pack``
+     - ``mxu_pack_r2_bb`` (76,663), 64 x ``mxu_pack_conv`` (6,826), 513,527 in all
+     - 384 s
+     - 7 s
+     - Passed, on the packer before its write flag was reset
 
-The linked engine has 2,366,193 cells, 1,525,122 of them in distinct modules. It was not built in Verilator. As a measure, the operand file part alone was verilated with the options of ``make gls-top`` (``-O2``, unique X assignment and initial values) and the cell models. It was stopped unfinished after 19 minutes of wall time and 436 s of processor time at 2.78 GB, before it had written any C++. Scaled by the cells in distinct modules, verilating the whole engine would take more than 35 minutes of processor time before its C++ is compiled, which did not fit in the time left on the shared machine.
+The ``srcrf`` run fails under the 1,200 s limit from a clean build. Verilator took 775 s (666 s of processor time, 2.2 GB) for the bank block alone and 158 s for the rest of the unit, and the bank's C++ was still compiling when the limit stopped the run. ``make gls-unit-srcrf GLS_UNIT_TIMEOUT=2400`` then reused the verilated blocks, finished the build in 165 s and passed the GEMM in 6 s. The whole build therefore takes about 1,370 s here, past the 20 minutes allowed for a run.
+
+Before the netlist modules were verilated as hierarchical blocks, the same runs built the engine flat. ``csr``, ``cmd``, ``dma``, ``seq``, ``math_array`` and ``acc`` passed that way too, in 138 s to 312 s of build. ``lanes`` and ``pack`` stopped at the 6 GB limit after 100 s and 400 s (``lanes`` reached 8.9 GB after 160 s of processor time without the limit), and ``srcrf`` was still in Verilator at 4.2 GB when the 1,200 s limit stopped it. Keeping the netlist modules from being inlined (``no_inline``) did not help, because Verilator still copies their logic per instance: a test top with four lanes took 45 s and 0.50 GB to verilate, against 15 s and 0.22 GB for one, and 13 s and 0.22 GB for four as hierarchical blocks.
+
+A fault put into a netlist is found by the run. With one AOI21 cell of ``mxu_acc_r2``, in the logic of bit 5 of the packer's read data, changed to an OAI21, the ``acc`` run (flat build) failed with 10 mismatching words of the result, each with bit 5 set where the model has it clear. With one XOR2 cell of ``mxu_lane`` changed to an XNOR2, the ``lanes`` run with its hierarchical blocks failed with 362 mismatching words. Both faulty netlists were copies run by hand with ``syn/gls/test_gls_top.py``, and the target runs none of them.

@@ -37,7 +37,7 @@ The tools are Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys
 | `make coverage` | the tests with line, branch and cover point coverage, and the report against the 90% target |
 | `make mutants` | every row of the mutant table against its test |
 | `make ci` | everything CI runs |
-| `make synth`, `make pnr`, `make gls-<build>` | synthesis and timing, unit layouts and gate-level checks on ASAP7, outside CI |
+| `make synth`, `make pnr`, `make gls-<build>`, `make gls-units` | synthesis and timing, unit layouts and gate-level checks on ASAP7, outside CI |
 
 The test command used by CI is `bash .ci/run`, which installs the packages and runs `make ci`.
 
@@ -58,9 +58,10 @@ Each figure names the make target or test that produced it on this repository's 
 | test plan cover points | 39 of 39 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
-| reset of the synthesized netlists of every unit (eleven builds, some on the RTL before this release's last unit changes, see `doc/physical.rst`) in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
+| reset of the synthesized netlists of every unit in Icarus, from X (ten builds of eleven, `mxu_pack_r2` not run on this release, see `doc/physical.rst`) | every listed control output known after reset | `make gls-<build>` |
+| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for every unit; the operand file's build from clean takes about 1,370 s, past the 1,200 s limit, so its run fails there and passed when continued | `make gls-units` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for six builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_acc_r2` fails hold at its macros after clock tree synthesis, `mxu_pack_r2` is past 40,000 cells with no reducing parameter, and the other builds have no result yet. The gate-level GEMM on the synthesized `mxu_top` has not run. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for six builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_acc_r2` fails hold at its macros after clock tree synthesis, `mxu_pack_r2` is past 40,000 cells with no reducing parameter, and the other builds have no result yet. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
