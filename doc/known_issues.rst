@@ -23,7 +23,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine.
    * - Unit layouts not finished
      - Of the eleven builds of ``make pnr``, ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_lane`` and ``mxu_combine`` have passed sign-off. ``mxu_acc_r2`` failed hold at the write data pins of its macros in clock tree synthesis, twice (-158.5 ps after 4,112 repair buffers, and -154.5 ps before repair with other clock tree options), because the macro clock tree has about 300 to 400 ps of skew. ``mxu_pack_r2`` has 505,755 cells at ROWS = 2, in its 64 conversion lanes, and no parameter that reduces it, so it was not laid out. ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256``, the reduced builds of the three units past 40,000 cells, have been synthesized but not laid out. The figures are in the Physical design chapter.
-   * - Gate-level GEMM not run
-     - ``make gls-top`` has not passed. Every netlist it links is synthesized, and ``make gls-top-link`` checks that they link. The linked engine at ROWS = 2 has 2,366,193 cells, 1,525,122 of them in distinct modules, and it has not been built in Verilator. The operand file part alone (306,354 cells) had not finished verilating after 436 s of processor time at 2.78 GB. The figures are in the Physical design chapter.
+   * - Gate-level run of the operand file over its time limit
+     - ``make gls-units`` fails on the operand file (``make gls-unit-srcrf``). From a clean build, Verilator takes 775 s for the netlist of one operand bank (122,245 cells), and the whole build about 1,370 s, past the 1,200 s allowed for a run. When the build was continued, the GEMM passed with every output equal to the model. The runs of every other unit pass. The figures are in the Physical design chapter.
    * - Math command refill
      - One-instruction MATH commands do not issue one per cycle across command boundaries as the Interface chapter states. In test_math_short_commands of dv/tests/top/test_rates.py, 48 such commands took 73 cycles from the first issue to the last at ROWS = 2, with five idle cycles after every eighth command, and no bank wait or hazard counted. The same stream with two or three passes per command, run once as a probe, issued one instruction per cycle. The test is marked as an expected failure.
