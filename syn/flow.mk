@@ -225,6 +225,7 @@ gls-part-%:
 	$(FLOW_CHECK)
 	@test -n "$(GLS_UNIT.$*)" || { echo "no gate-level part named $*"; exit 1; }
 	@mkdir -p $(GLS_WORK)
+	@echo "synthesizing $*"
 	@$(ORFS) WORK_HOME=$(GLS_WORK) MXU_UNIT=$(GLS_UNIT.$*) MXU_PARAMS='$(GLS_PARAMS.$*)' MXU_BUILD=$* \
 	  $(if $(GLS_BLACKBOXES.$*),SYNTH_BLACKBOXES='$(GLS_BLACKBOXES.$*)' SYNTH_MINIMUM_KEEP_SIZE=) \
 	  $(call orfs_results,$(GLS_WORK),$*)/1_2_yosys.v > $(GLS_WORK)/$*.synth.log 2>&1 \
