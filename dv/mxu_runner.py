@@ -107,14 +107,15 @@ def read_filelist(name):
 
 def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=None,
         defines=None, testcase=None, seed=12345, timeout_s=None, extra_args=(),
-        coverage=True, coverage_off=(), public_modules=(), extra_env=None):
+        coverage=True, coverage_off=(), public_modules=(), extra_env=None, times=None):
     """Builds (once per build_name) and runs test_module; raises TestsFailed when a test fails.
 
     With MXU_COVERAGE=1 the model is built apart with line and user coverage, and the run
     writes COVERAGE_DIR/<build_name>-<test_module>[-<testcase>].dat. A build with
     coverage=False stays uninstrumented, and coverage_off names source globs that are
     measured by another testbench. public_modules are the modules whose signals the
-    tests read besides the toplevel's.
+    tests read besides the toplevel's. A times dict receives the wall seconds of the build
+    and of the test run.
     """
     name = build_name or toplevel
     coverage = coverage and os.environ.get("MXU_COVERAGE") == "1"
@@ -158,6 +159,8 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
         *coverage_args,
         *extra_args,
     ]
+    times = {} if times is None else times
+    started = time.time()
     with build_lock(build_dir):
         runner.build(
             sources=[str(s) for s in sources],
@@ -169,6 +172,8 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
             build_dir=str(build_dir),
             always=False,
         )
+    times["build"] = time.time() - started
+    started = time.time()
     # under pytest the cocotb runner exits on a failed test, so the outcome of each test is
     # read back from a results file of this run's own
     results = build_dir / "results" / f"{stem}.xml"
@@ -191,6 +196,8 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
         if not outcomes or all(outcomes.values()):
             raise
         raise TestsFailed(test_module, [case for case, passed in outcomes.items() if not passed], len(outcomes))
+    finally:
+        times["test"] = time.time() - started
     outcomes = cocotb_outcomes(results)
     assert outcomes, f"no cocotb test ran in {test_module}, or its results file {results} is unreadable"
     failed = [case for case, passed in outcomes.items() if not passed]
