@@ -258,8 +258,9 @@ $(eval $(call gls_unit,lanes,mxu_lane mxu_combine))
 $(eval $(call gls_unit,acc,mxu_acc_r2))
 $(eval $(call gls_unit,pack,mxu_pack_r2_bb mxu_pack_conv))
 
-# a simulation that has not finished by then, or that needs more memory (KB), fails
-GLS_UNIT_TIMEOUT ?= 1200
+# a run that has not finished by then, or that needs more memory (KB), fails, and the
+# operand file's netlist alone takes about 23 minutes to build
+GLS_UNIT_TIMEOUT ?= 2400
 GLS_UNIT_MEMORY ?= 6000000
 GLS_BUILD_JOBS ?= 2
 
