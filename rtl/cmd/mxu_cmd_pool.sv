@@ -49,6 +49,11 @@ module mxu_cmd_pool
   ptr_t rd_next;
   cmd_t rd_data;
 
+  logic math_rd_en;
+  ptr_t math_rd_addr;
+  ptr_t math_rd_next;
+  cmd_t math_rd_data;
+
   mxu_ram_1r1w #(
     .DEPTH(CMD_DEPTH),
     .WIDTH(CMD_W)
@@ -58,6 +63,21 @@ module mxu_cmd_pool
     .rd_en_i  (rd_en),
     .rd_addr_i(rd_addr),
     .rd_data_o(rd_data),
+    .wr_en_i  (push_i),
+    .wr_addr_i(free_head_q),
+    .wr_data_i(push_cmd_i)
+  );
+
+  // math's own copy, written by every push, so its refill never waits for the round robin
+  mxu_ram_1r1w #(
+    .DEPTH(CMD_DEPTH),
+    .WIDTH(CMD_W)
+  ) u_ram_math (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rd_en_i  (math_rd_en),
+    .rd_addr_i(math_rd_addr),
+    .rd_data_o(math_rd_data),
     .wr_en_i  (push_i),
     .wr_addr_i(free_head_q),
     .wr_data_i(push_cmd_i)
@@ -81,26 +101,35 @@ module mxu_cmd_pool
     end
   end
 
-  // one ram read per cycle, round robin among the lists that need one
+  // math reads its own copy whenever it needs a refill, the other lists share the first
+  // copy in round-robin order
   logic [ENGINES-1:0] read;
+  logic [ENGINES-1:0] shared_need;
   logic [ LIST_W-1:0] rd_list;
 
+  assign math_rd_en   = need[ENG_MATH];
+  assign math_rd_addr = head_q[ENG_MATH];
+  assign math_rd_next = next_q[math_rd_addr];
+
   always_comb begin
-    read    = '0;
-    rd_list = rr_q;
-    rd_en   = 1'b0;
+    shared_need           = need;
+    shared_need[ENG_MATH] = 1'b0;
+    read                  = '0;
+    rd_list               = rr_q;
+    rd_en                 = 1'b0;
     for (int unsigned k = 0; k < ENGINES; k++) begin
       int unsigned idx;
       idx = 32'(rr_q) + k;
       if (idx >= ENGINES) begin
         idx = idx - ENGINES;
       end
-      if (!rd_en && need[idx]) begin
+      if (!rd_en && shared_need[idx]) begin
         rd_en   = 1'b1;
         rd_list = LIST_W'(idx);
       end
     end
-    read[rd_list] = rd_en;
+    read[rd_list]  = rd_en;
+    read[ENG_MATH] = math_rd_en;
     if (!rd_en) begin
       rr_d = rr_q;
     end else if (32'(rd_list) == ENGINES - 1) begin
@@ -119,22 +148,34 @@ module mxu_cmd_pool
   assign stage_valid_d = ~dec_free & (stage_valid_q | inflight_q);
   assign inflight_d    = read;
 
+  cmd_t [ENGINES-1:0] fill;
+
+  always_comb begin
+    for (int unsigned l = 0; l < ENGINES; l++) begin
+      fill[l] = rd_data;
+    end
+    fill[ENG_MATH] = math_rd_data;
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < ENGINES; l++) begin
       if (dec_load[l]) begin
-        dec_q[l] <= stage_valid_q[l] ? stage_q[l] : rd_data;
+        dec_q[l] <= stage_valid_q[l] ? stage_q[l] : fill[l];
       end
       if (stage_load[l]) begin
-        stage_q[l] <= rd_data;
+        stage_q[l] <= fill[l];
       end
     end
   end
 
   // list and free list pointers
-  logic [ENGINES-1:0] push_here;
-  ptr_t               new_entry;
+  logic   [ENGINES-1:0] push_here;
+  ptr_t                 new_entry;
+  ptr_t                 first_freed;
+  count_t               returned;
 
-  assign new_entry = free_head_q;
+  assign new_entry   = free_head_q;
+  assign first_freed = math_rd_en ? math_rd_addr : rd_addr;
 
   always_comb begin
     next_d        = next_q;
@@ -144,15 +185,40 @@ module mxu_cmd_pool
     held_d        = held_q;
     free_head_d   = free_head_q;
     free_tail_d   = free_tail_q;
-    free_linked_d = free_linked_q + count_t'(rd_en) - count_t'(push_i);
-    free_d        = free_q - count_t'(push_i);
+    free_linked_d = free_linked_q + count_t'(rd_en) + count_t'(math_rd_en) - count_t'(push_i);
+    returned      = free_q;
 
+    // the free list pops one row per push and takes back the rows read this cycle, math's
+    // row first because its address is known early
+    if (push_i) begin
+      free_head_d = next_q[free_head_q];
+    end
+    if (math_rd_en || rd_en) begin
+      free_tail_d = rd_en ? rd_addr : math_rd_addr;
+      if ((free_linked_q == '0) || ((free_linked_q == count_t'(1)) && push_i)) begin
+        free_head_d = first_freed;
+      end
+    end
+
+    // the free tail link is written even when a push takes that row, because the row then
+    // becomes a list tail, whose link is never read, and the push stays out of the select
+    if ((math_rd_en || rd_en) && (free_linked_q != '0)) begin
+      next_d[free_tail_q] = first_freed;
+    end
+
+    // the link out of math's row only matters when the shared read frees a row behind it
+    if (math_rd_en) begin
+      next_d[math_rd_addr] = rd_addr;
+    end
+
+    // list links last, so the late push selects at the end of the link multiplexers,
+    // which is safe because a written list tail is never one of the rows linked above
     for (int unsigned l = 0; l < ENGINES; l++) begin
       push_here[l] = push_i && (32'(push_list_i) == l);
-      free_d       = free_d + count_t'(dec_load[l]);
+      returned     = returned + count_t'(dec_load[l]);
 
       if (read[l]) begin
-        head_d[l] = rd_next;
+        head_d[l] = (l == 32'(ENG_MATH)) ? math_rd_next : rd_next;
       end
       if (push_here[l]) begin
         tail_d[l] = new_entry;
@@ -166,18 +232,8 @@ module mxu_cmd_pool
       held_d[l]   = held_q[l] + count_t'(push_here[l]) - count_t'(dec_load[l]);
     end
 
-    // the free list pops one row per push and takes back the row read this cycle
-    if (push_i) begin
-      free_head_d = next_q[free_head_q];
-    end
-    if (rd_en) begin
-      free_tail_d = rd_addr;
-      if ((free_linked_q == '0) || ((free_linked_q == count_t'(1)) && push_i)) begin
-        free_head_d = rd_addr;
-      end else begin
-        next_d[free_tail_q] = rd_addr;
-      end
-    end
+    // the push, which follows from the room outputs, only selects the decrement
+    free_d = push_i ? returned - count_t'(1) : returned;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -250,14 +306,27 @@ module mxu_cmd_pool
   // verilator lint_off SYNCASYNCNET
 
   // pool invariants
-  count_t held_sum;
-  count_t linked_sum;
-  logic   held_split_ok;
+  count_t               held_sum;
+  count_t               linked_sum;
+  logic                 held_split_ok;
+  logic   [ENGINES-1:0] shared_inflight;
+  ptr_t                 push_tail;
+  logic                 push_links;
+  logic                 free_links;
+  logic                 push_link_apart;
+
+  assign push_tail = tail_q[push_list_i];
+  assign push_links = push_i && (linked_q[push_list_i] > count_t'(read[push_list_i]));
+  assign free_links = (math_rd_en || rd_en) && (free_linked_q != '0);
+  assign push_link_apart = (!math_rd_en || (push_tail != math_rd_addr))
+                        && (!free_links || (push_tail != free_tail_q));
 
   always_comb begin
-    held_sum      = free_q;
-    linked_sum    = free_linked_q;
-    held_split_ok = 1'b1;
+    shared_inflight           = inflight_q;
+    shared_inflight[ENG_MATH] = 1'b0;
+    held_sum                  = free_q;
+    linked_sum                = free_linked_q;
+    held_split_ok             = 1'b1;
     for (int unsigned l = 0; l < ENGINES; l++) begin
       held_sum   = held_sum + held_q[l];
       linked_sum = linked_sum + linked_q[l];
@@ -274,9 +343,14 @@ module mxu_cmd_pool
   `MXU_ASSERT(pool_push_has_row, push_i |-> (free_linked_q != '0))
   `MXU_ASSERT(pool_read_nonempty, rd_en |-> (linked_q[rd_list] != '0))
   `MXU_ASSERT(pool_read_not_written, (rd_en && push_i) |-> (rd_addr != free_head_q))
+  `MXU_ASSERT(pool_math_read_not_written, (math_rd_en && push_i) |-> (math_rd_addr != free_head_q))
+  `MXU_ASSERT(pool_shared_not_math, rd_en |-> (rd_list != LIST_W'(ENG_MATH)))
+  `MXU_ASSERT(pool_math_read_nonempty, math_rd_en |-> (linked_q[ENG_MATH] != '0))
+  `MXU_ASSERT(pool_frees_distinct, (rd_en && math_rd_en) |-> (rd_addr != math_rd_addr))
+  `MXU_ASSERT(pool_push_link_apart, push_links |-> push_link_apart)
   `MXU_ASSERT(pool_stage_no_overrun, (inflight_q & stage_valid_q) == '0)
   `MXU_ASSERT(pool_stage_behind_decode, (stage_valid_q & ~dec_valid_q) == '0)
-  `MXU_ASSERT(pool_inflight_onehot, $onehot0(inflight_q))
+  `MXU_ASSERT(pool_inflight_shared_onehot, $onehot0(shared_inflight))
   `MXU_ASSERT(pool_start_needs_valid, (start_i & ~dec_valid_q) == '0)
   `MXU_ASSERT_KNOWN(pool_ctrl_known, {push_i, start_i})
 
@@ -294,6 +368,9 @@ module mxu_cmd_pool
     end else begin
       if (rd_en) begin
         owner_q[rd_addr] <= OWNER_FREE;
+      end
+      if (math_rd_en) begin
+        owner_q[math_rd_addr] <= OWNER_FREE;
       end
       if (push_i) begin
         owner_q[new_entry] <= LIST_W'(push_list_i);
@@ -346,6 +423,7 @@ module mxu_cmd_pool
   `MXU_ASSERT(pool_lists_disjoint, walk_ok)
   `MXU_ASSERT(pool_push_row_free, push_i |-> (owner_q[new_entry] == OWNER_FREE))
   `MXU_ASSERT(pool_read_row_owned, rd_en |-> (owner_q[rd_addr] == rd_list))
+  `MXU_ASSERT(pool_math_row_owned, math_rd_en |-> (owner_q[math_rd_addr] == LIST_W'(ENG_MATH)))
 
   `MXU_COVER(pool_list_takes_all, queue_count_o[ENG_DMA] == count_t'(CMD_DEPTH - 4 * RESERVED + 1))
   `MXU_COVER(pool_back_to_back, start_i[ENG_MATH] ##1 start_i[ENG_MATH])

@@ -247,7 +247,7 @@ async def back_to_back_starts(dut):
             started = [cycle for cycle, e, c in bench.start_log if e == engine and c.tag == tag]
             assert started and started[0] - answered <= 3, f"engine {engine} tag {tag} start {started}"
 
-    # every list ready at once: the single ram read port still gives one command per cycle overall
+    # every list ready at once: at least one command per cycle overall
     await bench.reset()
     bench.run = 1
     total = 0
@@ -469,3 +469,50 @@ async def random_traffic(dut):
         dut._log.info(f"seed {seed}: {accepted} commands, {posts} posts, {waits} waits, "
                       f"{host_posts} host posts, {bench.cycle} cycles")
         assert accepted > 200 and posts > 60 and waits > 40
+
+
+@cocotb.test()
+async def math_refills_beside_other_lists(dut):
+    """Math and another list with ready held both start one command per cycle for many cycles,
+    and math keeps that rate while the four other lists share their refills."""
+    bench = CmdBench(dut)
+    count = 24
+    for other in (ENG_DMA, ENG_UNPACK_A, ENG_UNPACK_B, ENG_PACK):
+        await bench.reset()
+        bench.run = 1
+        pushed = {ENG_MATH: [], other: []}
+        for tag in range(2 * count):
+            engine = ENG_MATH if tag % 2 == 0 else other
+            assert await bench.push(legal_command(engine, tag=tag)) == REFUSE_NONE
+            pushed[engine].append(tag)
+        await bench.idle(4)
+        bench.ready[ENG_MATH] = 1
+        bench.ready[other] = 1
+        await bench.idle(count + 8)
+
+        starts = {}
+        for engine in (ENG_MATH, other):
+            assert tags_started(bench, engine) == pushed[engine], f"engine {engine} order beside {other}"
+            starts[engine] = [cycle for cycle, e, _ in bench.start_log if e == engine]
+            gaps = [b - a for a, b in zip(starts[engine], starts[engine][1:])]
+            assert gaps == [1] * (count - 1), f"engine {engine} start gaps beside {other}: {gaps}"
+        assert starts[ENG_MATH] == starts[other], f"math and list {other} did not start together"
+
+    # all five lists: math keeps one start per cycle, the other four share one refill per cycle
+    await bench.reset()
+    bench.run = 1
+    math_count = 20
+    order = [ENG_MATH] * math_count + [e for e in range(ENGINES) if e != ENG_MATH for _ in range(8)]
+    new_rng(17).shuffle(order)
+    for tag, engine in enumerate(order):
+        assert await bench.push(legal_command(engine, tag=tag)) == REFUSE_NONE
+    await bench.idle(4)
+    first = bench.cycle
+    bench.ready = [1] * ENGINES
+    await bench.idle(len(order) + 4)
+    assert len(bench.start_log) == len(order)
+    math_starts = [cycle for cycle, e, _ in bench.start_log if e == ENG_MATH]
+    gaps = [b - a for a, b in zip(math_starts, math_starts[1:])]
+    assert gaps == [1] * (math_count - 1), f"math start gaps beside four lists: {gaps}"
+    others = [cycle for cycle, e, _ in bench.start_log if e != ENG_MATH]
+    assert max(others) - first <= len(others), f"{len(others)} other commands took {max(others) - first + 1} cycles"
