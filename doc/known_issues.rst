@@ -23,5 +23,3 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - Of the eleven builds of ``make pnr``, ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_lane`` and ``mxu_combine`` have passed sign-off. ``mxu_acc_r2`` failed hold at the write data pins of its macros in clock tree synthesis, twice (-158.5 ps after 4,112 repair buffers, and -154.5 ps before repair with other clock tree options), because the macro clock tree has about 300 to 400 ps of skew. ``mxu_pack_r2`` has 505,755 cells at ROWS = 2, most of them in its 64 conversion lanes, so it was not laid out. It has no reduced build, because without its lanes the unit still has 83,977 cells, whose block ring, INT8 scales and write queue must keep their widths for every command to run. ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256``, the reduced builds of the three units past 40,000 cells, have been synthesized but not laid out. The figures are in the Physical design chapter.
    * - Gate-level GEMM not run
      - ``make gls-top`` has not passed. Every netlist it links is synthesized, and ``make gls-top-link`` checks that they link. The linked engine at ROWS = 2 has 2,366,193 cells, 1,525,122 of them in distinct modules, and it has not been built in Verilator. The operand file part alone (306,354 cells) had not finished verilating after 436 s of processor time at 2.78 GB. The figures are in the Physical design chapter.
-   * - Math command refill beside other engines
-     - The command pool reads one command per cycle for the refills of all five decode registers, in round-robin order. One-instruction MATH commands need a refill every cycle, so every refill of another list in the same cycle holds math's next start back by a cycle, and math does not issue one instruction per cycle across command boundaries as the Interface chapter states. In test_math_short_commands_beside_dma of dv/tests/top/test_rates.py at ROWS = 2, 32 such commands took 46 cycles from the first issue to the last while 16 DMA loads of 64 bytes started beside them, with a gap after every second instruction, and PERF[13] counted 24 cycles, the 14 lost ones on top of the 10 of math starting from idle. The test is marked as an expected failure. Commands of two or more instructions leave the pool time for the other refills. Serving math's refill first would leave the other decode registers empty for as long as math starts a command every cycle, past the refill bound of six cycles that the cmd unit test checks, and it would add logic to the critical path of ``mxu_cmd`` (the DMA tracker through ``eng_cmd_ready`` and the start rule to the refill arbiter). A second read port of the command RAM would remove the loss without either, and it has not been built.

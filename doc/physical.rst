@@ -183,6 +183,8 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
 
 The figures come from ``make synth-unit`` (cmd at ROWS = 8, seq, acc, spad, srcrf, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). ``mxu_unpack`` and ``mxu_pack`` were synthesized with their conversion module as a black box (the flow's ``SYNTH_BLACKBOXES``) and timed linked with the netlist of that module synthesized alone, as ``make synth`` does for the lanes, because the front end gives each of the 16 and 64 conversion instances its own module and a plain synthesis maps every copy again. Their cell counts include the conversions. Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic.
 
+The ``mxu_cmd`` row predates the second command RAM, a copy written by every push from which only math's decode register refills. ``make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 2'`` was run on the RTL before and after that change. Before it the unit had 19,734 cells and 4 macros, 482.0 ps of register-to-register and 14.7 ps of input-to-register setup slack at WC, the latter from ``sem_req_i`` to the free list head (38 levels). After it the unit has 21,243 cells and 8 macros, 440.2 ps register to register with no endpoint under the wire margin, and 70.6 ps input to register, from ``sem_req_i`` to a list head (35 levels). The refill arbiter now chooses among four lists, which shortens the input path. The register-to-register path from the held counts through the room outputs and the push to the links loses about 40 ps, most of it on the push net, which drives the write enables of twice as many macros and is not buffered before placement. The hold figure at BC (-40.0 ps at the macros' write data, before clock tree synthesis) is the same before and after. The unit has not been synthesized at ROWS = 8, and the engine not timed, since the change.
+
 The ``mxu_pack`` figures predate two changes to the unit: a block is now read from the accumulator port in the cycle it lands, and the write queue is the module ``mxu_pack_wq``, with its write flag reset. The first adds a path from the accumulator's read valid register through the select of 2,048 slot multiplexers to the first pipeline register. The unit has not been synthesized at ROWS = 8 since. At ROWS = 2, ``make synth-unit UNIT=mxu_pack UNIT_PARAMS='ROWS 2' SYNTH_BLACKBOXES=mxu_pack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gave 76,727 cells without the lanes before the changes and 83,977 after them. The timing step of the same target, run by hand with the netlist of ``make synth-unit UNIT=mxu_pack_conv`` added to ``MXU_NETLISTS``, links 520,777 cells and gives a worst register-to-register slack of 533 ps at WC, from the slot format register into the first register of a lane (28 levels). Its inputs, the read valid flag included, reach their registers with at least 1,068 ps, and the worst hold slack at BC is 17 ps.
 
 Engine timing
@@ -379,9 +381,9 @@ The RAM wrappers map to the kit's macros when ``MXU_ASAP7_MACROS`` is defined, w
    * - Accumulator half, one 32 x 512 RAM per output row
      - ``fakeregfile_64x64`` (1R1W)
      - 8 per row, ROWS x 8 per half, 128 in all
-   * - Command pool, 64 x 256
+   * - Command pool, two copies of 64 x 256
      - ``fakeregfile_64x64`` (1R1W)
-     - 4
+     - 4 per copy, 8 in all
 
 Unit layouts
 ------------
@@ -497,7 +499,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed, figures below.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
-     - Passed, figures below. The RTL laid out differs from this release's mxu_cmd in comments only.
+     - Passed, figures below. The layout predates the second command RAM of this release's mxu_cmd, so it has 4 macros instead of 8, and it has not been run again.
    * - ``mxu_dma``
      - 40,390
      - Passed, figures below. The RTL laid out differs from this release's mxu_dma in a comment only.

@@ -20,7 +20,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Command layouts, input and output conversions against ml-dtypes, and the arithmetic model.
    * - dv/tests/unit/cmd
      - mxu_cmd
-     - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
+     - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts, math and another list (or all four others) starting a command every cycle together, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
    * - dv/tests/unit/csr
      - mxu_csr
      - The clearing of OVF_COUNT and FLUSH_COUNT by a register write, with results counted in the setup cycle of that write, in the setup cycle of another register's write and after the write. The rule can only be tested at the register block, because at the top level no stimulus places a result in one chosen cycle of an APB transfer.
@@ -119,7 +119,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - 48 one-instruction MATH commands from a bank left valid, some accumulating into the block of the command before, must issue in 48 consecutive cycles with no bank wait or hazard, and PERF[1] and PERF[13] must count exactly the 10 cycles without an instruction that the Interface chapter gives for math starting from idle.
    * - dv/tests/top/test_rates.py, test_math_short_commands_beside_dma
      - mxu_top in mxu_tb_top
-     - 32 one-instruction MATH commands from a bank left valid, with 16 DMA loads of 64 bytes started beside them, must issue in 32 consecutive cycles with the same counter checks. Expected failure, see the Known issues chapter.
+     - 32 one-instruction MATH commands from a bank left valid, with 16 DMA loads of 64 bytes started beside them, must issue in 32 consecutive cycles with the same counter checks.
    * - dv/tests/top/test_rates.py, test_math_one_block
      - mxu_top in mxu_tb_top
      - A MATMUL into one block over 32 K steps and 4 passes must issue its 128 instructions in 128 consecutive cycles, with the same checks of PERF[1] and PERF[13].
@@ -137,7 +137,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Four GEMMs of 4 x ROWS by 64 by 64 from AXI memory and back, every dependency carried by a semaphore, with the store of the first job queued between the loads of later jobs. An R beat must fall between the first and the last math issue, and the first W beat must come before the last issue.
    * - dv/tests/top/test_math_stream.py, test_math_stream
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Every A tile and B block of one operand bank is loaded and left valid. Random MATH commands of MATMUL, ELWMUL, ELWADD and ELWSUB then follow in eight bursts of 48, each pushed with run clear before run is set. A command has one to three instructions per pass and one to four passes, and about a third of them are a single instruction. The commands write six blocks of each half at random bases and strides, so one block is often hit again and neighbouring blocks alternate, and the clear bit is random once a block has been written. The first six bursts keep the FP32 accumulator format, and from the first issue to the last they must issue one instruction per cycle (PERF[2] and the issue cycles of mxu_cover) with no bank, semaphore or hazard wait. The last two mix every legal format pair, and there every cycle without issue must be a hazard wait (PERF[5]), at most 9 per read after a change of acc_fmt and at least one when such a read follows its write directly. PERF[1] must cover the span of issue. Every accumulator datum is compared with the model after each burst, and the probes must show Dst reads from the RAM and at distances 1 to 4. A rate miss alone is an expected failure (Math command refill in the Known issues chapter). A datum that differs fails the test.
+     - Every A tile and B block of one operand bank is loaded and left valid. Random MATH commands of MATMUL, ELWMUL, ELWADD and ELWSUB then follow in eight bursts of 48, each pushed with run clear before run is set. A command has one to three instructions per pass and one to four passes, and about a third of them are a single instruction. The commands write six blocks of each half at random bases and strides, so one block is often hit again and neighbouring blocks alternate, and the clear bit is random once a block has been written. The first six bursts keep the FP32 accumulator format, and from the first issue to the last they must issue one instruction per cycle (PERF[2] and the issue cycles of mxu_cover) with no bank, semaphore or hazard wait. The last two mix every legal format pair, and there every cycle without issue must be a hazard wait (PERF[5]), at most 9 per read after a change of acc_fmt and at least one when such a read follows its write directly. PERF[1] must cover the span of issue. Every accumulator datum is compared with the model after each burst, and the probes must show Dst reads from the RAM and at distances 1 to 4. A rate miss or a datum that differs fails the test.
    * - dv/tests/top/test_pack_stress.py, test_pack_strides
      - mxu_top in mxu_tb_top
      - Twenty packs of 64 output rows, covering every pair of slot and output format with and without relu and INT8 with per-column scale words, read from blocks of all four accumulator formats. The row strides put every row in the same banks (512, 1024 and 2048 bytes), move each row by one to three banks (0x1F0, 0x210, 0x230, 0x410 and 0x1010 bytes), leave the rows dense, overlap them (16 to 64 bytes) or repeat one row (0), and one dense pack runs across the end of the scratchpad. The packs run back to back in rounds, each on granules that no other pack of its round touches. The scratchpad is filled with random bytes first, and all of it is compared with the model. A granule that one pack writes more than once with different values may hold any of them, because the Interface chapter leaves the order of one command's writes free.

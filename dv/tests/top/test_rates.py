@@ -4,7 +4,6 @@ from collections import deque
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.triggers import RisingEdge
 
 HERE = Path(__file__).resolve().parent
@@ -562,8 +561,6 @@ def test_math_short_commands():
     run_rates("math_short_commands")
 
 
-@pytest.mark.xfail(strict=True, reason="DMA command refills take pool reads that math needs, "
-                   "see doc/known_issues.rst")
 def test_math_short_commands_beside_dma():
     run_rates("math_short_commands_beside_dma")
 
