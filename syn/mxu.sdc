@@ -12,6 +12,8 @@ set_clock_uncertainty -hold 10 [get_clocks core_clock]
 # Without this, the tree's insertion delay (up to 300 ps at the slow corner) becomes
 # a false hold violation on every input that the hold repair cannot buffer away.
 # Before clock tree synthesis the reference pin has no latency and nothing changes.
+# A virtual clock would give the same source latency to both corners, although the
+# insertion delay at BC is about two thirds of that at WC, so the pin is kept.
 set reference_pin ""
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
