@@ -55,7 +55,7 @@ Constraints
      - These ports come from the Dst select of ``mxu_fwd_sel`` in the math array, ``dst_i`` through one and-or level from the accumulator's read data (218 ps from the clock in the macro's WC model) or from registers, and ``dst_fwd_i`` straight from a register. ``make synth`` times the whole path through them in the engine. Only a layout of ``mxu_combine`` alone uses this budget.
    * - Port delay reference
      - clock pin of one flip-flop of the build
-     - Neighbouring registers sit on the same clock tree, so port delays count from the clock as it arrives at a register, not from the ideal edge. The tree's insertion delay would otherwise appear as a hold violation on every input. Before clock tree synthesis the reference has no latency.
+     - Neighbouring registers sit on the same clock tree, so port delays count from the clock as it arrives at a register, not from the ideal edge. The tree's insertion delay would otherwise appear as a hold violation on every input. Before clock tree synthesis the reference has no latency. A virtual clock carrying the registers' insertion delay was considered for the write data of ``mxu_acc``, which come from the combiners' output registers. After clock tree synthesis such a clock keeps only a source latency, one figure for both corners, while the insertion delay at BC is about two thirds of that at WC (``make pnr-mxu_acc_r2``). The reference pin follows each corner, so it is kept.
    * - False path from ``rst_ni``
      - ``mxu_top`` only
      - The block reset is asynchronous and released through the reset synchronizer. A unit laid out alone receives the synchronized reset on ``rst_ni``, which is timed as recovery and removal in its layout.
@@ -474,7 +474,110 @@ The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree syn
 
 The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7 ps) on paths from ``dst_i`` and ``dst_fwd_i`` into the accumulate loop of stage A, with the general input budget of 30% of the period. Its register-to-register paths had +69.3 ps. In the engine these ports are driven by the Dst select of ``mxu_fwd_sel`` (see the port delays above), and with their 20% budget the second layout passed.
 
-``mxu_acc_r2`` stopped in clock tree synthesis. After the clock tree was built, 1,800 endpoints failed hold, all at the write data pins of the ``fakeregfile_64x64`` macros, which the unit's input ports drive without a register. The worst was -249.4 ps at BC. The clock tree of the 32 macros had 405 ps of skew at WC (222 ps to 627 ps of latency), because a leaf buffer drove four macro clock pins over long wires with a 600 ps slew. The hold repair inserted 4,112 buffers, reached the flow's buffer limit at -158.5 ps and stopped the build. A second attempt changed only the clock tree options. Clustering the macros in pairs within 10 um lowered the skew to 298 ps and the worst hold slack before repair to -154.5 ps, which the repair cannot close either, so the build was not run further. The layout needs a macro clock tree with less skew, or a register in front of the macros' write data, which would move the accumulator write one cycle later and change the forwarding distances.
+``mxu_acc_r2`` failed hold at its macros in its first layout. After clock tree synthesis, 1,800 endpoints failed hold, all at the write data pins of the ``fakeregfile_64x64`` macros, which the unit's input ports drive without a register. The worst was -249.4 ps at BC. The hold repair inserted 4,112 buffers, reached the flow's buffer limit at -158.5 ps and stopped the build. The clock reached the macros between 222 ps and 511 ps at BC, against 234 ps to 284 ps at the registers, and one macro leaf net had a 601 ps slew.
+
+The cause was the floorplan, not the clock tree options. Every pin of the macro sits on one side edge, and the flow cuts the rows 2 um around every macro. The macro placer spaces the macros by their halo, so with a 2 um halo the channels between them had no rows, and a clock leaf buffer was placed across the macro from its clock pins, 28 um to 92 um away. No option of the clock tree synthesis moved it there (table below). Turning each macro so that its clock pins faced open rows brought the worst hold slack before repair from -154.5 ps to -59.1 ps, but three macros inside a block of nine were still 68 um from a row. With a 3 um x halo, a strip of rows is left beside every pin edge and every clock pin is 2.2 um from a row, so the turning is not used.
+
+The 3 um halo alone gave the macros 248 ps to 303 ps at BC, and the hold repair closed the 1,210 failing endpoints with 2,271 buffers. That layout was stopped in global routing after 22 of the 30 extra iterations with 711 congested cells left, nearly all where the ports meet macros placed against the core edge. A 30% utilization with a 5 um margin moved the macros, and the macro clock tree went back to 222 ps to 480 ps, past the repair (5,843 buffers, -151.2 ps). The build now keeps 40% utilization and adds the 5 um margin as a ring for the ports, and drops the clock tree's dummy loads, one of which the legalizer could not place in that floorplan (``syn/config.mk``, set for ``mxu_acc`` only).
+
+In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps to 285 ps, and the worst macro clock slew is 137 ps. The write data still fail hold before repair, at 1,668 endpoints and -73.7 ps. Even with no skew they reach a macro 20 ps of input delay and an input buffer of about 20 ps after the reference register's clock, against the macro's 50 ps hold time and the 10 ps uncertainty. The hold repair closed every endpoint with 3,593 buffers (hold WNS +10.1 ps, the repair margin). Global routing with 15 extra iterations left an overflow of 15 tracks in 15 cells, one track each, beside one macro column, and the build hands them to the detailed router.
+
+.. list-table:: Floorplan and clock tree attempts for ``mxu_acc_r2``, before hold repair. Latencies are at BC, slack WC / BC in ps.
+   :header-rows: 1
+   :widths: 20 20 12 12 8 12 16
+
+   * - Floorplan
+     - Clock tree options
+     - Macro clock latency
+     - Register clock latency
+     - Worst macro clock slew
+     - Hold WNS
+     - Outcome
+   * - 40%, 2 um halo
+     - the flow's
+     - 222 to 511 ps
+     - 234 to 284 ps
+     - 601 ps
+     - -188.3 / -249.4
+     - First layout, repair stopped at the buffer limit
+   * - 40%, 2 um halo
+     - one leaf buffer per macro
+     - 217 to 388 ps
+     - 233 to 283 ps
+     - 312 ps
+     - -122.2 / -154.5
+     - Second attempt, not run further
+   * - 40%, 2 um halo
+     - one leaf buffer per macro, a buffer every 20 um
+     - 241 to 368 ps
+     - 258 to 323 ps
+     - 313 ps
+     - -59.3 / -112.8
+     -
+   * - 40%, 2 um halo
+     - a buffer every 20 um
+     - 252 to 526 ps
+     - 243 to 308 ps
+     - 601 ps
+     - -197.5 / -258.9
+     -
+   * - 40%, 2 um halo
+     - macro clusters of one, or of 4 and 8 with a diameter
+     -
+     -
+     -
+     -
+     - Clock tree synthesis crashed
+   * - 40%, 2 um halo, macros turned
+     - one leaf buffer per macro
+     - 218 to 310 ps
+     - 241 to 290 ps
+     - 249 ps
+     - -25.5 / -59.1
+     -
+   * - 40%, 3 um x halo
+     - the flow's
+     - 248 to 303 ps
+     - 256 to 290 ps
+     - 130 ps
+     - -18.5 / -53.1
+     - Layout, hold repaired, stopped in global routing
+   * - 40%, 3 um x halo
+     - one leaf buffer per macro
+     - 220 to 286 ps
+     - 251 to 285 ps
+     - 239 ps
+     - -22.9 / -49.5
+     -
+   * - 40%, 3 um x halo
+     - one leaf buffer per macro, a buffer every 30 um
+     - 233 to 320 ps
+     - 257 to 297 ps
+     - 272 ps
+     - -54.0 / -74.3
+     -
+   * - 30%, 3 um x halo, 5 um margin
+     - the flow's
+     - 222 to 480 ps
+     - 258 to 296 ps
+     - 552 ps
+     - -257.5 / -248.4
+     - Layout, repair stopped at the buffer limit
+   * - 40%, 3 um x halo, 5 um margin
+     - the flow's
+     -
+     -
+     -
+     -
+     - Layout, a dummy load could not be legalized
+   * - 40%, 3 um x halo, 5 um margin
+     - the flow's without dummy loads
+     - 256 to 314 ps
+     - 254 to 285 ps
+     - 137 ps
+     - -33.0 / -73.7
+     - Final layout
+
 
 ``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-top-link``, which synthesizes it as a part of the gate-level engine), and it has no parameter yet that reduces them. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
 
@@ -507,7 +610,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed at the second attempt, figures below.
    * - ``mxu_acc_r2``
      - 12,347 (32 macros)
-     - Failed in clock tree synthesis, hold at the macros' write data pins, see above.
+     - Clock tree synthesis and hold repair pass with a 3 um x halo and a 5 um core margin. The routed layout has not reached sign-off, see above.
    * - ``mxu_pack_r2``
      - 505,755
      - Not laid out, past 40,000 cells with no reducing parameter.
