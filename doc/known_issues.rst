@@ -23,3 +23,9 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - Of the eleven builds of ``make pnr``, ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_lane`` and ``mxu_combine`` have passed sign-off. ``mxu_acc_r2`` failed hold at the write data pins of its macros in clock tree synthesis, twice (-158.5 ps after 4,112 repair buffers, and -154.5 ps before repair with other clock tree options), because the macro clock tree has about 300 to 400 ps of skew. ``mxu_pack_r2`` has 505,755 cells at ROWS = 2, most of them in its 64 conversion lanes, so it was not laid out. It has no reduced build, because without its lanes the unit still has 83,977 cells, whose block ring, INT8 scales and write queue must keep their widths for every command to run. ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256``, the reduced builds of the three units past 40,000 cells, have been synthesized but not laid out. The figures are in the Physical design chapter.
    * - Gate-level run of the operand file over its time limit
      - ``make gls-units`` fails on the operand file (``make gls-unit-srcrf``). From a clean build, Verilator takes 775 s for the netlist of one operand bank (122,245 cells), and the whole build about 1,370 s, past the 1,200 s allowed for a run. When the build was continued, the GEMM passed with every output equal to the model. The runs of every other unit pass. The figures are in the Physical design chapter.
+   * - Layouts older than their unit's RTL
+     - Four signed-off layouts were made on RTL that has changed since. ``mxu_dma`` now keeps its scratchpad turn on the load or store path until that path's beat is granted, ``mxu_cmd_r2`` has a second copy of the command RAM for math's refills (8 macros instead of 4), ``mxu_seq_r2`` has a completion queue of 16 entries instead of 8, and ``mxu_csr_r2`` has a fourteenth performance counter. The current RTL of these units has been synthesized and passes the gate-level checks listed in the Physical design chapter, but it has not been laid out again.
+   * - FP8 unpack beside its scale granules
+     - An unpacker reads a row's E8M0 scale granule in the same cycle as the row and does not schedule it apart, so a scale granule in the bank of a row read with it costs a cycle. The Interface chapter states this as part of the bank rule. With a row stride of 0x210 and scale_addr 0x4000, E4M3 unpacks at 32 bytes per cycle instead of 64 (test_fp8_unpack_rate of dv/tests/top/test_spad_fairness.py).
+   * - Unpacker file size and local types
+     - ``rtl/unpack/mxu_unpacker.sv`` has about 615 lines of logic, past the house limit of about 600, and its address generator is the natural part to move into a module of its own. The unpacker, the unpack conversion, the Dst select and the math array each declare a few packed structs inside the module (``job_t``, ``walk_t``, ``beat_t``, ``conv_t``, ``hold_t``, ``sel_t`` and ``lane_ctrl_t``) instead of in a package. Both were found by review and are not changed in this release.
