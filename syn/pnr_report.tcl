@@ -53,10 +53,49 @@ if { ![regexp {"detailedroute__route__drc_errors": *([0-9]+)} $metrics -> drc] }
   error "no router violation count in $metrics_file"
 }
 
-set pass [expr { $unrouted == 0 && $drc == 0 }]
+# drivers timed without extracted wires; the tree's dummy clock loads drive no net
+with_output_to_variable annotation { report_parasitic_annotation -report_unannotated }
+set unannotated 0
+set sections 0
+set partial 0
+foreach line [split [string trim $annotation] "\n"] {
+  set line [string trim $line]
+  if { [regexp {^Found [0-9]+ (partially )?unannotated drivers\.$} $line -> partial_word] } {
+    incr sections
+    set partial [expr { $partial_word ne "" }]
+  } elseif { $sections > 0 && [regexp {^[^ ]+$} $line] } {
+    set iterm [$block findITerm $line]
+    if { $iterm != "NULL" } {
+      set net [$iterm getNet]
+    } else {
+      set bterm [$block findBTerm $line]
+      if { $bterm == "NULL" } {
+        error "unannotated driver $line is neither a pin nor a port"
+      }
+      set net [$bterm getNet]
+    }
+    if { $partial || $net != "NULL" } {
+      incr unannotated
+    }
+  } else {
+    error "unparsed line in the parasitic annotation report: $line"
+  }
+}
+if { $sections != 2 } {
+  error "the parasitic annotation report has $sections of its 2 counts"
+}
+
+# both corners, whatever the flow settings list
+foreach corner {WC BC} {
+  if { $corner ni $::env(CORNERS) } {
+    error "corner $corner is not set up"
+  }
+}
+
+set pass [expr { $unrouted == 0 && $drc == 0 && $unannotated == 0 }]
 set figures [list build $::env(DESIGN_NICKNAME) unit $::env(DESIGN_NAME) \
   params $::env(VERILOG_TOP_PARAMS) cells $cells macros $macros area [fmt $area] \
-  die_area [fmt $die_area] unrouted $unrouted drc $drc]
+  die_area [fmt $die_area] unrouted $unrouted unannotated $unannotated drc $drc]
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
     set wns [sta::worst_slack -corner $corner -$check]
