@@ -9,7 +9,7 @@ FILELIST := rtl/mxu.f
 LINT_ROWS ?= 8 2
 export TMPDIR ?= /tmp
 
-.PHONY: all venv lint lint-format lint-unpack-layout elab test tests formal coverage coverage-tests coverage-report mutants ci clean
+.PHONY: all venv lint lint-format lint-unpack-layout lint-fwd-sel-layout elab test tests formal coverage coverage-tests coverage-report mutants ci clean
 
 all: lint elab test
 
@@ -24,7 +24,8 @@ $(VENV)/.done: dv/requirements.txt
 SV_SOURCES = $(shell find rtl formal syn dv/tests -name '*.sv' -o -name '*.svh' | sort)
 
 # the format check and each tool at each size run side by side under make -j
-lint: lint-format $(foreach rows,$(LINT_ROWS),lint-verilator-$(rows) lint-slang-$(rows)) lint-unpack-layout
+lint: lint-format $(foreach rows,$(LINT_ROWS),lint-verilator-$(rows) lint-slang-$(rows)) lint-unpack-layout \
+  lint-fwd-sel-layout
 
 lint-format:
 	@echo "verible-verilog-format --verify"
@@ -50,6 +51,16 @@ lint-unpack-layout:
 	  --top-module mxu_unpack -GROWS=2 -GWR_ROWS=1 -GBUF_BEATS=2
 	@slang -q $(UNPACK_LINT_FILES) --top mxu_unpack -G ROWS=2 -G WR_ROWS=1 -G BUF_BEATS=2 -Weverything \
 	  -Wno-unused-but-set-variable -Wno-unused-package-parameter -Wno-unused-package-typedef
+
+# the Dst select in the wrapper of its layout build
+FWD_SEL_LINT_FILES = +incdir+rtl/common rtl/pkg/mxu_pkg.sv rtl/math/mxu_fwd_sel.sv \
+  syn/layout/mxu_fwd_sel_row.sv
+lint-fwd-sel-layout:
+	@echo "verilator -Wall and slang mxu_fwd_sel_row"
+	@verilator --lint-only -Wall rtl/lint/waivers.vlt rtl/lint/unit.vlt $(FWD_SEL_LINT_FILES) \
+	  --top-module mxu_fwd_sel_row
+	@slang -q $(FWD_SEL_LINT_FILES) --top mxu_fwd_sel_row -Weverything -Wno-unused-but-set-variable \
+	  -Wno-unused-package-parameter -Wno-unused-package-typedef
 
 elab:
 	@mkdir -p $(BUILD)

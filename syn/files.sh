@@ -18,7 +18,7 @@ list=$(case "$unit" in
   mxu_top) expand < "$root/rtl/mxu.f" ;;
   *)
     case "$unit" in
-      mxu_lane | mxu_combine | mxu_math_array) dir=math ;;
+      mxu_lane | mxu_combine | mxu_math_array | mxu_fwd_sel*) dir=math ;;
       *) dir=${unit#mxu_} ;;
     esac
     # a submodule such as mxu_pack_conv takes the sources of its unit
@@ -29,6 +29,10 @@ list=$(case "$unit" in
       echo "$file"
     done
     expand < "$root/rtl/$dir/$dir.f"
+    # a layout wrapper comes last, after the module it wraps
+    if [ -f "$root/syn/layout/$unit.sv" ]; then
+      echo "$root/syn/layout/$unit.sv"
+    fi
     ;;
 esac)
 echo "$list" | awk '!seen[$0]++'

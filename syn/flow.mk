@@ -121,6 +121,11 @@ $(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2))
 $(eval $(call pnr_build,mxu_pack_r2,mxu_pack,ROWS 2))
 $(eval $(call pnr_build,mxu_lane,mxu_lane,))
 $(eval $(call pnr_build,mxu_combine,mxu_combine,))
+# one conversion lane of the packer, the way the lanes of the math array are laid out
+$(eval $(call pnr_build,mxu_pack_conv,mxu_pack_conv,))
+# the Dst select of one row of the math array, in a wrapper that gives it the array's row
+# type, because the flow cannot set a type parameter
+$(eval $(call pnr_build,mxu_fwd_sel_row,mxu_fwd_sel_row,))
 # the unpack unit (one write row, two buffered beats), the operand file (one A tile, narrow
 # elements) and the scratchpad (two shallow banks), see doc/physical.rst
 $(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2))
@@ -163,6 +168,8 @@ GLS_OUTPUTS.mxu_unpack := cmd_ready_o done_valid_o busy_o spad_valid_o srf_wr_o/
 GLS_OUTPUTS.mxu_pack := cmd_ready_o done_valid_o busy_o acc_rd_o/1 spad_valid_o sat_o
 GLS_OUTPUTS.mxu_lane := valid_o
 GLS_OUTPUTS.mxu_combine := valid_o
+GLS_OUTPUTS.mxu_pack_conv := sat_o
+GLS_OUTPUTS.mxu_fwd_sel_row := ram_rd_o self_o dist_o
 GLS_OUTPUTS.mxu_srcrf := a_free_o b_free_o rd_ready_o
 GLS_OUTPUTS.mxu_spad := up_gnt_o up_rvalid_o pk_gnt_o pk_rvalid_o dma_gnt_o dma_rvalid_o conflict_o
 

@@ -4,7 +4,8 @@ set clk_port [get_ports clk_i]
 create_clock -name core_clock -period $clk_period $clk_port
 # Hold is checked on one edge, where jitter cancels and the propagated tree's own
 # skew is already timed, so hold keeps only a small residue.
-set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set setup_uncertainty 50
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clock]
 set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
 # The neighbouring registers hang on the same clock tree as ours, so port delays are
@@ -32,13 +33,29 @@ set_input_delay -min 20 {*}$port_clock $data_inputs
 set_output_delay -max [expr {$clk_period * 0.3}] {*}$port_clock [all_outputs]
 set_output_delay -min 20 {*}$port_clock [all_outputs]
 
-# dst_i of a combiner comes from the accumulator's read data (218 ps from the clock in
-# the macro's WC model) or from math array registers, through one and-or level in
-# mxu_fwd_sel, and dst_fwd_i straight from a register there, so their outside share
-# is 20% of the period. make synth times the whole path through them in the engine.
-set dst_ports [get_ports -quiet dst_*]
+# dst_i of a combiner comes from the Dst select of its row in mxu_fwd_sel, one and-or
+# level behind the read data register of mxu_acc, the combiner's own result register or
+# a register of the select, and dst_fwd_i straight from a register there, so their
+# outside share is 20% of the period. make synth times the whole path through them in
+# the engine.
+set dst_share [expr {$clk_period * 0.2}]
+set dst_ports [get_ports -quiet {dst_i dst_fwd_i}]
 if {[llength $dst_ports] > 0} {
-  set_input_delay -max [expr {$clk_period * 0.2}] {*}$port_clock $dst_ports
+  set_input_delay -max $dst_share {*}$port_clock $dst_ports
+}
+
+# The select's side of the same path, in a layout of mxu_fwd_sel. Its dst_o and self_o
+# drive those combiner ports, so their outside share is what the combiner keeps, the
+# rest of the period less the setup uncertainty, which the path takes only once. The
+# select must then deliver them within the combiner's 20%. Its Dst inputs ram_data_i
+# and wr_data_i are driven straight from registers (the read data of mxu_acc and the
+# combiner's result), so their outside share is a clock-to-output and a wire, 10% of
+# the period, and the and-or level keeps the other half of the 20%.
+set select_outputs [get_ports -quiet {dst_o self_o}]
+if {[llength $select_outputs] > 0} {
+  set_output_delay -max [expr {$clk_period - $dst_share - $setup_uncertainty}] {*}$port_clock \
+    $select_outputs
+  set_input_delay -max [expr {$clk_period * 0.1}] {*}$port_clock [get_ports {ram_data_i wr_data_i}]
 }
 
 # rst_ni of the whole block is asserted asynchronously and released through the
