@@ -52,7 +52,13 @@ Constraints
      - As for inputs.
    * - Input delay, ``dst_i`` and ``dst_fwd_i`` of ``mxu_combine``
      - max 500 ps, min 20 ps
-     - These ports come from the Dst select of ``mxu_fwd_sel`` in the math array, ``dst_i`` through one and-or level from the accumulator's read data (218 ps from the clock in the macro's WC model) or from registers, and ``dst_fwd_i`` straight from a register. ``make synth`` times the whole path through them in the engine. Only a layout of ``mxu_combine`` alone uses this budget.
+     - These ports come from the Dst select of ``mxu_fwd_sel`` in the math array, ``dst_i`` through one and-or level from the read data register of ``mxu_acc``, the combiner's result register or a register of the select, and ``dst_fwd_i`` straight from a register. ``make synth`` times the whole path through them in the engine. Only a layout of ``mxu_combine`` alone uses this budget.
+   * - Output delay, ``dst_o`` and ``self_o`` of ``mxu_fwd_sel``
+     - max 1,950 ps, min 20 ps
+     - These outputs drive the combiners' ``dst_i`` and ``dst_fwd_i``, so the outside share is what the combiner keeps of the period after its 500 ps, less the 50 ps setup uncertainty, which the path takes once. The select must then deliver them within 500 ps of the clock, the combiner's input delay, and the layouts of the two units together check the whole path.
+   * - Input delay, ``ram_data_i`` and ``wr_data_i`` of ``mxu_fwd_sel``
+     - max 250 ps, min 20 ps
+     - These inputs are driven straight from registers, the read data register of ``mxu_acc`` and the combiner's result register, so the outside share is a clock-to-output delay and a wire, 10% of the period. Their paths through the and-or level to ``dst_o`` keep the other 250 ps of the combiner's 500 ps.
    * - Port delay reference
      - clock pin of one flip-flop of the build
      - Neighbouring registers sit on the same clock tree, so port delays count from the clock as it arrives at a register, not from the ideal edge. The tree's insertion delay would otherwise appear as a hold violation on every input. Before clock tree synthesis the reference has no latency.
@@ -384,7 +390,7 @@ The RAM wrappers map to the kit's macros when ``MXU_ASAP7_MACROS`` is defined, w
 Unit layouts
 ------------
 
-``make pnr`` lays the block out unit by unit with two output rows (ROWS = 2), one build per unit, through the whole flow to a routed and filled design. The lanes and combiners are laid out once each, since every instance is the same. A unit that stays past about 40,000 cells at two rows is laid out at a reduced parameter that keeps its structure.
+``make pnr`` lays the block out unit by unit with two output rows (ROWS = 2), one build per unit, through the whole flow to a routed and filled design. The lanes, the combiners, the packer's conversion lanes and the Dst select of one row of the math array are laid out once each, since every instance is the same. A unit that stays past about 40,000 cells at two rows is laid out at a reduced parameter that keeps its structure.
 
 .. list-table::
    :header-rows: 1
@@ -420,6 +426,12 @@ Unit layouts
    * - ``mxu_combine``
      - ``mxu_combine``
      - none
+   * - ``mxu_pack_conv``
+     - ``mxu_pack_conv``
+     - none. The packer holds 64 of these conversion lanes, whose number does not depend on ROWS.
+   * - ``mxu_fwd_sel_row``
+     - ``mxu_fwd_sel``
+     - The parameters ``mxu_math_array`` gives each row's select: a row of 16 slots as ``data_t``, GROUPS = 16 and DELAY = 3. The select does not depend on ROWS. The flow sets only value parameters of a layout's top module, so the unit is laid out inside the wrapper ``syn/layout/mxu_fwd_sel_row.sv``, which has the same ports and only sets the row type. Its ``dst_o`` and ``self_o`` are timed against the combiner's budget for ``dst_i`` and ``dst_fwd_i`` (Constraints above). The math array's per-row copies of the lane and combiner controls, its control pipeline and the wires between its parts have no layout.
    * - ``mxu_srcrf_r2_a1_e4``
      - ``mxu_srcrf``
      - ROWS = 2, A_TILE_COUNT = 1, ELEMENT_W = 4. The A tiles do not depend on ROWS, and every stored bit is a flop with its hold multiplexer, so with one A tile per bank the unit still has 150,926 cells at ROWS = 2 (``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'``), most of them in the tiles, the B blocks and the read register of a whole tile. ELEMENT_W stores the low 4 bits of each 19-bit operand, and the bits above read as zero. Every element, write enable, ownership flag, read multiplexer and read register is kept, each 4 bits wide, so the layout has the unit's full structure at about a fifth of its width. Fewer B blocks alone would leave the A tile and its read register whole, far past 40,000 cells. ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4'`` gives 36,666 cells, with 1,266 ps of setup slack at WC, and 43,661 cells at 5-bit elements. The narrow element also shortens the select nets of the read multiplexers, so their full-width timing is the one of ``make synth``. The gate-level engine (``make gls-top``) synthesizes the operand file at ROWS = 2 with all four tiles and full operands as a part of its own.
@@ -427,7 +439,7 @@ Unit layouts
      - ``mxu_spad``
      - BANKS = 2, ROWS_PER_BANK = 256. The crossbar connects 34 requester slots of 128 bits to 32 banks, and its size follows the product of the two. The full unit synthesizes to 381,761 cells (Synthesis above), almost all of them outside the macros. The build keeps all 34 slots with their read return pipelines, and each bank's round-robin arbiter, request multiplexer and access register, with the conflict output. The bank is the low bit of the granule address and the row the 8 bits above it, and the address bits above those are ignored. ``make synth-unit UNIT=mxu_spad UNIT_PARAMS='BANKS 2 ROWS_PER_BANK 256'`` gives 30,196 cells and two ``fakeram_256x128`` macros, with 455 ps of setup slack at WC. The same target gives 46,563 cells at four banks and 101,505 at eight. The read return multiplexers select from 2 banks instead of 32, so the full crossbar's timing is the one of ``make synth``.
 
-Every build is checked by ``syn/pnr_report.tcl`` on the final database with the parasitics extracted from the routed wires. A build passes when every signal net with two or more pins has wires, the detailed router reports no violation after its last iteration, and the setup and hold slack is not negative at WC and at BC. The script writes one line of figures to ``build/pnr/<build>.summary`` and stops with an error if a figure cannot be read or a corner has no timed path. ``make pnr`` fails unless every build passes.
+Every build is checked by ``syn/pnr_report.tcl`` on the final database with the parasitics extracted from the routed wires. A build passes when every signal net with two or more pins has wires, every driver of a net has extracted parasitics, the detailed router reports no violation after its last iteration, and the setup and hold slack is not negative at WC and at BC. The dummy loads that clock tree synthesis adds drive no net and are not counted as drivers. The script writes one line of figures to ``build/pnr/<build>.summary`` and stops with an error if a figure cannot be read, a line of OpenSTA's parasitic annotation report is not understood, WC or BC is not set up, or a corner has no timed path. ``make pnr`` fails unless every build passes.
 
 Gate-level checks
 -----------------
@@ -460,6 +472,10 @@ Gate-level checks
      - ``valid_o``
    * - ``mxu_combine``
      - ``valid_o``
+   * - ``mxu_pack_conv``
+     - ``sat_o``, which is gated by the lane's reset valid register
+   * - ``mxu_fwd_sel`` (``mxu_fwd_sel_row``)
+     - ``ram_rd_o``, ``self_o``, ``dist_o``
    * - ``mxu_srcrf``
      - ``a_free_o``, ``b_free_o``, ``rd_ready_o``
    * - ``mxu_spad``
@@ -478,7 +494,9 @@ The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7
 
 ``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-top-link``, which synthesizes it as a part of the gate-level engine), and it has no parameter yet that reduces them. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
 
-The builds ran three or four at a time on a shared 6-core machine next to simulations and a CI run.
+``mxu_fwd_sel_row`` times the select's side of the Dst path with the port delays above, so that its layout and the one of ``mxu_combine`` together cover the path from the launching register to the accumulate register of stage A, with the setup uncertainty counted once. The worst path at WC after routing runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps of slack, the path printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps. The wires between the select, the combiners and ``mxu_acc`` inside the math array, and the math array's own control copies, are not laid out.
+
+The builds ran three or four at a time on a shared 6-core machine next to simulations and a CI run. ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and the later builds ran one at a time with three or four flow threads on a shared 8-core machine, next to one or two other layouts.
 
 .. list-table::
    :header-rows: 1
@@ -511,6 +529,12 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
    * - ``mxu_pack_r2``
      - 505,755
      - Not laid out, past 40,000 cells with no reducing parameter.
+   * - ``mxu_pack_conv``
+     - 6,826
+     - Passed, figures below.
+   * - ``mxu_fwd_sel_row``
+     - 5,806
+     - Passed, figures below.
    * - ``mxu_unpack_r2_w1_b2``
      - 35,911
      - Synthesized with ``make synth-unit``, not laid out. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
@@ -521,7 +545,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - 30,196 (2 macros)
      - Synthesized with ``make synth-unit``, not laid out.
 
-The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, are below. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
+The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of ``make pnr-<build>``, are below. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -597,6 +621,26 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
      - 20.6 / 0
      - 0
      - 0
+   * - ``mxu_pack_conv``
+     - 6,538
+     - 743.6
+     - 2,074.1
+     - 104.5 / 0
+     - 34.7 / 0
+     - 914.1 / 0
+     - 17.4 / 0
+     - 0
+     - 0
+   * - ``mxu_fwd_sel_row``
+     - 7,270
+     - 979.1
+     - 2,303.5
+     - 78.8 / 0
+     - 37.6 / 0
+     - 168.0 / 0
+     - 17.3 / 0
+     - 0
+     - 0
 
 Gate-level results
 ------------------
@@ -646,6 +690,12 @@ The reset checks ran before the last changes of this release to mxu_csr (the cou
    * - ``mxu_spad_d256``
      - 348,117
      - Passed (55 s, 3.75 GB)
+   * - ``mxu_pack_conv``
+     - 6,826
+     - Passed
+   * - ``mxu_fwd_sel_row``
+     - 5,806
+     - Passed
 
 The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. The RTL drives it from the write flag of the beat at the head of the write queue, a register that is not reset and is qualified by ``spad_valid_o``, so the list was at fault and the output is no longer checked. Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
 
