@@ -106,11 +106,12 @@ synth-mxu_%:
 synth-math:
 	sh $(MXU_SYN_DIR)/math/synth_math.sh $(abspath $(BUILD))/synth-math
 
-# layout builds: name, unit, top parameters
+# layout builds: name, unit, top parameters, flow settings of the build
 define pnr_build
 PNR_BUILDS += $(1)
 PNR_UNIT.$(1) := $(2)
 PNR_PARAMS.$(1) := $(3)
+PNR_FLOW.$(1) := $(4)
 endef
 
 $(eval $(call pnr_build,mxu_csr_r2,mxu_csr,ROWS 2))
@@ -128,7 +129,10 @@ $(eval $(call pnr_build,mxu_pack_conv,mxu_pack_conv,))
 $(eval $(call pnr_build,mxu_fwd_sel_row,mxu_fwd_sel_row,))
 # the unpack unit (one write row, two buffered beats), the operand file (one A tile, narrow
 # elements) and the scratchpad (two shallow banks), see doc/physical.rst
-$(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2))
+# The unpack unit has 7,908 ports, and at 40% utilization its die edge has room for
+# 4,412 pins two tracks apart, so its die is larger and its pins one track apart.
+$(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2,\
+  CORE_UTILIZATION=25 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 $(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4))
 $(eval $(call pnr_build,mxu_spad_b2_d256,mxu_spad,BANKS 2 ROWS_PER_BANK 256))
 
@@ -144,12 +148,12 @@ pnr:
 pnr-%:
 	$(FLOW_CHECK)
 	@mkdir -p $(PNR_WORK); rm -f $(PNR_WORK)/$*.summary
-	@echo "layout of $* ($(PNR_UNIT.$*) $(PNR_PARAMS.$*))"
+	@echo "layout of $* ($(PNR_UNIT.$*) $(PNR_PARAMS.$*)) $(PNR_FLOW.$*)"
 	@test -n "$(PNR_UNIT.$*)" || { echo "no layout build named $*"; exit 1; }
 	@$(ORFS) WORK_HOME=$(PNR_WORK) MXU_UNIT=$(PNR_UNIT.$*) MXU_PARAMS='$(PNR_PARAMS.$*)' \
-	  MXU_BUILD=$* finish > $(PNR_WORK)/$*.log 2>&1 || { tail -20 $(PNR_WORK)/$*.log; exit 1; }
+	  $(PNR_FLOW.$*) MXU_BUILD=$* finish > $(PNR_WORK)/$*.log 2>&1 || { tail -20 $(PNR_WORK)/$*.log; exit 1; }
 	@$(ORFS) WORK_HOME=$(PNR_WORK) MXU_UNIT=$(PNR_UNIT.$*) MXU_PARAMS='$(PNR_PARAMS.$*)' \
-	  MXU_BUILD=$* MXU_SUMMARY=$(PNR_WORK)/$*.summary RUN_SCRIPT=$(MXU_SYN_DIR)/pnr_report.tcl \
+	  $(PNR_FLOW.$*) MXU_BUILD=$* MXU_SUMMARY=$(PNR_WORK)/$*.summary RUN_SCRIPT=$(MXU_SYN_DIR)/pnr_report.tcl \
 	  RUN_LOG_NAME_STEM=mxu_signoff run > $(PNR_WORK)/$*.signoff.log 2>&1 \
 	  || { tail -20 $(PNR_WORK)/$*.signoff.log; exit 1; }
 	@grep -q "result pass" $(PNR_WORK)/$*.summary
