@@ -416,7 +416,7 @@ Unit layouts
      - ROWS = 2
    * - ``mxu_unpack_r2_w1_b2``
      - ``mxu_unpack``
-     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level engine (``make gls-top``) synthesizes the unpack unit at ROWS = 2 with its engine sizes as a part of its own.
+     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level engine (``make gls-top``) synthesizes the unpack unit at ROWS = 2 with its engine sizes as a part of its own. The build has 7,908 ports, and at the flow's 40% utilization its die edge has room for only 4,412 pins two tracks apart, so it is laid out at 25% utilization with its pins one track apart (11,152 places).
    * - ``mxu_pack_r2``
      - ``mxu_pack``
      - ROWS = 2
@@ -492,7 +492,9 @@ The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7
 
 ``mxu_acc_r2`` stopped in clock tree synthesis. After the clock tree was built, 1,800 endpoints failed hold, all at the write data pins of the ``fakeregfile_64x64`` macros, which the unit's input ports drive without a register. The worst was -249.4 ps at BC. The clock tree of the 32 macros had 405 ps of skew at WC (222 ps to 627 ps of latency), because a leaf buffer drove four macro clock pins over long wires with a 600 ps slew. The hold repair inserted 4,112 buffers, reached the flow's buffer limit at -158.5 ps and stopped the build. A second attempt changed only the clock tree options. Clustering the macros in pairs within 10 um lowered the skew to 298 ps and the worst hold slack before repair to -154.5 ps, which the repair cannot close either, so the build was not run further. The layout needs a macro clock tree with less skew, or a register in front of the macros' write data, which would move the accumulator write one cycle later and change the forwarding distances.
 
-``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-top-link``, which synthesizes it as a part of the gate-level engine), and it has no parameter yet that reduces them. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
+``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-top-link``, which synthesizes it as a part of the gate-level engine), and it has no parameter yet that reduces them. One conversion lane is laid out alone as ``mxu_pack_conv``. The reduced builds ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
+
+The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis with 678.7 ps of setup slack at WC (estimated from placement) after 96 hold buffers. The detailed router then grew to 11.8 GB in its first iteration, with four threads, and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. The second attempt ran the router alone again, with two threads, from the same global route.
 
 ``mxu_fwd_sel_row`` times the select's side of the Dst path with the port delays above, so that its layout and the one of ``mxu_combine`` together cover the path from the launching register to the accumulate register of stage A, with the setup uncertainty counted once. The worst path at WC after routing runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps of slack, the path printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps. The wires between the select, the combiners and ``mxu_acc`` inside the math array, and the math array's own control copies, are not laid out.
 
@@ -537,7 +539,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed, figures below.
    * - ``mxu_unpack_r2_w1_b2``
      - 35,911
-     - Synthesized with ``make synth-unit``, not laid out. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
+     - Not finished. Out of memory in detailed routing at the first attempt, see above. Synthesized with ``make synth-unit``. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
    * - ``mxu_srcrf_r2_a1_e4``
      - 36,666
      - Synthesized with ``make synth-unit``, not laid out.

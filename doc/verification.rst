@@ -391,7 +391,7 @@ Every job count follows from ``nproc``, which counts only the cores that ``tasks
    * - Stage
      - What keeps it short
    * - lint
-     - The format check and Verilator and slang at ROWS = 8 and 2 are five make targets that run in parallel.
+     - The format check, Verilator and slang at ROWS = 8 and 2, and the checks of the unpack unit and the Dst select at the sizes of their layout builds are seven make targets that run in parallel.
    * - elab
      - One Yosys run reads the full design at ROWS = 8 and runs ``proc``, the latch check and ``check -assert``. It needs about three minutes of processor time and 5 GB of memory, so it stays at ROWS = 8.
    * - formal

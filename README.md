@@ -30,7 +30,7 @@ The tools are Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys
 
 | target | what it does |
 |---|---|
-| `make lint` | Verible format check, Verilator `-Wall` and slang on the full engine (ROWS = 8), the layout build (ROWS = 2) and `mxu_unpack` at the sizes of its layout build |
+| `make lint` | Verible format check, Verilator `-Wall` and slang on the full engine (ROWS = 8), the layout build (ROWS = 2), `mxu_unpack` at the sizes of its layout build and the Dst select in the wrapper of its layout build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level cocotb tests (pytest) |
 | `make formal` | SymbiYosys proofs of the operand file, the sequencer's forwarding rule and the semaphores |
@@ -58,9 +58,9 @@ Each figure names the make target or test that produced it on this repository's 
 | test plan cover points | 39 of 39 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
-| reset of the synthesized netlists of every unit (eleven builds, some on the RTL before this release's last unit changes, see `doc/physical.rst`) in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
+| reset of the synthesized netlists of every unit (fourteen builds, some on the RTL before this release's last unit changes, see `doc/physical.rst`) in Icarus, from X | every listed control output known after reset | `make gls-<build>` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for six builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_acc_r2` fails hold at its macros after clock tree synthesis, `mxu_pack_r2` is past 40,000 cells with no reducing parameter, and the other builds have no result yet. The gate-level GEMM on the synthesized `mxu_top` has not run. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for eight builds of thirteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_acc_r2` fails hold at its macros after clock tree synthesis, `mxu_pack_r2` is past 40,000 cells with no reducing parameter (one of its conversion lanes is laid out as `mxu_pack_conv`), and the other builds have no result yet. The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. The gate-level GEMM on the synthesized `mxu_top` has not run. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
@@ -70,3 +70,5 @@ Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for six builds of ele
 | mxu_lane | 8,871 | 1,132 um² | +294 / +1,030 ps | +18 / +10 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
 | mxu_combine | 8,662 | 1,022 um² | +50 / +1,071 ps | +59 / +21 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
 | mxu_csr_r2 | 10,937 | 1,357 um² | +248 / +1,023 ps | +12 / +11 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
+| mxu_pack_conv | 6,538 | 744 um² | +105 / +914 ps | +35 / +17 ps | 0 | 0 | all nets | `make pnr-mxu_pack_conv` |
+| mxu_fwd_sel_row | 7,270 | 979 um² | +79 / +168 ps | +38 / +17 ps | 0 | 0 | all nets | `make pnr-mxu_fwd_sel_row` |
