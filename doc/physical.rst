@@ -494,7 +494,7 @@ The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7
 
 ``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-top-link``, which synthesizes it as a part of the gate-level engine), and it has no parameter yet that reduces them. One conversion lane is laid out alone as ``mxu_pack_conv``. The reduced builds ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
 
-The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis with 678.7 ps of setup slack at WC (estimated from placement) after 96 hold buffers. The detailed router then grew to 11.8 GB in its first iteration, with four threads, and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. The second attempt ran the router alone again, with two threads, from the same global route.
+The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis with 678.7 ps of setup slack at WC (estimated from placement) after 96 hold buffers. The detailed router then grew to 11.8 GB in its first iteration, with four threads, and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. The second attempt ran the router again from the same global route, with two threads. Its first iteration took 26 minutes, peaked at 12.7 GB and left 9,641 violations, about as many per cell as the first iteration of ``mxu_pack_conv``, which converged to none. It was stopped in the second iteration for lack of time, so the build has no sign-off figures. The global route of ``make pnr-mxu_unpack_r2_w1_b2`` estimated 591.2 ps of setup slack at WC with no negative slack. The build needs about 13 GB of free memory and an hour or more for detailed routing.
 
 ``mxu_fwd_sel_row`` times the select's side of the Dst path with the port delays above, so that its layout and the one of ``mxu_combine`` together cover the path from the launching register to the accumulate register of stage A, with the setup uncertainty counted once. The worst path at WC after routing runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps of slack, the path printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps. The wires between the select, the combiners and ``mxu_acc`` inside the math array, and the math array's own control copies, are not laid out.
 
@@ -539,7 +539,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed, figures below.
    * - ``mxu_unpack_r2_w1_b2``
      - 35,911
-     - Not finished. Out of memory in detailed routing at the first attempt, see above. Synthesized with ``make synth-unit``. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
+     - Not finished. Detailed routing was stopped by the out-of-memory killer at the first attempt and for lack of time at the second, see above. Synthesized with ``make synth-unit``. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
    * - ``mxu_srcrf_r2_a1_e4``
      - 36,666
      - Synthesized with ``make synth-unit``, not laid out.
