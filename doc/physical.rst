@@ -52,7 +52,13 @@ Constraints
      - As for inputs.
    * - Input delay, ``dst_i`` and ``dst_fwd_i`` of ``mxu_combine``
      - max 500 ps, min 20 ps
-     - These ports come from the Dst select of ``mxu_fwd_sel`` in the math array, ``dst_i`` through one and-or level from the accumulator's read data (218 ps from the clock in the macro's WC model) or from registers, and ``dst_fwd_i`` straight from a register. ``make synth`` times the whole path through them in the engine. Only a layout of ``mxu_combine`` alone uses this budget.
+     - These ports come from the Dst select of ``mxu_fwd_sel`` in the math array, ``dst_i`` through one and-or level from the read data register of ``mxu_acc``, the combiner's result register or a register of the select, and ``dst_fwd_i`` straight from a register. ``make synth`` times the whole path through them in the engine. Only a layout of ``mxu_combine`` alone uses this budget.
+   * - Output delay, ``dst_o`` and ``self_o`` of ``mxu_fwd_sel``
+     - max 1,950 ps, min 20 ps
+     - These outputs drive the combiners' ``dst_i`` and ``dst_fwd_i``, so the outside share is what the combiner keeps of the period after its 500 ps, less the 50 ps setup uncertainty, which the path takes once. The select must then deliver them within 500 ps of the clock, the combiner's input delay, and the layouts of the two units together check the whole path.
+   * - Input delay, ``ram_data_i`` and ``wr_data_i`` of ``mxu_fwd_sel``
+     - max 250 ps, min 20 ps
+     - These inputs are driven straight from registers, the read data register of ``mxu_acc`` and the combiner's result register, so the outside share is a clock-to-output delay and a wire, 10% of the period. Their paths through the and-or level to ``dst_o`` keep the other 250 ps of the combiner's 500 ps.
    * - Port delay reference
      - clock pin of one flip-flop of the build
      - Neighbouring registers sit on the same clock tree, so port delays count from the clock as it arrives at a register, not from the ideal edge. The tree's insertion delay would otherwise appear as a hold violation on every input. Before clock tree synthesis the reference has no latency. A virtual clock carrying the registers' insertion delay was considered for the write data of ``mxu_acc``, which come from the combiners' output registers. After clock tree synthesis such a clock keeps only a source latency, one figure for both corners, while the insertion delay at BC is about two thirds of that at WC (``make pnr-mxu_acc_r2``). The reference pin follows each corner, so it is kept.
@@ -388,7 +394,7 @@ The RAM wrappers map to the kit's macros when ``MXU_ASAP7_MACROS`` is defined, w
 Unit layouts
 ------------
 
-``make pnr`` lays the block out unit by unit with two output rows (ROWS = 2), one build per unit, through the whole flow to a routed and filled design. The lanes and combiners are laid out once each, since every instance is the same. A unit that stays past about 40,000 cells at two rows is laid out at a reduced parameter that keeps its structure.
+``make pnr`` lays the block out unit by unit with two output rows (ROWS = 2), one build per unit, through the whole flow to a routed and filled design. The lanes, the combiners, the packer's conversion lanes and the Dst select of one row of the math array are laid out once each, since every instance is the same. A unit that stays past about 40,000 cells at two rows is laid out at a reduced parameter that keeps its structure.
 
 .. list-table::
    :header-rows: 1
@@ -414,7 +420,7 @@ Unit layouts
      - ROWS = 2
    * - ``mxu_unpack_r2_w1_b2``
      - ``mxu_unpack``
-     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level run of the unit (``make gls-unit-unpack``) synthesizes it at ROWS = 2 with its engine sizes as a build of its own.
+     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level run of the unit (``make gls-unit-unpack``) synthesizes it at ROWS = 2 with its engine sizes as a build of its own. The build has 7,908 ports, and at the flow's 40% utilization its die edge has room for only 4,412 pins two tracks apart, so it is laid out at 25% utilization with its pins one track apart (11,152 places).
    * - ``mxu_pack_r2``
      - ``mxu_pack``
      - ROWS = 2
@@ -424,6 +430,12 @@ Unit layouts
    * - ``mxu_combine``
      - ``mxu_combine``
      - none
+   * - ``mxu_pack_conv``
+     - ``mxu_pack_conv``
+     - none. The packer holds 64 of these conversion lanes, whose number does not depend on ROWS.
+   * - ``mxu_fwd_sel_row``
+     - ``mxu_fwd_sel``
+     - The parameters ``mxu_math_array`` gives each row's select: a row of 16 slots as ``data_t``, GROUPS = 16 and DELAY = 3. The select does not depend on ROWS. The flow sets only value parameters of a layout's top module, so the unit is laid out inside the wrapper ``syn/layout/mxu_fwd_sel_row.sv``, which has the same ports and only sets the row type. Its ``dst_o`` and ``self_o`` are timed against the combiner's budget for ``dst_i`` and ``dst_fwd_i`` (Constraints above). The math array's per-row copies of the lane and combiner controls, its control pipeline and the wires between its parts have no layout.
    * - ``mxu_srcrf_r2_a1_e4``
      - ``mxu_srcrf``
      - ROWS = 2, A_TILE_COUNT = 1, ELEMENT_W = 4. The A tiles do not depend on ROWS, and every stored bit is a flop with its hold multiplexer, so with one A tile per bank the unit still has 150,926 cells at ROWS = 2 (``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'``), most of them in the tiles, the B blocks and the read register of a whole tile. ELEMENT_W stores the low 4 bits of each 19-bit operand, and the bits above read as zero. Every element, write enable, ownership flag, read multiplexer and read register is kept, each 4 bits wide, so the layout has the unit's full structure at about a fifth of its width. Fewer B blocks alone would leave the A tile and its read register whole, far past 40,000 cells. ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4'`` gives 36,666 cells, with 1,266 ps of setup slack at WC, and 43,661 cells at 5-bit elements. The narrow element also shortens the select nets of the read multiplexers, so their full-width timing is the one of ``make synth``. The gate-level run of the unit (``make gls-unit-srcrf``) synthesizes the operand file at ROWS = 2 with all four tiles and full operands as a build of its own.
@@ -431,7 +443,7 @@ Unit layouts
      - ``mxu_spad``
      - BANKS = 2, ROWS_PER_BANK = 256. The crossbar connects 34 requester slots of 128 bits to 32 banks, and its size follows the product of the two. The full unit synthesizes to 381,761 cells (Synthesis above), almost all of them outside the macros. The build keeps all 34 slots with their read return pipelines, and each bank's round-robin arbiter, request multiplexer and access register, with the conflict output. The bank is the low bit of the granule address and the row the 8 bits above it, and the address bits above those are ignored. ``make synth-unit UNIT=mxu_spad UNIT_PARAMS='BANKS 2 ROWS_PER_BANK 256'`` gives 30,196 cells and two ``fakeram_256x128`` macros, with 455 ps of setup slack at WC. The same target gives 46,563 cells at four banks and 101,505 at eight. The read return multiplexers select from 2 banks instead of 32, so the full crossbar's timing is the one of ``make synth``.
 
-Every build is checked by ``syn/pnr_report.tcl`` on the final database with the parasitics extracted from the routed wires. A build passes when every signal net with two or more pins has wires, the detailed router reports no violation after its last iteration, and the setup and hold slack is not negative at WC and at BC. The script writes one line of figures to ``build/pnr/<build>.summary`` and stops with an error if a figure cannot be read or a corner has no timed path. ``make pnr`` fails unless every build passes.
+Every build is checked by ``syn/pnr_report.tcl`` on the final database with the parasitics extracted from the routed wires. A build passes when every signal net with two or more pins has wires, every driver of a net has extracted parasitics, the detailed router reports no violation after its last iteration, and the setup and hold slack is not negative at WC and at BC. The dummy loads that clock tree synthesis adds drive no net and are not counted as drivers. The script writes one line of figures to ``build/pnr/<build>.summary`` and stops with an error if a figure cannot be read, a line of OpenSTA's parasitic annotation report is not understood, WC or BC is not set up, or a corner has no timed path. ``make pnr`` fails unless every build passes.
 
 Gate-level checks
 -----------------
@@ -464,6 +476,10 @@ Gate-level checks
      - ``valid_o``
    * - ``mxu_combine``
      - ``valid_o``
+   * - ``mxu_pack_conv``
+     - ``sat_o``, which is gated by the lane's reset valid register
+   * - ``mxu_fwd_sel`` (``mxu_fwd_sel_row``)
+     - ``ram_rd_o``, ``self_o``, ``dist_o``
    * - ``mxu_srcrf``
      - ``a_free_o``, ``b_free_o``, ``rd_ready_o``
    * - ``mxu_spad``
@@ -634,7 +650,11 @@ In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps
 
 ``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-synth-mxu_pack_r2``). It has no reduced build. Without its lanes the unit has 83,977 cells (Synthesis above), 14,438 of them flip-flops and 23,981 in the write queue (``mxu_pack_wq``). Most of the flip-flops hold the block ring (4,096 bits at ROWS = 2), the INT8 scales (1,408 bits) and the two queued beats of 16 granules (4,854 bits with their addresses and flags), which every command needs at these widths. A parameter that converts fewer columns per cycle therefore still leaves the unit past 40,000 cells, and narrower beats would change how column-adjacent blocks are paired and how the INT8 scales are read, so they would not lay out the same unit. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
 
-The builds ran three or four at a time on a shared 6-core machine next to simulations and a CI run.
+The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis with 678.7 ps of setup slack at WC (estimated from placement) after 96 hold buffers. The detailed router then grew to 11.8 GB in its first iteration, with four threads, and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. The second attempt ran the router again from the same global route, with two threads. Its first iteration took 26 minutes, peaked at 12.7 GB and left 9,641 violations, about as many per cell as the first iteration of ``mxu_pack_conv``, which converged to none. It was stopped in the second iteration for lack of time, so the build has no sign-off figures. The global route of ``make pnr-mxu_unpack_r2_w1_b2`` estimated 591.2 ps of setup slack at WC with no negative slack. The build needs about 13 GB of free memory and an hour or more for detailed routing.
+
+``mxu_fwd_sel_row`` times the select's side of the Dst path with the port delays above, so that its layout and the one of ``mxu_combine`` together cover the path from the launching register to the accumulate register of stage A, with the setup uncertainty counted once. The worst path at WC after routing runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps of slack, the path printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps. The wires between the select, the combiners and ``mxu_acc`` inside the math array, and the math array's own control copies, are not laid out.
+
+The builds ran three or four at a time on a shared 6-core machine next to simulations and a CI run. ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and the later builds ran one at a time with three or four flow threads on a shared 8-core machine, next to one or two other layouts.
 
 .. list-table::
    :header-rows: 1
@@ -667,9 +687,15 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
    * - ``mxu_pack_r2``
      - 505,755
      - Not laid out, past 40,000 cells with no reduced build, see above.
+   * - ``mxu_pack_conv``
+     - 6,826
+     - Passed, figures below.
+   * - ``mxu_fwd_sel_row``
+     - 5,806
+     - Passed, figures below.
    * - ``mxu_unpack_r2_w1_b2``
      - 35,911
-     - Synthesized with ``make synth-unit``, not laid out. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
+     - Not finished. Detailed routing was stopped by the out-of-memory killer at the first attempt and for lack of time at the second, see above. Synthesized with ``make synth-unit``. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
    * - ``mxu_srcrf_r2_a1_e4``
      - 36,666
      - Synthesized with ``make synth-unit``, not laid out.
@@ -677,7 +703,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - 30,196 (2 macros)
      - Synthesized with ``make synth-unit``, not laid out.
 
-The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, are below. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
+The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of ``make pnr-<build>``, are below. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -753,6 +779,26 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary``, a
      - 20.6 / 0
      - 0
      - 0
+   * - ``mxu_pack_conv``
+     - 6,538
+     - 743.6
+     - 2,074.1
+     - 104.5 / 0
+     - 34.7 / 0
+     - 914.1 / 0
+     - 17.4 / 0
+     - 0
+     - 0
+   * - ``mxu_fwd_sel_row``
+     - 7,270
+     - 979.1
+     - 2,303.5
+     - 78.8 / 0
+     - 37.6 / 0
+     - 168.0 / 0
+     - 17.3 / 0
+     - 0
+     - 0
 
 Gate-level results
 ------------------
@@ -811,6 +857,14 @@ The reset checks below ran on netlists of this release's RTL, synthesized on a m
      - 30,196
      - 11 s
      - Passed, 7 outputs
+   * - ``mxu_pack_conv``
+     - 6,826
+     -
+     - Passed, 1 output
+   * - ``mxu_fwd_sel_row``
+     - 5,806
+     -
+     - Passed, 3 outputs
 
 The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. It came from the write flag of the beat at the head of the write queue, a register that was not reset. The flag is control state, so it is now reset and ``spad_we_o`` is checked. ``make gls-mxu_pack_r2``, which synthesizes the unit in one piece, has not been run since. The same reset testbench, run by hand on the netlists of the Synthesis section (``mxu_pack`` at ROWS = 2 with its lanes as black boxes, linked with the netlist of ``mxu_pack_conv``, whose parameter overrides on the instances were removed for Icarus Verilog), passed with ``spad_we_o`` in the list (65 s, 1.9 GB). Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
 

@@ -30,7 +30,7 @@ The tools are Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys
 
 | target | what it does |
 |---|---|
-| `make lint` | Verible format check, Verilator `-Wall` and slang on the full engine (ROWS = 8), the layout build (ROWS = 2) and `mxu_unpack` at the sizes of its layout build |
+| `make lint` | Verible format check, Verilator `-Wall` and slang on the full engine (ROWS = 8), the layout build (ROWS = 2), `mxu_unpack` at the sizes of its layout build and the Dst select in the wrapper of its layout build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level cocotb tests (pytest) |
 | `make formal` | SymbiYosys proofs of the operand file, the sequencer's forwarding rule and the semaphores |
@@ -61,7 +61,7 @@ Each figure names the make target or test that produced it on this repository's 
 | reset of the synthesized netlists of every unit in Icarus, from X (ten builds of eleven, `mxu_pack_r2` not run on this release, see `doc/physical.rst`) | every listed control output known after reset | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for every unit; the operand file's build from clean takes about 1,370 s, past the 1,200 s limit, so its run fails there and passed when continued | `make gls-units` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for six builds of eleven, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_acc_r2` fails hold at its macros after clock tree synthesis, `mxu_pack_r2` is past 40,000 cells with no reducing parameter, and the other builds have no result yet. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for eight builds of thirteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_acc_r2` fails hold at its macros after clock tree synthesis, `mxu_pack_r2` is past 40,000 cells with no reducing parameter (one of its conversion lanes is laid out as `mxu_pack_conv`), and the other builds have no result yet. The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. The gate-level GEMM on the synthesized `mxu_top` has not run. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
@@ -71,3 +71,5 @@ Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for six builds of ele
 | mxu_lane | 8,871 | 1,132 um² | +294 / +1,030 ps | +18 / +10 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
 | mxu_combine | 8,662 | 1,022 um² | +50 / +1,071 ps | +59 / +21 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
 | mxu_csr_r2 | 10,937 | 1,357 um² | +248 / +1,023 ps | +12 / +11 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
+| mxu_pack_conv | 6,538 | 744 um² | +105 / +914 ps | +35 / +17 ps | 0 | 0 | all nets | `make pnr-mxu_pack_conv` |
+| mxu_fwd_sel_row | 7,270 | 979 um² | +79 / +168 ps | +38 / +17 ps | 0 | 0 | all nets | `make pnr-mxu_fwd_sel_row` |
