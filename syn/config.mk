@@ -51,9 +51,3 @@ endif
 # design come out worse than the estimates the repairs work from
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 10
-
-# the scratchpad's 34 requester slots of 128 bits give 7,273 pins, more than the edge of
-# a die at 40% utilization has places for, so its build gets a larger die
-ifeq ($(MXU_BUILD),mxu_spad_b2_d256)
-export CORE_UTILIZATION = 22
-endif

@@ -134,7 +134,9 @@ $(eval $(call pnr_build,mxu_fwd_sel_row,mxu_fwd_sel_row,))
 $(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2,\
   CORE_UTILIZATION=25 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 $(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4))
-$(eval $(call pnr_build,mxu_spad_b2_d256,mxu_spad,BANKS 2 ROWS_PER_BANK 256))
+# The scratchpad's 34 requester slots of 128 bits give 7,273 pins, more than the edge of
+# a die at 40% utilization has places for.
+$(eval $(call pnr_build,mxu_spad_b2_d256,mxu_spad,BANKS 2 ROWS_PER_BANK 256,CORE_UTILIZATION=22))
 
 pnr:
 	@mkdir -p $(PNR_WORK); status=0; \
