@@ -803,7 +803,7 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of
 Gate-level results
 ------------------
 
-The reset checks below ran on netlists of this release's RTL, synthesized on a machine shared with two layouts. ``mxu_csr_r2`` and ``mxu_seq_r2`` were checked before the last changes to those units, and ``mxu_pack_r2`` has not been checked since ``spad_we_o`` was added to its list. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. The time is the wall time of ``make gls-<build>`` with its netlist already synthesized.
+The reset checks below ran on netlists of this release's RTL, synthesized on a machine shared with two layouts. ``mxu_pack_r2``, whose one-piece synthesis takes about an hour, has not been checked since ``spad_we_o`` was added to its list. The same testbench, run by hand on the packer's netlists of the gate-level runs, passed with ``spad_we_o`` listed (see Layout results). A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. The time is the wall time of ``make gls-<build>`` with its netlist already synthesized.
 
 .. list-table:: ``make gls-<build>``
    :header-rows: 1
@@ -814,17 +814,17 @@ The reset checks below ran on netlists of this release's RTL, synthesized on a m
      - Time
      - Result
    * - ``mxu_csr_r2``
-     - 9,543
-     - 5 s
-     - Passed, 6 outputs, before the last change to ``mxu_csr``
+     - 9,806
+     - 4 s
+     - Passed, 6 outputs
    * - ``mxu_cmd_r2``
      - 19,734
      - 7 s
      - Passed, 12 outputs
    * - ``mxu_seq_r2``
-     - 4,455
-     - 4 s
-     - Passed, 7 outputs, before the last change to ``mxu_seq``
+     - 5,051
+     - 2 s
+     - Passed, 7 outputs
    * - ``mxu_dma``
      - 40,390
      - 13 s
@@ -880,10 +880,10 @@ The gate-level GEMM ran once for each unit, with the lanes and combiners as one 
      - Run
      - Result
    * - ``csr``
-     - ``mxu_csr_r2`` (9,543)
-     - 206 s
+     - ``mxu_csr_r2`` (9,806)
+     - 236 s
      - 4 s
-     - Passed, before the last change to ``mxu_csr``
+     - Passed
    * - ``cmd``
      - ``mxu_cmd_r2`` (19,734)
      - 223 s
@@ -910,10 +910,10 @@ The gate-level GEMM ran once for each unit, with the lanes and combiners as one 
      - 6 s
      - Failed at the 1,200 s limit, passed when the build was continued, see below
    * - ``seq``
-     - ``mxu_seq_r2`` (4,455)
-     - 285 s
+     - ``mxu_seq_r2`` (5,051)
+     - 173 s
      - 4 s
-     - Passed, before the last change to ``mxu_seq``
+     - Passed
    * - ``math_array``
      - ``mxu_math_array_r2`` (14,464), lanes and combiners RTL
      - 260 s
@@ -930,10 +930,10 @@ The gate-level GEMM ran once for each unit, with the lanes and combiners as one 
      - 3 s
      - Passed
    * - ``pack``
-     - ``mxu_pack_r2_bb`` (76,663), 64 x ``mxu_pack_conv`` (6,826), 513,527 in all
-     - 384 s
-     - 7 s
-     - Passed, on the packer before its write flag was reset
+     - ``mxu_pack_r2_bb`` (83,913), 64 x ``mxu_pack_conv`` (6,826), 520,777 in all
+     - 393 s
+     - 4 s
+     - Passed
 
 The ``srcrf`` run fails under the 1,200 s limit from a clean build. Verilator took 775 s (666 s of processor time, 2.2 GB) for the bank block alone and 158 s for the rest of the unit, and the bank's C++ was still compiling when the limit stopped the run. ``make gls-unit-srcrf GLS_UNIT_TIMEOUT=2400`` then reused the verilated blocks, finished the build in 165 s and passed the GEMM in 6 s. The whole build therefore takes about 1,370 s here, past the 20 minutes allowed for a run.
 
