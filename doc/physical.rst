@@ -803,7 +803,7 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of
 Gate-level results
 ------------------
 
-The reset checks below ran on netlists of this release's RTL, synthesized on a machine shared with two layouts. ``mxu_pack_r2``, whose one-piece synthesis takes about an hour, has not been checked since ``spad_we_o`` was added to its list. The same testbench, run by hand on the packer's netlists of the gate-level runs, passed with ``spad_we_o`` listed (see Layout results). A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. The time is the wall time of ``make gls-<build>`` with its netlist already synthesized.
+The reset checks below ran on netlists of this release's RTL, synthesized on a machine shared with two layouts. ``mxu_pack_r2``, whose one-piece synthesis takes about an hour, has not been checked since ``spad_we_o`` was added to its list. The same testbench, run by hand on the packer's netlists of the gate-level runs, passed with ``spad_we_o`` listed, as the paragraph after the table says. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. The time is the wall time of ``make gls-<build>`` with its netlist already synthesized.
 
 .. list-table:: ``make gls-<build>``
    :header-rows: 1
