@@ -818,8 +818,8 @@ The reset checks below ran on netlists of this release's RTL, synthesized on a m
      - 4 s
      - Passed, 6 outputs
    * - ``mxu_cmd_r2``
-     - 19,734
-     - 7 s
+     - 21,243
+     - 8 s
      - Passed, 12 outputs
    * - ``mxu_seq_r2``
      - 5,051
@@ -885,8 +885,8 @@ The gate-level GEMM ran once for each unit, with the lanes and combiners as one 
      - 4 s
      - Passed
    * - ``cmd``
-     - ``mxu_cmd_r2`` (19,734)
-     - 223 s
+     - ``mxu_cmd_r2`` (21,243, 8 macros)
+     - 381 s
      - 3 s
      - Passed
    * - ``dma``

@@ -14,13 +14,13 @@ Sombor-MXU is the matrix engine of one accelerator tile. A host programs it over
 
 ## Features
 
-- Command queues for DMA, unpack A, unpack B, math and pack in one 64-entry pool with per-list reservation, prefetch into decode registers, and eight hardware semaphores with bounded per-cycle grants.
+- Command queues for DMA, unpack A, unpack B, math and pack in one 64-entry pool with per-list reservation, prefetch into decode registers, a read port of math's own so that one-instruction MATH commands start every cycle, and eight hardware semaphores with bounded per-cycle grants.
 - AXI4 256-bit manager with 2-D strided loads and stores, bursts split at 16 beats and 4 KiB, 16 bursts in flight per direction, loads and stores in flight together, and an eight-entry error log.
-- Scratchpad of 32 banks of 16-byte granules with per-bank round-robin arbitration among the unpackers, the packer and DMA.
+- Scratchpad of 32 banks of 16-byte granules with per-bank round-robin arbitration among the unpackers, the packer and DMA, and a DMA port whose load and store paths take turns by granted beats.
 - Unpackers for BF16, FP16, FP32 rounded to TF32, FP8 E4M3 and E5M2 with E8M0 block scales, and INT8, with transposition of A tiles.
 - MATMUL, ELWMUL, ELWADD and ELWSUB with one to four precision passes into FP32, BF16, FP16 or INT32 accumulator slots, one instruction per cycle, with results in flight forwarded to the next instruction into the same block.
-- Packer with copies, exact widening, round-to-nearest-even conversion to BF16 and FP16, saturating FP8, INT32 to FP32, INT8 with per-column scale, and ReLU.
-- Sticky status, saturating overflow and flush counts, interrupts and performance counters. The C register header is `sw/mxu_regs.h`.
+- Packer with copies, exact widening, round-to-nearest-even conversion to BF16 and FP16, saturating FP8, INT32 to FP32, INT8 with per-column scale, and ReLU, at two cycles per block for a dense FP32 output.
+- Sticky status, saturating overflow and flush counts, interrupts and 14 performance counters, which account for every math-active cycle. The C register header is `sw/mxu_regs.h`.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, commands, ordering, reset), `numerics.rst` (arithmetic contract and error bound), `verification.rst`, `mutants.rst`, `design_review.rst`, `physical.rst` and `known_issues.rst`.
 
