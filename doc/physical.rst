@@ -826,8 +826,8 @@ The reset checks below ran on netlists of this release's RTL, synthesized on a m
      - 2 s
      - Passed, 7 outputs
    * - ``mxu_dma``
-     - 40,390
-     - 13 s
+     - 40,878
+     - 8 s
      - Passed, 12 outputs
    * - ``mxu_acc_r2``
      - 12,347
@@ -890,8 +890,8 @@ The gate-level GEMM ran once for each unit, with the lanes and combiners as one 
      - 3 s
      - Passed
    * - ``dma``
-     - ``mxu_dma`` (40,390)
-     - 331 s
+     - ``mxu_dma`` (40,878)
+     - 346 s
      - 3 s
      - Passed
    * - ``spad``
