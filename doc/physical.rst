@@ -665,16 +665,16 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - State
    * - ``mxu_csr_r2``
      - 9,551
-     - Passed, figures below.
+     - Passed, figures below. The layout predates PERF[13] of this release's mxu_csr (9,806 cells in ``make gls-mxu_csr_r2``), and it has not been run again.
    * - ``mxu_seq_r2``
      - 4,455
-     - Passed, figures below.
+     - Passed, figures below. The layout predates the 16-entry completion queue of this release's mxu_seq (5,051 cells in ``make gls-mxu_seq_r2``), and it has not been run again.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
      - Passed, figures below. The layout predates the second command RAM of this release's mxu_cmd, so it has 4 macros instead of 8, and it has not been run again.
    * - ``mxu_dma``
      - 40,390
-     - Passed, figures below. The RTL laid out differs from this release's mxu_dma in a comment only.
+     - Passed, figures below. The layout predates the scratchpad turn of this release's mxu_dma, which now passes only once the selected path's beat is granted (40,878 cells in ``make gls-mxu_dma``), and it has not been run again.
    * - ``mxu_lane``
      - 9,000
      - Passed, figures below.
