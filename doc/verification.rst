@@ -430,45 +430,39 @@ Every job count follows from ``nproc``, which counts only the cores that ``tasks
 
 Every model is compiled at ``-O1`` (MXU_OPT_FAST in dv/mxu_runner.py) instead of Verilator's default ``-Os``. On the largest file of the top-level ROWS = 8 coverage build (4.5 MB of C++), gcc took 33 s of processor time at ``-Os``, 12 s at ``-O1`` and 8 s at ``-O0``. The unit cmd test simulated in 21 s at both ``-Os`` and ``-O1``.
 
-The whole of ``.ci/run`` is timed on a clean clone with an empty HOME, pinned to six cores and, in a second clone started later, to two. From the top of each clone::
+The whole of ``.ci/run`` is timed on a clean clone with an empty HOME. From the top of the clone::
 
-   rm -rf build && HOME=$(mktemp -d) taskset -c 0-5 /usr/bin/time -f "ci %e s wall" .ci/run > ci.log 2>&1; tail -n 1 ci.log; cat build/ci-times.txt build/test-times.txt
-   rm -rf build && HOME=$(mktemp -d) taskset -c 4,5 /usr/bin/time -f "ci %e s wall" .ci/run > ci.log 2>&1; tail -n 1 ci.log; cat build/ci-times.txt build/test-times.txt
+   rm -rf build && HOME=$(mktemp -d) /usr/bin/time -f "ci %e s wall" .ci/run > ci.log 2>&1; tail -n 1 ci.log; cat build/ci-times.txt build/test-times.txt
+
+A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 16 42 42
 
    * - Stage
-     - 6 cores, commit 65c1b91
-     - 6 cores, this release
-     - 2 cores, this release
+     - 8 cores, this release (commit 147ca36)
+     - 2 cores, previous release (commit 3f7330c)
    * - lint
-     - 95 s (90 s)
-     - 250 s (99 s)
+     - 149 s (122 s)
      - 158 s (83 s)
    * - elab
-     - 208 s (118 s)
-     - 393 s (122 s)
+     - 242 s (141 s)
      - 337 s (116 s)
    * - formal
-     - 706 s (282 s)
-     - 1365 s (235 s)
+     - 826 s (265 s)
      - 1454 s (243 s)
    * - tests
-     - 504 s (2200 s)
-     - 1276 s (2455 s)
+     - 740 s (3708 s), coverage report passed
      - 1387 s (2204 s), coverage report passed
    * - mutants
-     - 3597 s (5018 s), with the proofs of the equivalent rows
-     - 2450 s (2682 s)
+     - 1272 s (3079 s)
      - 2663 s (2547 s)
    * - .ci/run
-     - 3615 s, failed on mutant row M010
-     - 2465 s, failed on test_pack_rate
+     - 1291 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The shared 6-core machine ran three or four layouts beside both runs of this release, and the 2-core run was started 30 minutes after the 6-core one, so the two overlapped. From about ten minutes after its start, the other processes were kept off the two cores of the 2-core run. Its wall-clock figures and those of the 6-core run are therefore upper bounds. The 6-core run of this release failed only on test_pack_rate, which was then marked as an expected failure (:doc:`known_issues`), so its coverage report did not run. The 2-core run is of the commit that marks it. In the run of commit 65c1b91 ``make ci`` still proved the four equivalent rows, about 28 minutes of its mutant stage, which ``make mutants`` now does instead, and the mutant stage built a top-level model at ROWS = 8 for two rows. The landing run of the previous release (commit 6dd7a33) took 1141 s in all on the CI machine.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The 8-core run shared the machine with two layouts and several simulations, so its wall-clock figures are upper bounds. The tests stage of this release has 11 more top-level tests than the previous one. Commits after the 8-core run change documents only.
 
 Results
 -------
@@ -484,29 +478,29 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/model
      - 163 tests passed (no RTL, so no coverage)
    * - dv/tests/unit/cmd
-     - 10 tests passed
+     - 11 tests passed in the 8-core CI run of this release, with coverage
    * - dv/tests/unit/csr
-     - 1 test passed in the CI runs of this release, with coverage
+     - 1 test passed in the 8-core CI run of this release, with coverage
    * - dv/tests/unit/spad
-     - test_spad (random traffic at three seeds) and test_spad_layout_banks (the same tests at two banks) passed in the CI runs of this release
+     - test_spad (random traffic at three seeds) and test_spad_layout_banks (the same tests at two banks) passed in the 8-core CI run of this release
    * - dv/tests/unit/srcrf
-     - test_srcrf and test_srcrf_layout_build (4-bit elements) passed in the CI runs of this release
+     - test_srcrf and test_srcrf_layout_build (4-bit elements) passed in the 8-core CI run of this release
    * - dv/tests/unit/math
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - In the 2-core CI run of this release the 67 top-level tests ran in the ROWS = 8 coverage build. 65 passed, and test_math_short_commands and test_pack_rate failed and are marked as expected failures (:doc:`known_issues`). test_utilization and test_utilization_strict check the 90% target in every run and passed. Earlier, in a coverage build of the twelve tests of test_top.py before the last sequencer change, test_utilization_strict printed 512 instructions issued over 523 cycles from the first issue of the first GEMM to the last issue of the fourth, 97.9% against the 90% target. Within that span math waited 9 cycles on a semaphore and 2 cycles for operands.
+     - In the 8-core CI run of this release the 78 top-level tests ran in the ROWS = 8 coverage build (test_math_stream also at ROWS = 2, uninstrumented), and all 78 passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
    * - dv/tests/top/test_spec.py
-     - All 22 tests passed in the CI runs of this release. In their first run, at ROWS = 8 without coverage, 21 passed and test_irq_latency failed. test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
+     - All 22 tests passed in the 8-core CI run of this release. In their first run, in an earlier release, test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
    * - dv/tests/top/test_rates.py
-     - In the 2-core CI run of this release (ROWS = 8) six tests passed, and test_math_short_commands and test_pack_rate failed as expected. test_pack_rate measured 2.25 busy cycles of pack per dense FP32 block against the specified two. Pack has since read a block from the accumulator port in the cycle it lands, and test_pack_rate, run alone at ROWS = 8, measured 2.00 busy cycles per dense block for every output format and passed. It is no longer marked as an expected failure. At ROWS = 2, 48 one-instruction MATH commands took 73 cycles from the first issue to the last.
+     - All nine tests passed in the 8-core CI run of this release. In the previous release test_math_short_commands and test_pack_rate failed and were marked as expected failures: 48 one-instruction MATH commands took 73 cycles from the first issue to the last at ROWS = 2, because the sequencer's completion queue held eight commands, and pack took 2.25 busy cycles per dense FP32 block, because a pair of blocks waited for its second block to be written into the ring. With a completion queue of 16 entries the 48 commands issue in 48 cycles at ROWS = 2 and 8, with PERF[13] at 10, and pack takes 2.00 cycles per block for every output format at ROWS = 8. test_math_short_commands_beside_dma failed on the first read port of the command pool (32 commands in 46 cycles beside 16 DMA loads) and passes with math's own read port.
    * - dv/tests/top/test_math_stream.py
-     - Run with seed 6101 through dv/mxu_runner.py without coverage, at ROWS = 2 and 8, both cases an expected failure on the rate alone. Every accumulator datum matched the model after each of the eight bursts. The six bursts of one accumulator format lost 1, 6, 2, 2, 1 and 3 cycles between the first issue and the last at ROWS = 2, and 3, 3, 0, 1, 4 and 1 at ROWS = 8, with no wait counted. In the two mixed-format bursts every cycle without issue but two (one burst at each size) was a hazard wait. The simulation took about 10 s at either size. The first run at ROWS = 2, its build included, took 203 s on the loaded machine at two compile jobs.
+     - Both cases passed in the 8-core CI run of this release. Before the completion queue was enlarged, with seed 6101, the six bursts of one accumulator format lost 1 to 6 cycles each between the first issue and the last, at command boundaries after runs of one- and two-instruction commands, with no wait counted, while every accumulator datum matched the model.
    * - dv/tests/top/test_pack_stress.py
-     - The four tests passed on this release's RTL through dv/mxu_runner.py with two jobs on the shared machine, at ROWS = 8 (30 to 43 s of wall-clock time each), at ROWS = 2 with MXU_TOP_ROWS=2 (14 to 19 s each) and in the ROWS = 8 coverage build. They have not been part of a CI run. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_boundaries at ROWS = 2, five of the six pack starts after the first came with no idle cycle of pack before them, the second one 32 cycles after the first, while the first still had rows to write. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
+     - The four tests passed in the 8-core CI run of this release, and before it at ROWS = 2 (MXU_TOP_ROWS=2) on the packer before and after its change. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
    * - dv/tests/top/test_spad_fairness.py
-     - The four tests passed on this release's RTL through dv/mxu_runner.py at ROWS = 2 with MXU_TOP_ROWS=2 (5 to 40 s of wall-clock time each on the shared machine) and through pytest at ROWS = 8 without coverage (6 to 61 s each). They have not been part of a CI run or of the coverage build. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store) and 27 to 28 cycles (load) beside the unpackers and the long transfer, against bounds of 58 and 52 cycles from 18 and 12 cycles alone, and 40 to 42 and 34 to 35 cycles with pack as a fourth requester. The E4M3 unpack read 64.0 bytes per cycle at scale_addr 0x4040 and 32.0 at 0x4000. On the RTL before the DMA kept its scratchpad turn on a path until the beat is granted (commit cac6723 reverted), test_dma_store_fairness and test_dma_load_fairness failed at ROWS = 2 in every run with traffic, on cycles of both parities. The short store took 652 to 657 cycles and the short load 648 to 654, and each ended only after the long transfer had finished. test_dma_fairness_with_pack passed on that RTL, taking at most 43 cycles, so only the runs with three requesters on bank 0 catch that fault.
+     - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000.
 
-Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 67 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 2-core CI run of this release timed above:
+Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 78 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 8-core CI run of this release timed above:
 
 .. list-table::
    :header-rows: 1
@@ -521,9 +515,9 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 100.00% (16/16)
      - 100.00% (5/5)
    * - cmd
-     - 100.00% (160/160)
-     - 100.00% (88/88)
-     - 100.00% (72/72)
+     - 100.00% (176/176)
+     - 100.00% (102/102)
+     - 100.00% (74/74)
    * - common
      - 100.00% (16/16)
      - 100.00% (12/12)
@@ -541,9 +535,9 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 100.00% (164/164)
      - 100.00% (105/105)
    * - pack
-     - 100.00% (214/214)
-     - 100.00% (116/116)
-     - 100.00% (98/98)
+     - 100.00% (219/219)
+     - 100.00% (120/120)
+     - 100.00% (99/99)
    * - seq
      - 100.00% (77/77)
      - 100.00% (52/52)
@@ -561,13 +555,13 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 98.86% (87/88)
      - 100.00% (78/78)
    * - total
-     - 99.78% (1349/1352)
-     - 99.60% (755/758)
-     - 100.00% (594/594)
+     - 99.78% (1370/1373)
+     - 99.61% (773/776)
+     - 100.00% (597/597)
 
 Every unit meets the 90% line and branch target. The three points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr and the rate cap in beat_rate of mxu_unpacker. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of an earlier CI run. The 2-core CI run of this release hit all 39.
 
 Not run
 -------
 
-CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. In both runs the mutant flow killed 23 rows, proved M007, M012, M017 and M021 equivalent again, left M013 and M018 waived and failed on M010, whose line was gone; M031, which replaced it, was run alone afterwards and killed (see Mutation testing).
+CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. In the 8-core run the mutant flow killed 24 rows and left M007, M012, M017 and M021 as proved equivalent and M013 and M018 as waived, without running the proofs, which ``make mutants`` runs. The proofs of M007 and M017 were run again alone on the packer of this release and passed. The 2-core run of this release was started after the 8-core one and is recorded in the known issues with its result.
