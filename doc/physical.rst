@@ -485,7 +485,7 @@ Gate-level checks
    * - ``mxu_spad``
      - ``up_gnt_o``, ``up_rvalid_o``, ``pk_gnt_o``, ``pk_rvalid_o``, ``dma_gnt_o``, ``dma_rvalid_o``, ``conflict_o``
 
-``make gls-units`` runs the top-level GEMM once for each unit of ``mxu_top``, with that unit's synthesized netlist in place of its RTL and every other unit as RTL, and ``make gls-unit-<unit>`` runs one. The testbench is the top-level one (``dv/tests/top/mxu_tb_top.sv``) at ROWS = 2, with ``MXU_GLS`` defined, which ties off its design probes, and the test is ``syn/gls/test_gls_top.py``. It loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The target fails if a synthesis, a check, a build or a run fails, and a run that has not finished after ``GLS_UNIT_TIMEOUT`` seconds (1,200 by default) fails. Each run prints its netlists with their cell counts, and the wall time of the simulator build and of the run.
+``make gls-units`` runs the top-level GEMM once for each unit of ``mxu_top``, with that unit's synthesized netlist in place of its RTL and every other unit as RTL, and ``make gls-unit-<unit>`` runs one. The testbench is the top-level one (``dv/tests/top/mxu_tb_top.sv``) at ROWS = 2, with ``MXU_GLS`` defined, which ties off its design probes, and the test is ``syn/gls/test_gls_top.py``. It loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores the result through DMA, and compares all of AXI memory with the reference model bit for bit. Its command stream is the one of ``test_gemm_64_bf16``, built by the same helper. The target fails if a synthesis, a check, a build or a run fails, and a run that has not finished after ``GLS_UNIT_TIMEOUT`` seconds (2,400 by default) fails. Each run prints its netlists with their cell counts, and the wall time of the simulator build and of the run.
 
 Every netlist is synthesized at the parameters that ``mxu_top`` gives its module at ROWS = 2. A module that a unit repeats is a black box in the unit's synthesis and is synthesized once on its own, because the front end gives every instance a module of its own and the flow would map each copy again. The lanes and combiners are the netlists of their layout builds, in a run of their own, and they stay RTL in the run of the math array.
 
@@ -908,9 +908,9 @@ The gate-level GEMM ran once for each unit, with the lanes and combiners as one 
      - Passed
    * - ``srcrf``
      - ``mxu_srcrf_r2_bb`` (62,277), 2 x ``mxu_srcrf_bank_r2`` (122,245), 306,767 in all
-     - 1,200 s, then 165 s
-     - 6 s
-     - Failed at the 1,200 s limit, passed when the build was continued, see below
+     - 1,152 s
+     - 7 s
+     - Passed, with two build jobs
    * - ``seq``
      - ``mxu_seq_r2`` (5,051)
      - 173 s
@@ -937,7 +937,7 @@ The gate-level GEMM ran once for each unit, with the lanes and combiners as one 
      - 4 s
      - Passed
 
-The ``srcrf`` run fails under the 1,200 s limit from a clean build. Verilator took 775 s (666 s of processor time, 2.2 GB) for the bank block alone and 158 s for the rest of the unit, and the bank's C++ was still compiling when the limit stopped the run. ``make gls-unit-srcrf GLS_UNIT_TIMEOUT=2400`` then reused the verilated blocks, finished the build in 165 s and passed the GEMM in 6 s. The whole build therefore takes about 1,370 s here, past the 20 minutes allowed for a run.
+The ``srcrf`` run is the longest. In its first run, with one compile job beside two layouts, Verilator took 775 s (666 s of processor time, 2.2 GB) for the bank block alone and 158 s for the rest of the unit, and the run was stopped by the 1,200 s limit that ``make gls-unit-<unit>`` then had, while the bank's C++ was still compiling. The limit is now 2,400 s (GLS_UNIT_TIMEOUT in syn/flow.mk). From a clean build with two compile jobs the run passed in 1,159 s, 1,152 s of it building.
 
 Before the netlist modules were verilated as hierarchical blocks, the same runs built the engine flat. ``csr``, ``cmd``, ``dma``, ``seq``, ``math_array`` and ``acc`` passed that way too, in 138 s to 312 s of build. ``lanes`` and ``pack`` stopped at the 6 GB limit after 100 s and 400 s (``lanes`` reached 8.9 GB after 160 s of processor time without the limit), and ``srcrf`` was still in Verilator at 4.2 GB when the 1,200 s limit stopped it. Keeping the netlist modules from being inlined (``no_inline``) did not help, because Verilator still copies their logic per instance: a test top with four lanes took 45 s and 0.50 GB to verilate, against 15 s and 0.22 GB for one, and 13 s and 0.22 GB for four as hierarchical blocks.
 

@@ -48,10 +48,12 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, rates, whole-engine soaks | 65 of 67 tests pass, every output datum equal to the model; two rate tests fail and are marked as expected failures (`doc/known_issues.rst`) | `make ci`, dv/tests/top |
+| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, rates, scratchpad fairness, pack stress, whole-engine soaks | 78 of 78 tests pass, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
+| one-instruction MATH commands, operands resident, alone and beside DMA command starts | one instruction per cycle across command boundaries (48 in 48 cycles) | `make test`, test_rates.py::test_math_short_commands, test_math_short_commands_beside_dma, test_math_stream.py |
+| dense FP32 pack, 64 columns | 2.00 busy cycles per block for every output format (specified: two) | `make test`, test_rates.py::test_pack_rate |
 | back-to-back accumulation into one block, M = N = 1 over many K steps and passes | one instruction per cycle, hazard stall counter 0 | `make test`, test_corners.py::test_single_block_rate |
-| utilization, four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating | 512 instructions in 559 math-active cycles, 91.6% (target 90%), printed before the last sequencer change; the test checks the target in CI | `make test`, test_utilization |
-| strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%), printed before the last sequencer change; the test checks the target in CI | `make test`, test_utilization_strict |
+| utilization, four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating | 512 instructions in 559 math-active cycles, 91.6% (target 90%), checked in CI | `make test`, test_utilization |
+| strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%), checked in CI | `make test`, test_utilization_strict |
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
 | formal proofs (semaphores, operand banks, forwarding of the accumulator operand) | all pass by k-induction | `make formal` |
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.8% line and 99.6% branch over the RTL, every unit at 96% or more (target 90%) | `make coverage` |
