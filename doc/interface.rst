@@ -936,7 +936,7 @@ Four requesters use the scratchpad. In one cycle a requester presents at most on
    * - Pack
      - Up to 16 writes, or reads of its INT8 scale words.
    * - DMA
-     - Up to 2 reads or writes, one 32-byte beat.
+     - Up to 2 reads or writes, one 32-byte beat. Loads and stores share the requester. When both have a beat, they take turns, and a beat keeps the requester until all its granules are granted, so each waits at most four cycles for the other.
 
 An unpacker reads whole scratchpad rows of one tile or block, as many in one cycle as fit in 128 bytes: 2 rows of FP32, 4 rows of BF16 or FP16, or 8 rows of INT8. FP8 reads at most 4 rows per cycle, because each row also needs its scale granule. Two rows of g granules each, d rows apart, share a bank when d * (row_stride / 16) mod 32 lies within g - 1 of 0 modulo 32, and rows that share a bank are read in separate cycles. The unpacker runs at its full 128 bytes per cycle when no rows read together share a bank, which holds for these values of (row_stride / 16) mod 32:
 
