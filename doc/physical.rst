@@ -549,7 +549,7 @@ The cause was the floorplan, not the clock tree options. Every pin of the macro 
 
 The 3 um halo alone gave the macros 248 ps to 303 ps at BC, and the hold repair closed the 1,210 failing endpoints with 2,271 buffers. That layout was stopped in global routing after 22 of the 30 extra iterations with 711 congested cells left, nearly all where the ports meet macros placed against the core edge. A 30% utilization with a 5 um margin moved the macros, and the macro clock tree went back to 222 ps to 480 ps, past the repair (5,843 buffers, -151.2 ps). The build now keeps 40% utilization and adds the 5 um margin as a ring for the ports, and drops the clock tree's dummy loads, one of which the legalizer could not place in that floorplan (``syn/config.mk``, set for ``mxu_acc`` only).
 
-In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps to 285 ps, and the worst macro clock slew is 137 ps. The write data still fail hold before repair, at 1,668 endpoints and -73.7 ps. Even with no skew they reach a macro 20 ps of input delay and an input buffer of about 20 ps after the reference register's clock, against the macro's 50 ps hold time and the 10 ps uncertainty. The hold repair closed every endpoint with 3,593 buffers (hold WNS +10.1 ps, the repair margin). Global routing with 15 extra iterations left an overflow of 15 tracks in 15 cells, one track each, beside one macro column, and the build hands them to the detailed router. The incremental global routing after the repair that follows had run for 25 minutes without finishing when the layout was stopped for time, so detailed routing and the sign-off report have not run. Each layout ran with three threads next to one other layout, about 8 minutes to the end of clock tree synthesis and 13 minutes for the first global routing. Each attempt without a layout in the table is the flow's clock tree step run alone on the placed design of ``make pnr-mxu_acc_r2`` and timed before repair, 25 s to 60 s each.
+In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps to 285 ps, and the worst macro clock slew is 137 ps. The write data still fail hold before repair, at 1,668 endpoints and -73.7 ps. Even with no skew they reach a macro 20 ps of input delay and an input buffer of about 20 ps after the reference register's clock, against the macro's 50 ps hold time and the 10 ps uncertainty. The hold repair closed every endpoint with 3,593 buffers (hold WNS +10.1 ps, the repair margin). Global routing with 15 extra iterations left an overflow of 15 tracks in 15 cells, one track each, beside one macro column, and the build hands them to the detailed router. The incremental global routing after the repair that follows had run for 25 minutes without finishing when the layout was stopped for time. Resumed from its clock tree database, the same build repeated the first global routing and the repair and was stopped again after 51 minutes in that incremental pass, so detailed routing and the sign-off report have not run. Registering the write data in front of the macros would remove the hold buffers and the input buffers they sit behind, but it moves the accumulator write one cycle later and changes the forwarding distances, so it was left for a later release. Each layout ran with three threads next to one other layout, about 8 minutes to the end of clock tree synthesis and 13 minutes for the first global routing. Each attempt without a layout in the table is the flow's clock tree step run alone on the placed design of ``make pnr-mxu_acc_r2`` and timed before repair, 25 s to 60 s each.
 
 .. list-table:: Floorplan and clock tree attempts for ``mxu_acc_r2``, before hold repair. Latencies are at BC, slack WC / BC in ps.
    :header-rows: 1
