@@ -43,7 +43,7 @@ The test command used by CI is `bash .ci/run`, which installs the packages and r
 
 ## Measured results
 
-Each figure names the make target or test that produced it on this repository's RTL. Targets that were missed or not measured are listed in `doc/known_issues.rst`.
+Each figure names the make target or test that produced it on this repository's RTL, or says which earlier RTL it was measured on. Targets that were missed or not measured are listed in `doc/known_issues.rst`.
 
 | item | result | measured by |
 |---|---|---|
@@ -59,7 +59,7 @@ Each figure names the make target or test that produced it on this repository's 
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.8% line and 99.6% branch over the RTL, every unit at 96% or more (target 90%) | `make coverage` |
 | test plan cover points | 39 of 39 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
-| engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
+| engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models, on the RTL before this release's changes to cmd, seq, csr, dma and pack (not rerun; those units were synthesized alone since, see `doc/physical.rst`) | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
 | reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in twelve builds of thirteen; the one-piece netlist of `mxu_pack_r2` was not checked again after its write flag was reset (its gate-level run netlists were, by hand) | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, each run by its own target | `make gls-unit-<unit>` |
 
