@@ -564,4 +564,4 @@ Every unit meets the 90% line and branch target. The three points still missed a
 Not run
 -------
 
-CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. In the 8-core run the mutant flow killed 24 rows and left M007, M012, M017 and M021 as proved equivalent and M013 and M018 as waived, without running the proofs, which ``make mutants`` runs. The proofs of M007 and M017 were run again alone on the packer of this release and passed. The 2-core run of this release was started after the 8-core one, and its state when this was written is in the known issues.
+CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. In the 8-core run the mutant flow killed 24 rows and left M007, M012, M017 and M021 as proved equivalent and M013 and M018 as waived, without running the proofs, which ``make mutants`` runs. The proofs of M007 and M017 were run again alone on the packer of this release and passed. The 2-core run of this release (``taskset -c 6,7``, commit 7122d9b, documents only after the 8-core one) passed in 3308 s with the same results, beside the layouts.
