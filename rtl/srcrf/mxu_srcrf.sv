@@ -265,6 +265,8 @@ module mxu_srcrf
   // write and read rules
   logic a_wr_any;
   logic b_wr_any;
+  logic a_wr_rows;
+  logic a_wr_columns;
   logic a_wr_bad;
   logic b_wr_bad;
   logic a_overlap;
@@ -275,6 +277,8 @@ module mxu_srcrf
   always_comb begin
     a_wr_any      = 1'b0;
     b_wr_any      = 1'b0;
+    a_wr_rows     = 1'b0;
+    a_wr_columns  = 1'b0;
     a_wr_bad      = 1'b0;
     b_wr_bad      = 1'b0;
     a_overlap     = 1'b0;
@@ -284,6 +288,8 @@ module mxu_srcrf
     for (int unsigned p = 0; p < UNPACK_WR_ROWS; p++) begin
       a_wr_any |= a_wr_i[p].valid;
       b_wr_any |= b_wr_i[p].valid;
+      a_wr_rows |= a_wr_i[p].valid && !a_wr_i[p].column;
+      a_wr_columns |= a_wr_i[p].valid && a_wr_i[p].column;
       a_wr_port_bad |= a_wr_i[p].valid && (a_wr_i[p].index[PORT_W-1:0] != PORT_W'(p));
       b_wr_port_bad |= b_wr_i[p].valid && (b_wr_i[p].index[PORT_W-1:0] != PORT_W'(p));
       a_wr_bad |= a_wr_i[p].valid && (32'(a_wr_i[p].slot) >= A_TILE_COUNT);
@@ -309,6 +315,11 @@ module mxu_srcrf
   `MXU_ASSERT(srcrf_b_write_range, !b_wr_bad)
   `MXU_ASSERT(srcrf_a_write_once, !a_overlap)
   `MXU_ASSERT(srcrf_b_write_once, !b_overlap)
+
+  // a cycle writes rows only or columns only, also across tiles, because every tile shares
+  // the A data select
+  `MXU_ASSERT(srcrf_a_write_one_kind, !(a_wr_rows && a_wr_columns))
+
   `MXU_ASSERT(srcrf_read_ready, rd_en_i |-> rd_ready_o)
   `MXU_ASSERT(srcrf_release_ready, release_i |-> rd_ready_o)
   `MXU_ASSERT(srcrf_read_known, rd_en_i |-> !$isunknown({rd_a_tile_i, rd_b_block_i, rd_a_row_i}))
