@@ -41,10 +41,8 @@ module mxu_acc
                            && (math_wr_i.block == pack_rd_i.block);
   assign pack_rd_gnt_o = pack_rd_i.valid && !pack_math_rd_clash && !pack_math_wr_clash;
 
-  // pack request held this cycle, read by the testbench probes only
-  // verilator lint_off UNUSEDSIGNAL
+  // pack request held this cycle, also a testbench probe
   logic pack_hold;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign pack_hold = pack_rd_i.valid && !pack_rd_gnt_o;
 
@@ -184,5 +182,12 @@ module mxu_acc
   `MXU_ASSERT(acc_one_reader_per_half, (math_uses & pack_uses) == '0)
   `MXU_ASSERT(acc_take_copies_agree,
               (math_take_q == {ROWS{math_take_q[0]}}) && (pack_take_q == {ROWS{pack_take_q[0]}}))
+
+  // a held pack read stays presented, so that it sees the math write that held it
+  logic [ACC_BLOCK_W:0] pack_where;
+
+  assign pack_where = {pack_rd_i.half, pack_rd_i.block};
+
+  `MXU_ASSERT(acc_pack_rd_held, pack_hold |=> pack_rd_i.valid && $stable(pack_where))
 
 endmodule
