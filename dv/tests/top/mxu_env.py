@@ -597,6 +597,27 @@ class MxuEnv:
         return [await self.read(reg("PERF", n)) for n in range(PERF_COUNTERS)]
 
 
+class IssueTrace:
+    """Cycles in which mxu_cover counts an issue."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = []
+        cocotb.start_soon(self._issues())
+
+    async def _issues(self):
+        cover = self.env.dut.u_top.u_cover
+        seen = int(cover.issued_q.value)
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            now = int(cover.issued_q.value)
+            self.cycles += [self.env.cycle] * (now - seen)
+            seen = now
+
+    def gaps(self):
+        return [b - a for a, b in zip(self.cycles, self.cycles[1:])]
+
+
 class PoolModel:
     """The push acceptance rule of the command pool with run clear, every list prefetching into its decode register."""
 

@@ -6,7 +6,7 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, reg  # noqa: E402
+from mxu_env import CTRL_RUN, CheckFailure, IssueTrace, MxuEnv, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 
 mm = env_module.mm
@@ -125,24 +125,13 @@ def format_changes(stream):
     return distances
 
 
-class IssueTrace:
-    """Cycles in which mxu_cover counts an issue, and Dst reads at stage A from the testbench probes."""
+class ProbeTrace(IssueTrace):
+    """Issue cycles, and Dst reads at stage A from the testbench probes."""
 
     def __init__(self, env):
-        self.env = env
-        self.cycles = []
+        super().__init__(env)
         self.distances = Counter()
-        cocotb.start_soon(self._issues())
         cocotb.start_soon(self._probes())
-
-    async def _issues(self):
-        cover = self.env.dut.u_top.u_cover
-        seen = int(cover.issued_q.value)
-        while True:
-            await RisingEdge(self.env.dut.clk)
-            now = int(cover.issued_q.value)
-            self.cycles += [self.env.cycle] * (now - seen)
-            seen = now
 
     async def _probes(self):
         dut = self.env.dut
@@ -245,7 +234,7 @@ async def math_stream(dut):
     env = MxuEnv(dut, CASE["seed"], name=name, rows=ROWS, backpressure=0)
     rng = np.random.default_rng([CASE["seed"], ROWS])
     await env.start()
-    trace = IssueTrace(env)
+    trace = ProbeTrace(env)
     await load_operands(env)
 
     written = [[False] * 32, [False] * 32]

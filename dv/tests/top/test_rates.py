@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, MxuEnv, reg  # noqa: E402
+from mxu_env import CTRL_RUN, IssueTrace, MxuEnv, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import Gemm, float_bits  # noqa: E402
 
@@ -158,27 +158,6 @@ def issue_span(dut):
     issued = int(cover.issued_q.value)
     span = int(cover.last_issue_q.value) - int(cover.first_issue_q.value) + 1 if issued else 0
     return issued, span
-
-
-class IssueTrace:
-    """Cycles in which mxu_cover counts an issue."""
-
-    def __init__(self, env):
-        self.env = env
-        self.cycles = []
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        cover = self.env.dut.u_top.u_cover
-        seen = int(cover.issued_q.value)
-        while True:
-            await RisingEdge(self.env.dut.clk)
-            now = int(cover.issued_q.value)
-            self.cycles += [self.env.cycle] * (now - seen)
-            seen = now
-
-    def gaps(self):
-        return [b - a for a, b in zip(self.cycles, self.cycles[1:])]
 
 
 def check_issue_rate(env, perf, count, label):
