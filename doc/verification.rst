@@ -159,6 +159,39 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_spad_fairness.py, test_fp8_unpack_rate
      - mxu_top in mxu_tb_top
      - Unpacker A reads four E4M3 tiles per step at a row stride of 0x210 for 2 and for 10 steps, beside a BF16 block whose rows lie in banks 24 and 25. The scale addresses that meet the bank rule of the Interface chapter are derived from its addressing, which gives a scale granule a bank offset of 4 to 28 from its row. At the first of them that stays clear of the B rows (scale_addr 0x4040), the eight extra steps must take at most one busy cycle (PERF[7]) per 64 bytes. At scale_addr 0x4000, which puts each scale granule in its own row's bank, they must take at most one per 32 bytes. No scratchpad conflict may be counted, and the accumulator is compared with the model after both.
+   * - dv/tests/top/test_control_rules.py, test_register_errors
+     - mxu_top in mxu_tb_top
+     - Unaligned writes and writes with partial strobes to OVF_COUNT, FLUSH_COUNT, CTRL, CMD, DOORBELL, SEM, SEM_POST, STICKY, IRQ_ENABLE, IRQ_STATUS, DMA_ERR_POP and PERF_CLEAR, a host post to a semaphore at its max and a SEM write with its value above max. Each must answer PSLVERR and leave every register as it was, while the counts, sticky bits, interrupts, error log, a semaphore and a staged command are away from their reset values. Unmapped and unaligned reads must return 0 with PSLVERR, reads with PSTRB and PPROT set must return the register without PSLVERR, and STICKY writes of 0 or of bits that are clear must change nothing.
+   * - dv/tests/top/test_control_rules.py, test_halt_rules
+     - mxu_top in mxu_tb_top
+     - With halt_on_error set, a refusal for list room, a refusal for a full pool, overflowed and flushed results and accesses answered with PSLVERR must leave run set. An illegal push and a DMA error must halt and leave CTRL reading halt_on_error alone, and writes of CTRL answered with PSLVERR must leave STATUS.halted set.
+   * - dv/tests/top/test_control_rules.py, test_post_order
+     - mxu_top in mxu_tb_top
+     - A DMA load, both unpackers, a MATMUL and a pack each post a semaphore whose max is 0, so every completion waits. Host writes of SEM must then grant max - value posts at a time in the order DMA, unpacker A, unpacker B, math and pack, as the new value and LAST_TAG show. Each busy counter (PERF[6] to PERF[10]) must count every cycle while its post is held and stop once it is granted, measured between reads set up at known edges. PERF[1], PERF[2], PERF[3], PERF[5] and PERF[13] must hold the counts of one instruction from idle (11, 1, 0, 0 and 10) while the math post is held, PERF[11] must include the bytes of the load held on its post, IRQ_STATUS.done must follow the grants, and with run clear STATUS.quiet must stay low until the DMA post is granted.
+   * - dv/tests/top/test_control_rules.py, test_lists_independent
+     - mxu_top in mxu_tb_top
+     - The first command of each list waits on a semaphore of its own, with a second command behind it (a store behind a load on the DMA list). Each host post must release its own list and no other, in the order pack, unpacker B, DMA, unpacker A and math.
+   * - dv/tests/top/test_control_rules.py, test_wait_at_start
+     - mxu_top in mxu_tb_top
+     - A load that waits on a semaphore at 1 must not take it while run is clear. An unpack that waits on a semaphore behind an unpack held at its third step by a region that math has not released must have taken the semaphore exactly when QUEUE shows it started.
+   * - dv/tests/top/test_control_rules.py, test_perf_stream
+     - mxu_top in mxu_tb_top
+     - Eight random jobs of two MATMUL commands each, the second in another accumulator format, every other job waiting on a semaphore that the host posts at random times. PERF[1] must equal PERF[2] + PERF[3] + PERF[5] + PERF[13], PERF[2] must equal the model's instruction count, busy math must lie between PERF[1] and PERF[0], and bank, semaphore and hazard waits must all occur.
+   * - dv/tests/top/test_control_rules.py, test_store_completion
+     - mxu_top in mxu_tb_top
+     - A store of four bursts with every B response held sends all its W beats, but must not complete, post, set LAST_TAG or raise done, and a load that waits on its post must send no AR before the last B response. The load must then read the stored data.
+   * - dv/tests/top/test_control_rules.py, test_error_log_full
+     - mxu_top in mxu_tb_top
+     - With eight records in the log, a dropped record must set STICKY.dma_error and IRQ_STATUS.dma_error again after they were cleared, beside err_overflow, and must halt with halt_on_error. PERF[11] must count the bytes of the failed loads, and DMA_ERR_POP of 3 must pop the oldest record and clear the overflow flag and dropped count together, leaving the other seven records in order.
+   * - dv/tests/top/test_control_rules.py, test_reset_in_operation
+     - mxu_top in mxu_tb_top
+     - A reset while a load waits for its R beats, math and pack wait on a semaphore, loads are queued and an error record, sticky bits, interrupts and irq are set. The outputs must stay low until the second rising edge with rst_ni high, a write of CMD[5] set up in the first cycle after rst_ni rises must take effect, every register must read its reset value, and in the 500 cycles after the reset nothing cut by it may complete, post, count, request on AXI or raise irq. A GEMM then runs and is compared with the model.
+   * - dv/tests/top/test_control_rules.py, test_load_repeated_rows
+     - mxu_top in mxu_tb_top
+     - Loads of eight different rows at scratchpad strides of 0, 16 and 32 bytes, so that rows repeat or overlap. Every granule must hold the granule of one of the rows that wrote it.
+   * - dv/tests/top/test_control_rules.py, test_clear_race
+     - mxu_top in mxu_tb_top
+     - The cycle in which a load with irq sets IRQ_STATUS.done[0] is measured through irq_o, and W1C writes of done[0] are then set up to end two and one cycles before that cycle, in it (twice) and one and two cycles after it. The bit must be set again, stay set and stay clear, in that order, and the measured latency must be the same at the end.
 
 Testbench probes
 ----------------
@@ -499,6 +532,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The four tests passed in the 8-core CI run of this release, and before it at ROWS = 2 (MXU_TOP_ROWS=2) on the packer before and after its change. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
    * - dv/tests/top/test_spad_fairness.py
      - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000.
+   * - dv/tests/top/test_control_rules.py
+     - The eleven tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 75 s of wall-clock and 85 s of processor time at ROWS = 8 on a loaded machine. They were not part of the timed CI runs above. Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 78 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 8-core CI run of this release timed above:
 
@@ -565,3 +600,5 @@ Not run
 -------
 
 CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. In the 8-core run the mutant flow killed 24 rows and left M007, M012, M017 and M021 as proved equivalent and M013 and M018 as waived, without running the proofs, which ``make mutants`` runs. The proofs of M007 and M017 were run again alone on the packer of this release and passed. The 2-core run of this release (``taskset -c 6,7``, commit 7122d9b, documents only after the 8-core one) passed in 3308 s with the same results, beside the layouts.
+
+Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. A halt by a DMA error in the cycle of a CTRL write, host semaphore requests in the cycle of an engine's wait or post, and a STICKY bit set in the cycle of its W1C are not timed at the top level, where test_clear_race races IRQ_STATUS.done[0] alone. The semaphore races are tested at the ports of mxu_cmd by the cmd testbench, and the halt race by no test.
