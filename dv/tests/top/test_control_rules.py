@@ -878,6 +878,76 @@ async def reset_in_operation(dut):
     env.finish()
 
 
+@cocotb.test()
+async def reset_cuts_access(dut):
+    """rst_ni asserted while a write of DOORBELL, SEM or SEM_POST holds PREADY low leaves no trace of that write:
+    no command is queued or run, no semaphore changes and no status records it."""
+    env = make_env(dut, "reset_cuts_access", backpressure=0)
+    await env.start()
+    watch = PortWatch(env)
+    load = mm.dma(dir_store=0, axi_addr=0x8000, spad_addr=0x4000, row_bytes=64, rows=1, irq=1, post_en=1, post_sem=2,
+                  tag=0x66)
+    cases = (("DOORBELL", reg("DOORBELL"), 0), ("SEM[2]", reg("SEM", 2), 5 | 9 << 8), ("SEM_POST", reg("SEM_POST"), 2))
+    cut = 0
+    for (name, address, data), delay in itertools.product(cases, (0, 1, 2)):
+        label = f"rst_ni asserted {delay + 1} falling edges into the access phase of a write of {name}"
+        await env.write_ok(reg("CTRL"), CTRL_RUN)
+        await env.write_ok(reg("IRQ_ENABLE"), IRQ_DONE_DMA)
+        for word, value in enumerate(load.words):
+            await env.write_ok(reg("CMD", word), value)
+
+        # the write's setup cycle, then rst_ni in its access phase while PREADY is low
+        await FallingEdge(dut.clk)
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        dut.s_apb_pwrite.value = 1
+        dut.s_apb_paddr.value = address
+        dut.s_apb_pwdata.value = data
+        dut.s_apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+        ready = False
+        for _ in range(delay + 1):
+            await FallingEdge(dut.clk)
+            ready = ready or bool(int(dut.s_apb_pready.value))
+        cut += not ready
+        dut.rst_n.value = 0
+        env.axi.set_reset(True)
+        await FallingEdge(dut.clk)
+        for signal in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb"):
+            getattr(dut, f"s_apb_{signal}").value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+            outputs_low(env, label)
+        dut.rst_n.value = 1
+        env.axi.set_reset(False)
+        env.model.reset()
+        env.sticky_host = 0
+        await ClockCycles(dut.clk, 8)
+
+        # with run set again, nothing of the cut write may appear
+        requests = len(watch.requests)
+        await env.write_ok(reg("CTRL"), CTRL_RUN)
+        await ClockCycles(dut.clk, 100)
+        if len(watch.requests) != requests:
+            env.fail(f"{label}: AXI requests after the reset")
+        await expect(env, "POOL", 64, label)
+        for engine in range(5):
+            await expect(env, "QUEUE", 48 << 16, label, engine)
+            await expect(env, "LAST_TAG", 0, label, engine)
+        for index in range(8):
+            await expect(env, "SEM", 0xF00, label, index)
+        for name_after in ("PUSH_STATUS", "STICKY", "IRQ_STATUS", "CMD"):
+            await expect(env, name_after, 0, label)
+        if int(dut.irq.value):
+            env.fail(f"{label}: irq high")
+    if cut < 3:
+        env.fail(f"only {cut} resets met PREADY low; the case does not reach its writes")
+    env.log.info("%d of %d resets cut a write that held PREADY low", cut, 3 * len(cases))
+    watch.task.cancel()
+    env.finish()
+
+
 # scratchpad bytes written more than once by one DMA load
 
 @cocotb.test()
@@ -1078,6 +1148,10 @@ def test_error_log_full():
 
 def test_reset_in_operation():
     run_control("reset_in_operation")
+
+
+def test_reset_cuts_access():
+    run_control("reset_cuts_access")
 
 
 def test_load_repeated_rows():
