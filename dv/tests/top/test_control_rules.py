@@ -274,7 +274,7 @@ async def register_errors(dut):
     if changed:
         env.fail(f"reads with strobes changed {', '.join(changed[:6])}")
 
-    # STICKY: writing 0 or bits that are clear has no effect, writing one set bit clears only that bit
+    # STICKY writes of 0 or of clear bits change nothing, and one set bit clears only that bit
     sticky = before["STICKY"][0]
     for written in (0, ~sticky & 0x1FF):
         await env.write_ok(reg("STICKY"), written)
@@ -408,8 +408,8 @@ async def post_order(dut):
     await expect(env, "PERF", env.model.status.dma_bytes + 64, "a complete load with its post held",
                  env_module.PERF_DMA_BYTES)
 
-    # math starts from idle with its operand bank valid: one instruction, one empty cycle before it and
-    # the pipeline latency after it
+    # math starts from idle with its operand bank valid, so its one instruction has one empty cycle before it
+    # and the pipeline latency after it
     await env.write_ok(reg("PERF_CLEAR"), 0)
     math = mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1, release_step=1, passes=1,
                    m_count=1, n_count=1, half=0, k_steps=1, acc_base=0, tag=tags[3], **post)
