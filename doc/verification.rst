@@ -536,7 +536,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_spad_fairness.py
      - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000.
    * - dv/tests/top/test_control_rules.py
-     - The twelve tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 74 s of wall-clock and 97 s of processor time at ROWS = 8 on a loaded machine. They were not part of the timed CI runs above. Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
+     - The twelve tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 74 s of wall-clock and 97 s of processor time at ROWS = 8 on a loaded machine. They were not part of the timed CI runs above. After they were added, all 90 top-level tests passed in one run of dv/mxu_runner.py with two jobs on the build without coverage (1433 s of processor time). Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 78 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 8-core CI run of this release timed above:
 
