@@ -255,15 +255,19 @@ def convert_input(values, in_fmt, scales=None):
     if in_fmt == IN_BF16:
         sign, exp, man = values >> 15 & 1, values >> 7 & 0xFF, (values & 0x7F) << 3
         special = exp == 255
+        zero = exp == 0
     elif in_fmt == IN_FP16:
         sign, exp, man = values >> 15 & 1, values >> 10 & 0x1F, values & 0x3FF
         special = exp == 31
+        zero = exp == 0
     elif in_fmt == IN_FP32:
         sign, exp, wide = values >> 31 & 1, values >> 23 & 0xFF, values & 0x7FFFFF
         keep, rest = wide >> 13, wide & 0x1FFF
         up = (rest > 0x1000) | ((rest == 0x1000) & (keep & 1 == 1))
         man = np.where(exp == 255, keep, keep + up)
         carry = man >> 10
+        # a subnormal is zero even when its rounding carries into the exponent
+        zero = exp == 0
         exp = exp + np.where(exp == 255, 0, carry)
         man = man & 0x3FF
         special = (values >> 23 & 0xFF) == 255
@@ -271,7 +275,6 @@ def convert_input(values, in_fmt, scales=None):
         return values & 0xFF, none, none, none
     else:
         return _convert_fp8(values, in_fmt, np.asarray(scales, dtype=np.int64))
-    zero = exp == 0
     operand = np.where(zero, 0, _operand(sign, man, exp))
     return operand, special, none, none
 

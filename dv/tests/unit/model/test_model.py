@@ -91,7 +91,8 @@ def test_fp32_input_rounds_to_tf32():
     bits = rng.integers(0, 1 << 32, 20000, dtype=np.int64)
     ties = (bits & ~0x1FFF) | 0x1000
     edges = np.array([0x7F7FFFFF, 0x7F7FF000, 0x7F7FE000 | 0x1000, 0x3F800FFF, 0x3F801000, 0x3F803000,
-                      0x7F800000, 0x7FFFFFFF, 0x00000001, 0x80000000, 0x00800000], dtype=np.int64)
+                      0x7F800000, 0x7FFFFFFF, 0x00000001, 0x80000000, 0x00800000, 0x007FFFFF, 0x807FF000],
+                     dtype=np.int64)
     bits = np.concatenate([bits, ties, edges])
     operand, special, _, _ = mm.convert_input(bits, mm.IN_FP32)
     exp = (bits >> 23) & 0xFF
