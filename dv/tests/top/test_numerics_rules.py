@@ -715,7 +715,7 @@ async def rounding_edges(dut):
                        (0x12000, streams.matrix_image(tile, 2, 32)),
                        (0x13000, streams.matrix_image(block, 2, 32))])
 
-    # element-wise sets in half 0, each groups blocks: a + b into BF16 and FP32, a - b, then (a + b) - a - b
+    # element-wise sets of 16 / ROWS blocks in half 0: a + b into BF16 and FP32, a - b, then (a + b) - a - b
     def elementwise(op, acc_fmt, number, clear=1, a_base=0, release_step=0):
         return mm.math(op=op, opnd_fmt=mm.OPND_EXP8, acc_fmt=acc_fmt, clear=clear, release_step=release_step,
                        passes=1, m_count=groups, n_count=1, half=0, k_steps=1, acc_base=number * groups, m_stride=1,
@@ -884,7 +884,8 @@ def int32_operands(rng):
 REINTERPRETED = [(mm.ACC_INT32, out_fmt, 0) for out_fmt in (mm.OUT_FP32, mm.OUT_INT32, mm.OUT_INT8)]
 REINTERPRETED += [(mm.ACC_FP32, out_fmt, relu) for out_fmt in (mm.OUT_FP32, mm.OUT_BF16, mm.OUT_FP16, mm.OUT_E4M3,
                                                                mm.OUT_E5M2) for relu in (0, 1)]
-REINTERPRETED += [(slot_fmt, out_fmt, 0) for slot_fmt in (mm.ACC_BF16, mm.ACC_FP16) for out_fmt in mm.PACK_PAIRS[slot_fmt]]
+REINTERPRETED += [(slot_fmt, out_fmt, 0) for slot_fmt in (mm.ACC_BF16, mm.ACC_FP16)
+                  for out_fmt in mm.PACK_PAIRS[slot_fmt]]
 
 
 @cocotb.test()
@@ -1108,6 +1109,83 @@ async def input_events(dut):
     env.finish()
 
 
+
+# operands read in another style than the one they were unpacked in
+
+def style_rounds(rng):
+    """(A format, A bits, B format, B bits, op, opnd_fmt, acc_fmt) of each mismatched read."""
+    half_inputs = rng.integers(0, 1 << 16, (16, 16)) & ~(0x1F << 10) | rng.integers(0, 32, (16, 16)) << 10
+    wide = rng.integers(0, 2, (16, 16)) << 15 | rng.integers(1, 160, (16, 16)) << 7 | rng.integers(0, 128, (16, 16))
+    wide[0, :6] = [0x0000, 0x8000, 0x4780, 0xC77F, 0x4800, 0x0080]
+    every_byte = np.arange(256).reshape(16, 16)
+    bf16_random = rng.integers(0, 1 << 16, (16, 16))
+    zeros = np.zeros((16, 16), dtype=np.int64)
+    return [
+        (mm.IN_FP16, half_inputs, mm.IN_FP16, zeros, mm.ELWADD, mm.OPND_EXP8, mm.ACC_FP32),
+        (mm.IN_BF16, wide, mm.IN_BF16, zeros, mm.ELWADD, mm.OPND_FP16, mm.ACC_FP32),
+        (mm.IN_BF16, wide, mm.IN_BF16, zeros, mm.ELWADD, mm.OPND_FP16, mm.ACC_FP16),
+        (mm.IN_INT8, every_byte, mm.IN_INT8, zeros, mm.ELWADD, mm.OPND_EXP8, mm.ACC_FP32),
+        (mm.IN_BF16, bf16_random, mm.IN_BF16, rng.integers(0, 1 << 16, (16, 16)), mm.ELWADD, mm.OPND_INT8,
+         mm.ACC_INT32),
+        (mm.IN_BF16, bf16_random, mm.IN_FP16, rng.integers(0, 1 << 16, (16, 16)), mm.ELWMUL, mm.OPND_INT8,
+         mm.ACC_INT32),
+    ]
+
+
+def style_expected(a_word, b_word, op, opnd_fmt, acc_fmt):
+    """The slot of an element-wise instruction that reads both words in opnd_fmt, B being zero for floats."""
+    if opnd_fmt == mm.OPND_INT8:
+        x, y = signed8(a_word), signed8(b_word)
+        return (x * y if op == mm.ELWMUL else x + y) & 0xFFFFFFFF
+    if b_word & 0xFF:
+        raise ValueError("the floating-point cases add a zero B operand")
+    return round_accumulator(operand_value(a_word, opnd_fmt), acc_fmt)[0]
+
+
+@cocotb.test()
+async def operand_style(dut):
+    """FP16 operands read as EXP8, BF16 as FP16 and INT8, and INT8 as EXP8, which math neither detects nor refuses."""
+    env = MxuEnv(dut, SEEDS["input_decode"] + 2, name="operand_style", rows=ROWS)
+    await env.start()
+    rng = env.np_rng
+    groups = 16 // ROWS
+    rounds = style_rounds(rng)
+    loads, commands, expected = [], [], []
+    for number, (a_fmt, a_bits, b_fmt, b_bits, op, opnd_fmt, acc_fmt) in enumerate(rounds):
+        base = 0x10000 + 0x1000 * number
+        a_stride, b_stride = (streams.align(16 * mm.IN_BYTES[fmt]) for fmt in (a_fmt, b_fmt))
+        loads += [(base, streams.matrix_image(a_bits, mm.IN_BYTES[a_fmt], a_stride)),
+                  (base + 0x800, streams.matrix_image(b_bits, mm.IN_BYTES[b_fmt], b_stride))]
+        half, acc_base = divmod(number * groups, 32)
+        commands += [
+            mm.unpack(unit_b=0, in_fmt=a_fmt, release_step=1, spad_addr=base, row_stride=a_stride, count=1,
+                      k_steps=1, tag=number),
+            mm.unpack(unit_b=1, in_fmt=b_fmt, release_step=1, spad_addr=base + 0x800, row_stride=b_stride,
+                      slot_stride=ROWS * b_stride, count=groups, k_steps=1, tag=number),
+            mm.math(op=op, opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, clear=1, release_step=1, passes=1, m_count=groups,
+                    n_count=1, half=half, k_steps=1, acc_base=acc_base, m_stride=1, a_base=0, a_stride=1, b_base=0,
+                    b_stride=1, tag=number)]
+        slots = np.zeros((16, 16), dtype=np.int64)
+        for index in np.ndindex(16, 16):
+            a_word = decode_input(int(a_bits[index]), a_fmt)[0]
+            b_word = decode_input(int(b_bits[index]), b_fmt)[0]
+            slots[index] = style_expected(a_word, b_word, op, opnd_fmt, acc_fmt)
+        expected.append((half, acc_base, slots, a_bits, b_bits, op, opnd_fmt, acc_fmt, a_fmt))
+    await env.preload(loads)
+    await env.run_stream(commands)
+    await env.check("operand_style", final=True)
+    for half, acc_base, slots, a_bits, b_bits, op, opnd_fmt, acc_fmt, a_fmt in expected:
+        observed = np.concatenate([observed_slots(env, half, acc_base + g) for g in range(groups)])
+        model = env.model.acc[half, acc_base:acc_base + groups].reshape(16, 16) & 0xFFFFFFFF
+        label = (f"format {a_fmt} read as {arith.OPND_NAMES[opnd_fmt]} by {arith.OP_NAMES[op]} into "
+                 f"{arith.ACC_NAMES[acc_fmt]}")
+
+        def describe(index, a_bits=a_bits, b_bits=b_bits):
+            return f"A {int(a_bits[index]):#x} B {int(b_bits[index]):#x} at {index}"
+        compare_words(env, label, slots, observed, model, describe)
+    env.finish()
+
+
 # pytest entry points, on the shared top-level builds at ROWS = 8 and 2
 
 SIZES = [pytest.param(2, id="rows2"), pytest.param(8, id="rows8")]
@@ -1121,6 +1199,11 @@ def test_input_decode(rows):
 @pytest.mark.parametrize("rows", SIZES)
 def test_input_events(rows):
     run_top_level("test_numerics_rules", "input_events", SEEDS["input_decode"] + 1, rows)
+
+
+@pytest.mark.parametrize("rows", SIZES)
+def test_operand_style(rows):
+    run_top_level("test_numerics_rules", "operand_style", SEEDS["input_decode"] + 2, rows)
 
 
 @pytest.mark.parametrize("rows", SIZES)
