@@ -113,7 +113,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - FP32 inputs of exponents 254 and 255 (ties, carries into exponent 255, truncation) seen through ELWSUB, against the unpack rules computed apart from the model.
    * - dv/tests/top/test_numerics_rules.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Rules of the Numerics chapter and the conversions of the Interface chapter, each checked against a reference of its own, written in integer and rational arithmetic, which the model must match as well. test_input_decode takes every E4M3 and E5M2 code with scale bytes on both sides of the flush and saturation limits and 0xFF, through both unpackers, and zero, subnormal, exponent-max, infinity and NaN inputs of BF16, FP16 and FP32, each through ELWADD into an FP32 slot. An operand of exponent 255 is added to -2^128 of its sign, so that its mantissa shows. test_input_events reads STICKY after each of 25 unpacks of elements on either side of the limits of nan_inf, scale_sat and fp8_flush. test_operand_style reads FP16 operands as EXP8, BF16 operands as FP16 and INT8, and INT8 operands as EXP8. test_empty_lane_dst rounds FP32 Dst data of up to 22 fraction bits below exponent 97 with FP16 lanes that have no product, over one to four passes, and checks that EXP8 lanes and an FP16 slot keep them. test_rounding_edges makes BF16 and FP32 results round into and out of the flush and overflow limits (the lane sum (1 - 2^-9) x 2^-126 is 2^-126 in a BF16 slot and a flush in an FP32 slot), and exact cancellations, which must give +0, and compares OVF_COUNT and FLUSH_COUNT with the reference's counts. test_pack_edges packs FP8 outputs on both sides of 448 and 57344 and INT8 outputs on both sides of -128 and 127, one block per pack with STICKY.pack_sat read after each, and packs INT32 slots as every slot format, which gives FP32 subnormals, -0, NaNs and INT32 values whose rounding to FP32 is a tie. test_model_input_conversions and test_model_pack_conversions compare the model's conversions with the same references without simulation, over every BF16, FP16 and FP8 code (FP8 with every scale byte) and 16,000 FP32 patterns.
+     - Rules of the Numerics chapter and the conversions of the Interface chapter, each checked against a reference of its own, written in integer and rational arithmetic, which the model must match as well. test_input_decode takes every E4M3 and E5M2 code with scale bytes on both sides of the flush and saturation limits and 0xFF, through both unpackers, and zero, subnormal, exponent-max, infinity and NaN inputs of BF16, FP16 and FP32, each through ELWADD into an FP32 slot. An operand of exponent 255 is added to -2^128 of its sign, so that its mantissa shows. Four E4M3 tiles then take their 32 scale bytes from across the end of the scratchpad. test_input_events reads STICKY after each of 25 unpacks of elements on either side of the limits of nan_inf, scale_sat and fp8_flush. test_operand_style reads FP16 operands as EXP8, BF16 operands as FP16 and INT8, and INT8 operands as EXP8. test_empty_lane_dst rounds FP32 Dst data of up to 22 fraction bits below exponent 97 with FP16 lanes that have no product, over one to four passes, and checks that EXP8 lanes and an FP16 slot keep them. test_rounding_edges makes BF16 and FP32 results round into and out of the flush and overflow limits (the lane sum (1 - 2^-9) x 2^-126 is 2^-126 in a BF16 slot and a flush in an FP32 slot), and exact cancellations, which must give +0, and compares OVF_COUNT and FLUSH_COUNT with the reference's counts. test_pack_edges packs FP8 outputs on both sides of 448 and 57344 and INT8 outputs on both sides of -128 and 127, one block per pack with STICKY.pack_sat read after each, and packs INT32 slots as every slot format, which gives FP32 subnormals, -0, NaNs and INT32 values whose rounding to FP32 is a tie. test_model_input_conversions and test_model_pack_conversions compare the model's conversions with the same references without simulation, over every BF16, FP16 and FP8 code (FP8 with every scale byte) and 16,000 FP32 patterns.
    * - dv/tests/top/test_rates.py, test_dma_outstanding
      - mxu_top in mxu_tb_top
      - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 32 KiB load, a 32 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.

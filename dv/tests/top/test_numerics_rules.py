@@ -470,6 +470,34 @@ async def input_decode(dut):
     modelled = {name for name, bit in EVENT_BITS.items() if env.model.status.sticky() >> bit & 1}
     if modelled != events:
         env.fail(f"the model's events {sorted(modelled)} differ from the reference's {sorted(events)}")
+
+    # four E4M3 tiles whose 32 scale bytes run across the end of the scratchpad, each granule its own scale
+    codes = rng.integers(0, 256, (64, 16))
+    codes = np.where(codes & 0x7F == 0x7F, codes ^ 1, codes)
+    scales = np.arange(32) + 100
+    scale_addr = mm.SPAD_BYTES - 16
+    await env.preload([(0x38000, streams.matrix_image(codes, 1, 16)), (0x39000, bytes(32 * ROWS)),
+                       (scale_addr, bytes(int(x) for x in scales))])
+    commands = [
+        mm.unpack(unit_b=0, in_fmt=mm.IN_E4M3, release_step=1, spad_addr=0x38000, row_stride=16, slot_stride=256,
+                  scale_addr=scale_addr, count=4, k_steps=1),
+        mm.unpack(unit_b=1, in_fmt=mm.IN_BF16, release_step=1, spad_addr=0x39000, row_stride=32, count=1,
+                  k_steps=1)]
+    for first in range(0, 4 * groups, 8):
+        commands.append(mm.math(op=mm.ELWADD, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1,
+                                release_step=int(first + 8 >= 4 * groups), passes=1, m_count=min(8, 4 * groups),
+                                n_count=1, half=0, k_steps=1, acc_base=first, m_stride=1, a_base=first,
+                                a_stride=1))
+    await env.run_stream(commands)
+    await env.check("input_decode_scale_wrap", final=True)
+    expected = np.zeros((64, 16), dtype=np.int64)
+    for r, c in np.ndindex(64, 16):
+        word, _ = decode_input(int(codes[r, c]), mm.IN_E4M3, int(scales[r >> 1]))
+        expected[r, c] = expected_decode_slot(word, mm.OPND_EXP8)
+    observed = np.concatenate([observed_slots(env, 0, block) for block in range(4 * groups)])
+    model = env.model.acc[0, :4 * groups].reshape(64, 16) & 0xFFFFFFFF
+    compare_words(env, "E4M3 with scale bytes across the end of the scratchpad", expected, observed, model,
+                  lambda index: f"element {int(codes[index]):#04x} scale {int(scales[index[0] >> 1])} at {index}")
     env.finish()
 
 
