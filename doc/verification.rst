@@ -113,7 +113,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - FP32 inputs of exponents 254 and 255 (ties, carries into exponent 255, truncation) seen through ELWSUB, against the unpack rules computed apart from the model.
    * - dv/tests/top/test_numerics_rules.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Rules of the Numerics chapter and the conversions of the Interface chapter, each checked against a reference of its own, written in integer and rational arithmetic, which the model must match as well. test_input_decode takes every E4M3 and E5M2 code with scale bytes on both sides of the flush and saturation limits and 0xFF, through both unpackers, and zero, subnormal, exponent-max, infinity and NaN inputs of BF16, FP16 and FP32, each through ELWADD into an FP32 slot. An operand of exponent 255 is added to -2^128 of its sign, so that its mantissa shows. Four E4M3 tiles then take their 32 scale bytes from across the end of the scratchpad. test_input_events reads STICKY after each of 25 unpacks of elements on either side of the limits of nan_inf, scale_sat and fp8_flush. test_operand_style reads FP16 operands as EXP8, BF16 operands as FP16 and INT8, and INT8 operands as EXP8. test_empty_lane_dst rounds FP32 Dst data of up to 22 fraction bits below exponent 97 with FP16 lanes that have no product, over one to four passes, and checks that EXP8 lanes and an FP16 slot keep them. test_rounding_edges makes BF16 and FP32 results round into and out of the flush and overflow limits (the lane sum (1 - 2^-9) x 2^-126 is 2^-126 in a BF16 slot and a flush in an FP32 slot), and exact cancellations, which must give +0, and compares OVF_COUNT and FLUSH_COUNT with the reference's counts. test_pack_edges packs FP8 outputs on both sides of 448 and 57344 and INT8 outputs on both sides of -128 and 127, one block per pack with STICKY.pack_sat read after each, and packs INT32 slots as every slot format, which gives FP32 subnormals, -0, NaNs and INT32 values whose rounding to FP32 is a tie. test_model_input_conversions and test_model_pack_conversions compare the model's conversions with the same references without simulation, over every BF16, FP16 and FP8 code (FP8 with every scale byte) and 16,000 FP32 patterns.
+     - Rules of the Numerics chapter and the conversions of the Interface chapter, each checked against a reference of its own, written in integer and rational arithmetic, which the model must match as well. test_input_decode takes every E4M3 and E5M2 code with scale bytes on both sides of the flush and saturation limits and 0xFF, through both unpackers, and zero, subnormal, exponent-max, infinity and NaN inputs of BF16, FP16 and FP32, each through ELWADD into an FP32 slot. An operand of exponent 255 is added to -2^128 of its sign, so that its mantissa shows. Four E4M3 tiles then take their 32 scale bytes from across the end of the scratchpad. test_input_events reads STICKY after each of 25 unpacks of elements on either side of the limits of nan_inf, scale_sat and fp8_flush. test_operand_style reads FP16 operands as EXP8, BF16 operands as FP16 and INT8, and INT8 operands as EXP8. test_empty_lane_dst rounds FP32 Dst data of up to 22 fraction bits below exponent 97 with FP16 lanes that have no product, over one to four passes, and checks that EXP8 lanes and an FP16 slot keep them. test_rounding_edges makes BF16 and FP32 results round into and out of the flush and overflow limits (the lane sum (1 - 2^-9) x 2^-126 is 2^-126 in a BF16 slot and a flush in an FP32 slot), and exact cancellations, which must give +0, and compares OVF_COUNT and FLUSH_COUNT with the reference's counts. test_pack_edges packs FP8 outputs on both sides of 448 and 57344 and INT8 outputs on both sides of -128 and 127, one block per pack with STICKY.pack_sat read after each, and packs INT32 slots as every slot format, which gives FP32 subnormals, -0, NaNs and INT32 values whose rounding to FP32 is a tie. test_model_input_conversions and test_model_pack_conversions compare the model's conversions with the same references without simulation, over every BF16, FP16 and FP8 code (FP8 with every scale byte) and 16,000 FP32 patterns, and test_model_bf16_single_rounding_example checks the worked example of the Numerics chapter (0x3F81).
    * - dv/tests/top/test_rates.py, test_dma_outstanding
      - mxu_top in mxu_tb_top
      - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 32 KiB load, a 32 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
@@ -501,7 +501,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_pack_stress.py
      - The four tests passed in the 8-core CI run of this release, and before it at ROWS = 2 (MXU_TOP_ROWS=2) on the packer before and after its change. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
    * - dv/tests/top/test_numerics_rules.py
-     - Added after the 8-core CI run of this release and not part of it. Its 14 tests passed in ``dv/mxu_runner.py --jobs 2 dv/tests/top/test_numerics_rules.py`` on models already built, in 80 s wall-clock time (108 s of processor time), and again in the ROWS = 8 coverage build. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
+     - Added after the 8-core CI run of this release and not part of it. Its 15 tests passed in ``dv/mxu_runner.py --jobs 2 dv/tests/top/test_numerics_rules.py`` on models already built, in 80 s wall-clock time (108 s of processor time), and again in the ROWS = 8 coverage build. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
    * - dv/tests/top/test_spad_fairness.py
      - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000.
 

@@ -349,6 +349,21 @@ def test_model_pack_conversions():
     assert not wrong, f"{len(wrong)} conversions differ, first: " + "; ".join(wrong[:8])
 
 
+
+def test_model_bf16_single_rounding_example():
+    """The Numerics chapter's example: BF16 1.0 plus the product 1.5 x 2^-8 rounds once to 0x3F81."""
+    one, product = decode_input(0x3F80, mm.IN_BF16)[0], decode_input(0x3BC0, mm.IN_BF16)[0]
+    a_tile = np.zeros((16, 16), dtype=np.int64)
+    b_block = np.zeros((1, 16), dtype=np.int64)
+    a_tile[0, 0], b_block[0, 0] = product, one
+    result = arith.apply_instruction(mm.MATMUL, mm.OPND_EXP8, mm.ACC_BF16, 0, False, a_tile, b_block, None,
+                                     np.full((1, 16), 0x3F800000, dtype=np.int64))
+    lanes = [[(operand_value(product, mm.OPND_EXP8), -8)], []]
+    expected = exact_result(lanes, dst_term(0x3F800000, mm.ACC_BF16), mm.ACC_BF16)
+    assert expected == (0x3F810000, False, False)
+    assert int(result.slots[0, 0]) == 0x3F810000
+
+
 # input conversions through ELWADD
 
 SPECIAL_INPUTS = {
