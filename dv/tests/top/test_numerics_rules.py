@@ -17,7 +17,8 @@ from mxu_runner import run_top_level  # noqa: E402
 mm = streams.mm
 arith = mm.arith
 ROWS = streams.ROWS
-SEEDS = {"input_decode": 4101, "empty_lane_dst": 4202, "rounding_edges": 4303, "pack_edges": 4404}
+SEEDS = {"input_decode": 4101, "input_events": 4102, "operand_style": 4103, "empty_lane_dst": 4202,
+         "rounding_edges": 4303, "pack_edges": 4404}
 STICKY_PACK_SAT = 1 << 8
 EVENT_BITS = {"nan_inf": 0, "scale_sat": 1, "fp8_flush": 2}
 
@@ -1113,7 +1114,7 @@ def event_cases():
 @cocotb.test()
 async def input_events(dut):
     """STICKY.nan_inf, scale_sat and fp8_flush after each unpack of elements on either side of their limits."""
-    env = MxuEnv(dut, SEEDS["input_decode"] + 1, name="input_events", rows=ROWS)
+    env = MxuEnv(dut, SEEDS["input_events"], name="input_events", rows=ROWS)
     await env.start()
     cases = event_cases()
     loads = []
@@ -1188,7 +1189,7 @@ def style_expected(a_word, b_word, op, opnd_fmt, acc_fmt):
 @cocotb.test()
 async def operand_style(dut):
     """FP16 operands read as EXP8, BF16 as FP16 and INT8, and INT8 as EXP8, which math neither detects nor refuses."""
-    env = MxuEnv(dut, SEEDS["input_decode"] + 2, name="operand_style", rows=ROWS)
+    env = MxuEnv(dut, SEEDS["operand_style"], name="operand_style", rows=ROWS)
     await env.start()
     rng = env.np_rng
     groups = 16 // ROWS
@@ -1234,31 +1235,35 @@ async def operand_style(dut):
 SIZES = [pytest.param(2, id="rows2"), pytest.param(8, id="rows8")]
 
 
+def run_rules(testcase, rows):
+    run_top_level("test_numerics_rules", testcase, SEEDS[testcase], rows)
+
+
 @pytest.mark.parametrize("rows", SIZES)
 def test_input_decode(rows):
-    run_top_level("test_numerics_rules", "input_decode", SEEDS["input_decode"], rows)
+    run_rules("input_decode", rows)
 
 
 @pytest.mark.parametrize("rows", SIZES)
 def test_input_events(rows):
-    run_top_level("test_numerics_rules", "input_events", SEEDS["input_decode"] + 1, rows)
+    run_rules("input_events", rows)
 
 
 @pytest.mark.parametrize("rows", SIZES)
 def test_operand_style(rows):
-    run_top_level("test_numerics_rules", "operand_style", SEEDS["input_decode"] + 2, rows)
+    run_rules("operand_style", rows)
 
 
 @pytest.mark.parametrize("rows", SIZES)
 def test_empty_lane_dst(rows):
-    run_top_level("test_numerics_rules", "empty_lane_dst", SEEDS["empty_lane_dst"], rows)
+    run_rules("empty_lane_dst", rows)
 
 
 @pytest.mark.parametrize("rows", SIZES)
 def test_rounding_edges(rows):
-    run_top_level("test_numerics_rules", "rounding_edges", SEEDS["rounding_edges"], rows)
+    run_rules("rounding_edges", rows)
 
 
 @pytest.mark.parametrize("rows", SIZES)
 def test_pack_edges(rows):
-    run_top_level("test_numerics_rules", "pack_edges", SEEDS["pack_edges"], rows)
+    run_rules("pack_edges", rows)
