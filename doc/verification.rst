@@ -501,7 +501,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_pack_stress.py
      - The four tests passed in the 8-core CI run of this release, and before it at ROWS = 2 (MXU_TOP_ROWS=2) on the packer before and after its change. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
    * - dv/tests/top/test_numerics_rules.py
-     - Added after the 8-core CI run of this release and not part of it. Its 15 tests passed in ``dv/mxu_runner.py --jobs 2 dv/tests/top/test_numerics_rules.py`` on models already built, in 80 s wall-clock time (108 s of processor time), and again in the ROWS = 8 coverage build. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
+     - Added after the 8-core CI run of this release and not part of it. Its 15 tests passed in ``dv/mxu_runner.py --jobs 2 dv/tests/top/test_numerics_rules.py`` on models already built, in 63 s wall-clock time (99 s of processor time), and again with MXU_COVERAGE=1 in 64 s. With them, all 93 top-level tests and the model tests passed in one run of ``dv/mxu_runner.py --jobs 2 dv/tests/top dv/tests/unit/model`` without coverage. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
    * - dv/tests/top/test_spad_fairness.py
      - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000.
 
