@@ -198,6 +198,7 @@ module mxu_cmd
   `MXU_ASSUME(cmd_push_one_at_a_time, (push_pending_q != '0) |-> !push_valid_i)
   `MXU_ASSUME(cmd_push_cmd_held, check_valid |-> $stable(push_cmd_i))
   `MXU_ASSERT(cmd_push_answer_once, !(push_ack_o && push_refused_o))
+  `MXU_ASSERT(cmd_push_answered, push_valid_i |=> ##1 (push_ack_o || push_refused_o))
   `MXU_ASSERT(cmd_start_rule, (start & ~(dec_valid & eng_cmd_ready_i)) == '0)
   `MXU_ASSERT(cmd_start_needs_run, (start != '0) |-> run_i)
   `MXU_ASSERT(cmd_no_lost_post, (post_accepted & ~post_gnt) == '0)
