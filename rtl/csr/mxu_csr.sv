@@ -651,6 +651,7 @@ module mxu_csr
   `MXU_ASSERT(csr_apb_addr_known, psel_i |-> !$isunknown({paddr_i, pwrite_i, pprot_i}))
   `MXU_ASSERT(csr_apb_access_after_setup, (psel_i && penable_i) |-> $past(psel_i))
   `MXU_ASSERT(csr_apb_ready_in_access, pready_o |-> (psel_i && penable_i))
+  `MXU_ASSERT(csr_apb_error_with_ready, pslverr_o |-> pready_o)
   `MXU_ASSERT(csr_apb_held_in_access,
               (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable
               ({paddr_i, pwrite_i, pwdata_i, pstrb_i})))
