@@ -165,4 +165,12 @@ module mxu_pack_wq
   `MXU_ASSERT(pack_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
   `MXU_ASSERT_KNOWN(pack_write_queue_known, {head_valid_q, tail_valid_q, spad_we_o})
 
+  // ungranted granules are presented again
+  logic [GRANULES-1:0] held_back;
+
+  assign held_back = present & ~granted;
+
+  `MXU_ASSERT(pack_ungranted_held, held_back != '0 |=> ((present & $past(held_back)) == $past
+                                   (held_back)) && $stable({head_we_q, head_addr_q, head_data_q}))
+
 endmodule
