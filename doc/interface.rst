@@ -851,7 +851,7 @@ Ordering
    * - One semaphore, several requests in one cycle
      - Resolved by the rules of the Semaphores section.
    * - Accumulator half, math read and pack read in one cycle
-     - Math is served. The pack read is held for that cycle.
+     - Math is served. The pack read is held for that cycle. Math can read a half in every cycle of a command, so a pack read of that half can wait until the math command ends, and the wait has no other bound.
    * - Accumulator block, math write and pack read of the same half and block in one cycle
      - The pack read is held for that cycle and sees the write when it is granted.
    * - Accumulator block, pack read and math writes in other cycles
