@@ -27,3 +27,5 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - An unpacker reads a row's E8M0 scale granule in the same cycle as the row and does not schedule it apart, so a scale granule in the bank of a row read with it costs a cycle. The Interface chapter states this as part of the bank rule. With a row stride of 0x210 and scale_addr 0x4000, E4M3 unpacks at 32 bytes per cycle instead of 64 (test_fp8_unpack_rate of dv/tests/top/test_spad_fairness.py).
    * - Unpacker file size and local types
      - ``rtl/unpack/mxu_unpacker.sv`` has about 615 lines of logic, past the house limit of about 600, and its address generator is the natural part to move into a module of its own. The unpacker, the unpack conversion, the Dst select and the math array each declare a few packed structs inside the module (``job_t``, ``walk_t``, ``beat_t``, ``conv_t``, ``hold_t``, ``sel_t`` and ``lane_ctrl_t``) instead of in a package. Both were found by review and are not changed in this release.
+   * - Wide enables not yet placed at full size
+     - Three paths found by reading the RTL have enough logic after synthesis but a fan-out that only a layout at ROWS = 8 would time. The issue signal of mxu_seq, combinational from its hazard lookup and the bank-ready check (about 1.16 ns of logic before wires), enables 9,728 read registers of mxu_srcrf, whose tile and block selects drive 9,728 and 4,864 loads from the loop registers. The packer's ``pipe_en`` enables its pipeline and all 64 lanes, about 12,000 registers, with 466 ps of slack before placement. The path from an engine's ready through the wait grant, start and refill arbiter of mxu_cmd to the free-list head has 36 to 41 levels and was last timed in the engine before the second command RAM. No layout build holds these fan-outs at ROWS = 8. Registered copies of the enables per group of registers would cut them and were not built.
