@@ -311,7 +311,7 @@ Exclusions are kept in dv/coverage_exclusions.txt, one a line: a path glob from 
    * - rtl/csr/mxu_csr.sv, the default of the read data case
      - The case lists all 26 values of reg_e.
    * - rtl/pack/mxu_pack_conv.sv, the defaults of the two cases on the conversion kind
-     - The cases list all four values of kind_e.
+     - The cases list all four values of pack_conv_kind_e.
    * - rtl/pack/mxu_pack.sv, the default of the case on out_fmt that sets out_log
      - Code 7 of out_fmt names no format, and mxu_cmd_check refuses a pack command that carries it.
    * - rtl/cmd/mxu_sem.sv, the two if statements that clear wait_order_kept and post_order_kept

@@ -2,6 +2,7 @@
 
 module mxu_pack
   import mxu_pkg::*;
+  import mxu_pack_pkg::*;
 #(
   parameter  int unsigned ROWS  = 8,
   localparam int unsigned SLOTS = ROWS * COLS
@@ -56,137 +57,102 @@ module mxu_pack
   localparam int unsigned JOB_PTR_W = JOB_IDX_W + 1;
   localparam int unsigned JOB_CNT_W = $clog2(JOBS + 1);
   localparam int unsigned SCALE_COLS = 4 * COLS;
-  localparam int unsigned COUNT_W = 6;
-
-  typedef struct packed {
-    logic                   half;
-    acc_fmt_e               slot_fmt;
-    out_fmt_e               out_fmt;
-    logic                   relu;
-    logic [ACC_BLOCK_W-1:0] acc_base;
-    logic [ACC_BLOCK_W-1:0] m_stride;
-    logic [ACC_BLOCK_W-1:0] n_stride;
-    logic [COUNT_W-1:0]     m_last;
-    logic [COUNT_W-1:0]     n_last;
-    gaddr_t                 spad;
-    gaddr_t                 row_stride;
-    gaddr_t                 row_stride3;
-    gaddr_t                 scale;
-    logic [1:0]             out_log;
-  } job_t;
-
-  typedef struct packed {
-    logic [15:0] multiplier;
-    logic [5:0]  shift;
-  } scale_t;
-
-  // beat of granules on its way to the scratchpad
-  typedef struct packed {
-    logic                  we;
-    logic                  last;
-    gaddr_t [GRANULES-1:0] addr;
-  } beat_t;
-
-  typedef struct packed {
-    out_fmt_e            out_fmt;
-    logic [GRANULES-1:0] mask;
-    beat_t               beat;
-  } stage_t;
+  localparam int unsigned COUNT_W = PACK_COUNT_W;
 
   // command capture
   // verilator lint_off UNUSEDSIGNAL
   // reserved command bits are ignored
-  pack_cmd_t                               cmd;
-  pack_spec_t                              spec;
+  pack_cmd_t                                cmd;
+  pack_spec_t                               spec;
   // verilator lint_on UNUSEDSIGNAL
-  job_t                                    job_in;
+  pack_job_t                                job_in;
 
-  job_t       [       JOBS-1:0]            jobs_q;
-  done_t      [       JOBS-1:0]            done_q;
-  logic       [  JOB_PTR_W-1:0]            job_wr_ptr_q;
-  logic       [  JOB_PTR_W-1:0]            reader_ptr_q;
-  logic       [  JOB_PTR_W-1:0]            beat_ptr_q;
-  logic       [  JOB_PTR_W-1:0]            done_ptr_q;
-  logic       [  JOB_CNT_W-1:0]            job_count_q;
-  logic       [  JOB_CNT_W-1:0]            done_count_q;
-  logic                                    done_pop;
-  logic                                    complete;
+  pack_job_t   [       JOBS-1:0]            jobs_q;
+  done_t       [       JOBS-1:0]            done_q;
+  logic        [  JOB_PTR_W-1:0]            job_wr_ptr_q;
+  logic        [  JOB_PTR_W-1:0]            reader_ptr_q;
+  logic        [  JOB_PTR_W-1:0]            beat_ptr_q;
+  logic        [  JOB_PTR_W-1:0]            done_ptr_q;
+  logic        [  JOB_CNT_W-1:0]            job_count_q;
+  logic        [  JOB_CNT_W-1:0]            done_count_q;
+  logic                                     done_pop;
+  logic                                     complete;
 
   // each walker reads only its own fields of the shared command record
   // verilator lint_off UNUSEDSIGNAL
-  job_t                                    rd_job;
-  job_t                                    bg_job;
+  pack_job_t                                rd_job;
+  pack_job_t                                bg_job;
   // verilator lint_on UNUSEDSIGNAL
 
   // accumulator reader
-  logic                                    rd_active;
-  logic       [    COUNT_W-1:0]            rd_m_q;
-  logic       [    COUNT_W-1:0]            rd_n_q;
-  logic       [ACC_BLOCK_W-1:0]            rd_row_off_q;
-  logic       [ACC_BLOCK_W-1:0]            rd_col_off_q;
-  logic                                    rd_take;
+  logic                                     rd_active;
+  logic        [    COUNT_W-1:0]            rd_m_q;
+  logic        [    COUNT_W-1:0]            rd_n_q;
+  logic        [ACC_BLOCK_W-1:0]            rd_row_off_q;
+  logic        [ACC_BLOCK_W-1:0]            rd_col_off_q;
+  logic                                     rd_take;
 
   // block ring
-  slot_t      [       RING-1:0][SLOTS-1:0] ring_q;
-  logic       [ RING_IDX_W-1:0]            ring_land_ptr_q;
-  logic       [ RING_IDX_W-1:0]            ring_read_ptr_q;
-  logic       [ RING_CNT_W-1:0]            ring_alloc_q;
-  logic       [ RING_CNT_W-1:0]            ring_landed_q;
-  logic       [ RING_CNT_W-1:0]            ring_consumed;
-  logic       [ RING_CNT_W-1:0]            ring_free;
+  slot_t       [       RING-1:0][SLOTS-1:0] ring_q;
+  logic        [ RING_IDX_W-1:0]            ring_land_ptr_q;
+  logic        [ RING_IDX_W-1:0]            ring_read_ptr_q;
+  logic        [ RING_CNT_W-1:0]            ring_alloc_q;
+  logic        [ RING_CNT_W-1:0]            ring_landed_q;
+  logic        [ RING_CNT_W-1:0]            ring_consumed;
+  logic        [ RING_CNT_W-1:0]            ring_free;
 
   // beat generator
-  logic                                    bg_active;
-  logic       [    COUNT_W-1:0]            bg_m_q;
-  logic       [    COUNT_W-1:0]            bg_n_q;
-  logic       [            2:0]            bg_beat_q;
-  gaddr_t                                  bg_mrow_off_q;
-  gaddr_t                                  bg_beat_off_q;
-  logic                                    bg_scale_sent_q;
-  logic                                    bg_pair;
-  logic       [ RING_CNT_W-1:0]            bg_blocks;
-  logic       [            2:0]            bg_rows_log;
-  logic       [            2:0]            bg_beat_last;
-  logic                                    bg_beat_last_hit;
-  logic                                    bg_n_last_hit;
-  logic                                    bg_m_last_hit;
-  logic                                    bg_needs_scale;
-  logic                                    bg_emit_read;
-  logic                                    bg_emit_data;
-  logic                                    bg_valid;
-  logic       [            2:0]            bg_rows;
-  stage_t                                  bg_stage;
-  slot_t      [      LANES-1:0]            bg_slot;
-  scale_t     [      LANES-1:0]            bg_scale;
+  logic                                     bg_active;
+  logic        [    COUNT_W-1:0]            bg_m_q;
+  logic        [    COUNT_W-1:0]            bg_n_q;
+  logic        [            2:0]            bg_beat_q;
+  gaddr_t                                   bg_mrow_off_q;
+  gaddr_t                                   bg_beat_off_q;
+  logic                                     bg_scale_sent_q;
+  logic                                     bg_pair;
+  logic        [ RING_CNT_W-1:0]            bg_blocks;
+  logic        [            2:0]            bg_rows_log;
+  logic        [            2:0]            bg_beat_last;
+  logic                                     bg_beat_last_hit;
+  logic                                     bg_n_last_hit;
+  logic                                     bg_m_last_hit;
+  logic                                     bg_needs_scale;
+  logic                                     bg_emit_read;
+  logic                                     bg_emit_data;
+  logic                                     bg_valid;
+  logic        [            2:0]            bg_rows;
+  pack_stage_t                              bg_stage;
+  slot_t       [      LANES-1:0]            bg_slot;
+  pack_scale_t [      LANES-1:0]            bg_scale;
 
   // int8 scales
-  scale_t     [ SCALE_COLS-1:0]            scale_q;
-  logic       [   GRANULES-1:0]            scale_need_q;
-  logic       [   GRANULES-1:0]            scale_got_q;
-  logic                                    scale_loaded_q;
+  pack_scale_t [ SCALE_COLS-1:0]            scale_q;
+  logic        [   GRANULES-1:0]            scale_need_q;
+  logic        [   GRANULES-1:0]            scale_got_q;
+  logic                                     scale_loaded_q;
 
   // conversion pipeline
-  logic                                    pipe_en;
-  logic                                    p0_valid_q;
-  logic                                    p1_valid_q;
-  logic                                    p2_valid_q;
-  logic       [            2:0]            p0_rows_q;
-  stage_t                                  p0_q;
-  stage_t                                  p1_q;
-  stage_t                                  p2_q;
-  acc_fmt_e                                p0_slot_fmt_q;
-  logic                                    p0_relu_q;
-  slot_t      [      LANES-1:0]            p0_slot_q;
-  scale_t     [      LANES-1:0]            p0_scale_q;
-  logic       [      LANES-1:0][     31:0] lane_result;
-  logic       [      LANES-1:0]            lane_sat;
-  granule_t   [   GRANULES-1:0]            p2_data;
-  logic                                    p2_sat;
+  logic                                     pipe_en;
+  logic                                     p0_valid_q;
+  logic                                     p1_valid_q;
+  logic                                     p2_valid_q;
+  logic        [            2:0]            p0_rows_q;
+  pack_stage_t                              p0_q;
+  pack_stage_t                              p1_q;
+  pack_stage_t                              p2_q;
+  acc_fmt_e                                 p0_slot_fmt_q;
+  logic                                     p0_relu_q;
+  slot_t       [      LANES-1:0]            p0_slot_q;
+  pack_scale_t [      LANES-1:0]            p0_scale_q;
+  logic        [      LANES-1:0][     31:0] lane_result;
+  logic        [      LANES-1:0]            lane_sat;
+  granule_t    [   GRANULES-1:0]            p2_data;
+  logic                                     p2_sat;
 
   // scratchpad writer
-  logic                                    wq_push;
-  logic                                    wq_full;
-  logic                                    sat_q;
+  logic                                     wq_push;
+  logic                                     wq_full;
+  logic                                     sat_q;
 
   assign cmd  = pack_cmd_t'(cmd_i);
   assign spec = pack_spec_t'(cmd.head.spec);

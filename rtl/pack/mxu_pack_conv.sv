@@ -2,6 +2,7 @@
 
 module mxu_pack_conv
   import mxu_pkg::*;
+  import mxu_pack_pkg::*;
 (
   input  logic            clk_i,
   // verilator lint_off SYNCASYNCNET
@@ -21,64 +22,12 @@ module mxu_pack_conv
 );
 
   localparam int unsigned SIG_W = 24;
-  localparam int unsigned KEPT_W = 11;
-  localparam int unsigned PRODUCT_W = 48;
-  localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned KEPT_W = PACK_CONV_KEPT_W;
+  localparam int unsigned PRODUCT_W = PACK_CONV_PRODUCT_W;
+  localparam int unsigned SUM_W = PACK_CONV_SUM_W;
   localparam int unsigned SHIFT_LIMIT = 25;
   localparam logic [30:0] E4M3_MAX = 31'h43e0_0000;
   localparam logic [30:0] E5M2_MAX = 31'h4760_0000;
-
-  typedef enum logic [1:0] {
-    KIND_COPY,
-    KIND_NARROW,
-    KIND_ITOF,
-    KIND_INT8
-  } kind_e;
-
-  typedef struct packed {
-    logic [15:0] unused;
-    logic [31:0] bits;
-  } copy_t;
-
-  typedef struct packed {
-    logic [26:0]       unused;
-    logic [7:0]        base;
-    logic              sticky;
-    logic              guard;
-    logic [KEPT_W-1:0] kept;
-  } narrow_t;
-
-  typedef struct packed {
-    logic [9:0]  unused;
-    logic [5:0]  zeros;
-    logic [31:0] magnitude;
-  } itof_t;
-
-  typedef union packed {
-    copy_t                copy;
-    narrow_t              narrow;
-    itof_t                itof;
-    logic [PRODUCT_W-1:0] int8_product;
-  } work_t;
-
-  typedef struct packed {
-    kind_e          kind;
-    out_fmt_e       out_fmt;
-    logic           sign;
-    logic           nan;
-    logic infinite;
-    logic           sat;
-    logic [5:0]     shift;
-    work_t          data;
-  } stage1_t;
-
-  typedef struct packed {
-    logic             int8;
-    logic             zero;
-    logic             sat;
-    logic [5:0]       shift;
-    logic [SUM_W-1:0] value;
-  } stage2_t;
 
   function automatic logic [3:0] man_bits(out_fmt_e fmt);
     case (fmt)
@@ -112,14 +61,14 @@ module mxu_pack_conv
   endfunction
 
   // stage 1: relu, slot reading, alignment, integer magnitude and the int8 product
-  slot_t          x;
-  logic    [31:0] widened;
-  logic    [31:0] high_half;
-  logic    [31:0] f;
-  kind_e          kind;
-  stage1_t        s1_d;
-  stage1_t        s1_q;
-  logic           s1_valid_q;
+  slot_t                    x;
+  logic              [31:0] widened;
+  logic              [31:0] high_half;
+  logic              [31:0] f;
+  pack_conv_kind_e          kind;
+  pack_conv_stage1_t        s1_d;
+  pack_conv_stage1_t        s1_q;
+  logic                     s1_valid_q;
 
   always_comb begin
     logic [      7:0] exp_eff;
@@ -139,13 +88,13 @@ module mxu_pack_conv
     f         = (slot_fmt_i == ACC_FP16) ? widened : (slot_fmt_i == ACC_BF16) ? high_half : x;
 
     case (out_fmt_i)
-      OUT_FP32:                   kind = (slot_fmt_i == ACC_INT32) ? KIND_ITOF : KIND_COPY;
-      OUT_BF16:                   kind = (slot_fmt_i == ACC_BF16) ? KIND_COPY : KIND_NARROW;
-      OUT_FP16:                   kind = (slot_fmt_i == ACC_FP16) ? KIND_COPY : KIND_NARROW;
-      OUT_FP8_E4M3, OUT_FP8_E5M2: kind = KIND_NARROW;
-      OUT_INT32:                  kind = KIND_COPY;
-      OUT_INT8:                   kind = KIND_INT8;
-      default:                    kind = KIND_NARROW;
+      OUT_FP32:                   kind = (slot_fmt_i == ACC_INT32) ? PACK_ITOF : PACK_COPY;
+      OUT_BF16:                   kind = (slot_fmt_i == ACC_BF16) ? PACK_COPY : PACK_NARROW;
+      OUT_FP16:                   kind = (slot_fmt_i == ACC_FP16) ? PACK_COPY : PACK_NARROW;
+      OUT_FP8_E4M3, OUT_FP8_E5M2: kind = PACK_NARROW;
+      OUT_INT32:                  kind = PACK_COPY;
+      OUT_INT8:                   kind = PACK_INT8;
+      default:                    kind = PACK_NARROW;
     endcase
 
     s1_d         = '0;
@@ -154,7 +103,7 @@ module mxu_pack_conv
     s1_d.shift   = shift_i;
 
     case (kind)
-      KIND_COPY: begin
+      PACK_COPY: begin
         if (out_fmt_i inside {OUT_BF16, OUT_FP16}) begin
           s1_d.data.copy.bits = {16'd0, x[31:16]};
         end else begin
@@ -162,7 +111,7 @@ module mxu_pack_conv
         end
       end
 
-      KIND_NARROW: begin
+      PACK_NARROW: begin
         s1_d.sign     = f[31];
         s1_d.nan      = (f[30:23] == 8'hff) && (f[22:0] != '0);
         s1_d.infinite = (f[30:23] == 8'hff) && (f[22:0] == '0);
@@ -187,14 +136,14 @@ module mxu_pack_conv
             exp_eff - min_normal(out_fmt_i);
       end
 
-      KIND_ITOF: begin
+      PACK_ITOF: begin
         magnitude                = x[31] ? (~x + 32'd1) : x;
         s1_d.sign                = x[31];
         s1_d.data.itof.magnitude = magnitude;
         s1_d.data.itof.zeros     = leading_zeros(magnitude);
       end
 
-      KIND_INT8: begin
+      PACK_INT8: begin
         s1_d.data.int8_product = unsigned'(PRODUCT_W'(signed'(x)) * PRODUCT_W'(signed'(multiplier_i)));
       end
       default: begin
@@ -218,9 +167,9 @@ module mxu_pack_conv
   end
 
   // stage 2: rounding and packing, and the int8 rounding offset
-  stage2_t s2_d;
-  stage2_t s2_q;
-  logic    s2_valid_q;
+  pack_conv_stage2_t s2_d;
+  pack_conv_stage2_t s2_q;
+  logic              s2_valid_q;
 
   always_comb begin
     logic [ KEPT_W:0] rounded;
@@ -251,11 +200,11 @@ module mxu_pack_conv
     overflow = (s1_q.out_fmt == OUT_BF16) ? (19'd255 << 7) : (19'd31 << 10);
 
     case (s1_q.kind)
-      KIND_COPY: begin
+      PACK_COPY: begin
         s2_d.value = SUM_W'(s1_q.data.copy.bits);
       end
 
-      KIND_NARROW: begin
+      PACK_NARROW: begin
         half     = {s1_q.sign, magnitude[14:0]};
         byte_out = {s1_q.sign, magnitude[6:0]};
         case (s1_q.out_fmt)
@@ -302,7 +251,7 @@ module mxu_pack_conv
         endcase
       end
 
-      KIND_ITOF: begin
+      PACK_ITOF: begin
         norm = s1_q.data.itof.magnitude << s1_q.data.itof.zeros;
         sig  = {1'b0, norm[31:8]} + (SIG_W + 1)'(norm[7] && (norm[6:0] != '0 || norm[8]));
         exp  = 8'd158 - 8'(s1_q.data.itof.zeros) + 8'(sig[SIG_W]);
@@ -313,7 +262,7 @@ module mxu_pack_conv
         end
       end
 
-      KIND_INT8: begin
+      PACK_INT8: begin
         // past 47 the rounded product shifts out to zero
         s2_d.int8  = 1'b1;
         s2_d.zero  = (s1_q.shift >= 6'(PRODUCT_W));

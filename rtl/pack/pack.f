@@ -1,3 +1,4 @@
+rtl/pack/mxu_pack_pkg.sv
 rtl/pack/mxu_pack_conv.sv
 rtl/pack/mxu_pack_wq.sv
 rtl/pack/mxu_pack.sv
