@@ -2,6 +2,7 @@
 
 module mxu_csr
   import mxu_pkg::*;
+  import mxu_csr_pkg::*;
 #(
   parameter int unsigned ROWS = 8,
   parameter int unsigned SPAD_ROWS = SPAD_DEPTH,
@@ -130,39 +131,10 @@ module mxu_csr
   localparam int unsigned PERF_SPAD_CONFLICT = 12;
   localparam int unsigned PERF_EMPTY = 13;
 
-  typedef enum logic [4:0] {
-    REG_NONE,
-    REG_ID,
-    REG_CONFIG,
-    REG_CTRL,
-    REG_STATUS,
-    REG_POOL,
-    REG_QUEUE,
-    REG_CMD,
-    REG_DOORBELL,
-    REG_PUSH_STATUS,
-    REG_ILLEGAL,
-    REG_SEM,
-    REG_SEM_POST,
-    REG_STICKY,
-    REG_OVF_COUNT,
-    REG_FLUSH_COUNT,
-    REG_LAST_TAG,
-    REG_IRQ_ENABLE,
-    REG_IRQ_STATUS,
-    REG_DMA_ERR_STATUS,
-    REG_DMA_ERR_INFO,
-    REG_DMA_ERR_ADDR_LO,
-    REG_DMA_ERR_ADDR_HI,
-    REG_DMA_ERR_POP,
-    REG_PERF_CLEAR,
-    REG_PERF
-  } reg_e;
-
   // address decode
-  reg_e                       sel;
-  logic [        INDEX_W-1:0] index;
-  logic [$clog2(ENGINES)-1:0] list_index;
+  csr_reg_e                       sel;
+  logic     [        INDEX_W-1:0] index;
+  logic     [$clog2(ENGINES)-1:0] list_index;
 
   function automatic logic in_array(input logic [11:0] addr, input logic [11:0] base,
                                     input int unsigned entries);

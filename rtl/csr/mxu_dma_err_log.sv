@@ -2,6 +2,7 @@
 
 module mxu_dma_err_log
   import mxu_pkg::*;
+  import mxu_csr_pkg::*;
 #(
   parameter  int unsigned DROP_W  = 16,
   localparam int unsigned COUNT_W = $clog2(DMA_ERR_LOG_DEPTH + 1)
@@ -20,23 +21,17 @@ module mxu_dma_err_log
 
   localparam int unsigned PTR_W = $clog2(DMA_ERR_LOG_DEPTH);
 
-  typedef struct packed {
-    logic [7:0]            tag;
-    axi_resp_e             resp;
-    logic [AXI_ADDR_W-1:0] addr;
-  } record_t;
-
-  record_t [DMA_ERR_LOG_DEPTH-1:0] record_q;
-  logic    [            PTR_W-1:0] rd_ptr_q;
-  logic    [            PTR_W-1:0] wr_ptr_q;
-  logic    [          COUNT_W-1:0] count_q;
-  logic                            overflow_q;
-  logic    [           DROP_W-1:0] dropped_q;
+  csr_err_record_t [DMA_ERR_LOG_DEPTH-1:0] record_q;
+  logic            [            PTR_W-1:0] rd_ptr_q;
+  logic            [            PTR_W-1:0] wr_ptr_q;
+  logic            [          COUNT_W-1:0] count_q;
+  logic                                    overflow_q;
+  logic            [           DROP_W-1:0] dropped_q;
 
   // a pop frees its entry for a record arriving in the same cycle
-  logic                            pop;
-  logic                            push;
-  logic                            full;
+  logic                                    pop;
+  logic                                    push;
+  logic                                    full;
 
   assign full   = 32'(count_q) == DMA_ERR_LOG_DEPTH;
   assign pop    = pop_i && (count_q != '0);
