@@ -272,7 +272,7 @@ package mxu_pkg;
     cmd_head_t              head;
   } pack_cmd_t;
 
-  // reason of a refused push, readable in CMD_STATUS
+  // reason of a refused push, readable in PUSH_STATUS
   typedef enum logic [3:0] {
     REFUSE_NONE      = 4'd0,
     REFUSE_FULL      = 4'd1,
