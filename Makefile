@@ -53,14 +53,15 @@ lint-unpack-layout:
 	  -Wno-unused-but-set-variable -Wno-unused-package-parameter -Wno-unused-package-typedef
 
 # the Dst select in the wrapper of its layout build
-FWD_SEL_LINT_FILES = +incdir+rtl/common rtl/pkg/mxu_pkg.sv rtl/math/mxu_fwd_sel.sv \
-  syn/layout/mxu_fwd_sel_row.sv
+FWD_SEL_LINT_FILES = +incdir+rtl/common rtl/pkg/mxu_pkg.sv rtl/math/mxu_math_pkg.sv \
+  rtl/math/mxu_fwd_sel.sv syn/layout/mxu_fwd_sel_row.sv
 lint-fwd-sel-layout:
 	@echo "verilator -Wall and slang mxu_fwd_sel_row"
 	@verilator --lint-only -Wall rtl/lint/waivers.vlt rtl/lint/unit.vlt $(FWD_SEL_LINT_FILES) \
 	  --top-module mxu_fwd_sel_row
 	@slang -q $(FWD_SEL_LINT_FILES) --top mxu_fwd_sel_row -Weverything -Wno-unused-but-set-variable \
-	  -Wno-unused-package-parameter -Wno-unused-package-typedef
+	  -Wno-unused-package-parameter -Wno-unused-package-typedef \
+	  -Wno-unused-package-subroutine
 
 elab:
 	@mkdir -p $(BUILD)

@@ -2,6 +2,7 @@
 
 module mxu_fwd_sel
   import mxu_pkg::*;
+  import mxu_math_pkg::*;
 #(
   parameter  type         data_t    = slot_t,
   // cycles from the request inputs to the dst
@@ -104,17 +105,6 @@ module mxu_fwd_sel
   localparam int unsigned GROUP_W = WIDTH / GROUPS;
 
   typedef logic [GROUP_W-1:0] group_t;
-
-  typedef struct packed {
-    logic any;
-    logic fresh;
-  } hold_t;
-
-  typedef struct packed {
-    logic held;
-    logic result;
-    logic ram;
-  } sel_t;
 
   hold_t  [GROUPS-1:0] hold_q;
   sel_t   [GROUPS-1:0] sel_q;

@@ -161,13 +161,6 @@ module mxu_math_array
   end
 
   // lane controls, one copy per row so that each drives only the row's lanes
-  typedef struct packed {
-    math_op_e   op;
-    opnd_fmt_e  opnd_fmt;
-    acc_fmt_e   acc_fmt;
-    logic [1:0] phase;
-  } lane_ctrl_t;
-
   logic       [ROWS-1:0] lane_valid_q;
   lane_ctrl_t [ROWS-1:0] lane_ctrl_q;
   logic       [ROWS-1:0] lane_elw_q;

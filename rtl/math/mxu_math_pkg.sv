@@ -62,6 +62,26 @@ package mxu_math_pkg;
     logic [MAG_W-1:0]       special_mag;
   } prep_t;
 
+  // lane controls of one row
+  typedef struct packed {
+    math_op_e   op;
+    opnd_fmt_e  opnd_fmt;
+    acc_fmt_e   acc_fmt;
+    logic [1:0] phase;
+  } lane_ctrl_t;
+
+  // Dst select, the held register's load and the source of each group of bits
+  typedef struct packed {
+    logic any;
+    logic fresh;
+  } hold_t;
+
+  typedef struct packed {
+    logic held;
+    logic result;
+    logic ram;
+  } sel_t;
+
   // one instruction in the math control pipeline, its valid bit kept apart
   typedef struct packed {
     math_op_e               op;
