@@ -267,7 +267,7 @@ Exclusions are kept in dv/coverage_exclusions.txt, one a line: a path glob from 
      - Every branch ends in a return (see below).
    * - rtl/pack/mxu_pack_conv.sv, the case items of man_bits and min_normal
      - Every case item is a return.
-   * - rtl/unpack/mxu_unpacker.sv, the case items of granule_log
+   * - rtl/unpack/mxu_unpack_pkg.sv, the case items of granule_log
      - Every case item is a return.
    * - rtl/csr/mxu_csr.sv, the default of the read data case
      - The case lists all 26 values of reg_e.
@@ -559,7 +559,7 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 99.61% (773/776)
      - 100.00% (597/597)
 
-Every unit meets the 90% line and branch target. The three points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr and the rate cap in beat_rate of mxu_unpacker. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of an earlier CI run. The 2-core CI run of this release hit all 39.
+Every unit meets the 90% line and branch target. The three points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr and the rate cap in beat_rate of the unpacker's address generator, which was part of mxu_unpacker when this was measured and is now mxu_unpack_addr. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of an earlier CI run. The 2-core CI run of this release hit all 39.
 
 Not run
 -------

@@ -2,6 +2,7 @@
 
 module mxu_unpack_conv
   import mxu_pkg::*;
+  import mxu_unpack_pkg::*;
 #(
   localparam int unsigned ROW_BYTES = 4 * COLS
 ) (
@@ -22,13 +23,8 @@ module mxu_unpack_conv
   localparam logic [9:0] MAN_NAN = 10'h3ff;
   localparam int unsigned FP32_ROUND_LSB = 13;
 
-  typedef struct packed {
-    operand_t    operand;
-    unpack_evt_t evt;
-  } conv_t;
-
-  function automatic conv_t convert_bf16(logic [15:0] x);
-    conv_t result;
+  function automatic unpack_conv_t convert_bf16(logic [15:0] x);
+    unpack_conv_t result;
     result = '0;
     if (x[14:7] != '0) begin
       result.operand = '{sign: x[15], man: {x[6:0], 3'b000}, exp: x[14:7]};
@@ -37,8 +33,8 @@ module mxu_unpack_conv
     return result;
   endfunction
 
-  function automatic conv_t convert_fp16(logic [15:0] x);
-    conv_t result;
+  function automatic unpack_conv_t convert_fp16(logic [15:0] x);
+    unpack_conv_t result;
     result = '0;
     if (x[14:10] != '0) begin
       result.operand = '{sign: x[15], man: x[9:0], exp: {3'b000, x[14:10]}};
@@ -48,14 +44,14 @@ module mxu_unpack_conv
   endfunction
 
   // tf32 rounding; exponent 255 keeps its truncated mantissa and never carries
-  function automatic conv_t convert_fp32(logic [31:0] x);
-    conv_t        result;
-    logic  [ 7:0] exp;
-    logic  [ 9:0] kept;
-    logic         guard;
-    logic         sticky;
-    logic         round_up;
-    logic  [10:0] rounded;
+  function automatic unpack_conv_t convert_fp32(logic [31:0] x);
+    unpack_conv_t        result;
+    logic         [ 7:0] exp;
+    logic         [ 9:0] kept;
+    logic                guard;
+    logic                sticky;
+    logic                round_up;
+    logic         [10:0] rounded;
     result   = '0;
     exp      = x[30:23];
     kept     = x[22:FP32_ROUND_LSB];
@@ -73,17 +69,17 @@ module mxu_unpack_conv
   endfunction
 
   // fp8 with an e8m0 scale; subnormal inputs are normalized before scaling
-  function automatic conv_t convert_fp8(logic [7:0] x, logic e5m2, logic [7:0] scale);
-    conv_t             result;
-    logic              sign;
-    logic        [4:0] exp;
-    logic        [2:0] man;
-    logic        [4:0] bias;
-    logic              special;
-    logic              infinite;
-    logic signed [9:0] unbiased;
-    logic signed [9:0] scaled;
-    logic        [9:0] frac;
+  function automatic unpack_conv_t convert_fp8(logic [7:0] x, logic e5m2, logic [7:0] scale);
+    unpack_conv_t       result;
+    logic               sign;
+    logic         [4:0] exp;
+    logic         [2:0] man;
+    logic         [4:0] bias;
+    logic               special;
+    logic               infinite;
+    logic signed  [9:0] unbiased;
+    logic signed  [9:0] scaled;
+    logic         [9:0] frac;
     result = '0;
     sign   = x[7];
     if (e5m2) begin
@@ -139,10 +135,10 @@ module mxu_unpack_conv
     return result;
   endfunction
 
-  conv_t       [COLS-1:0] conv;
-  operand_t    [COLS-1:0] row_q;
-  unpack_evt_t            evt_d;
-  unpack_evt_t            evt_q;
+  unpack_conv_t [COLS-1:0] conv;
+  operand_t     [COLS-1:0] row_q;
+  unpack_evt_t             evt_d;
+  unpack_evt_t             evt_q;
 
   always_comb begin
     evt_d = '0;

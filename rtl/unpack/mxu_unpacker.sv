@@ -2,6 +2,7 @@
 
 module mxu_unpacker
   import mxu_pkg::*;
+  import mxu_unpack_pkg::*;
 #(
   parameter int unsigned ROWS      = 8,
   parameter bit          UNIT_B    = 1'b0,
@@ -39,20 +40,8 @@ module mxu_unpacker
   output unpack_evt_t evt_o
 );
 
-  // granule slots of the widest beat
-  localparam int unsigned FP32_GRANULES = 4;
-  localparam int unsigned SLOTS =
-      (FP32_GRANULES * WR_ROWS < UNPACK_GRANULES) ? FP32_GRANULES * WR_ROWS : UNPACK_GRANULES;
-  localparam int unsigned TILE_ROWS = UNIT_B ? ROWS : KDIM;
-  localparam int unsigned TILE_ROWS_LOG = $clog2(TILE_ROWS);
-  localparam int unsigned WR_ROWS_LOG = $clog2(WR_ROWS);
-  localparam int unsigned MAX_RATE = 3;
-  localparam int unsigned RATE_CAP = (TILE_ROWS_LOG < WR_ROWS_LOG) ? TILE_ROWS_LOG : WR_ROWS_LOG;
-  localparam int unsigned OFFSETS = (1 << MAX_RATE) + 1;
-  localparam int unsigned OFFSET_W = SPAD_ADDR_W + 1;
-  localparam int unsigned FP8_ROWS = (WR_ROWS < 4) ? WR_ROWS : 4;
-  localparam int unsigned FP8_RATE = $clog2(FP8_ROWS);
-  localparam int unsigned SCALE_OFFSETS = (FP8_ROWS > 1) ? FP8_ROWS - 1 : 1;
+  localparam int unsigned SLOTS = unpack_slots(WR_ROWS);
+  localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS);
   localparam int unsigned SCALE_SLOT = SLOTS - FP8_ROWS;
   localparam int unsigned BUF_IDX_W = $clog2(BUF_BEATS);
   localparam int unsigned BUF_CNT_W = $clog2(BUF_BEATS + 1);
@@ -65,163 +54,22 @@ module mxu_unpacker
   localparam logic [PORT_W-1:0] ROW_MASK = PORT_W'(WR_ROWS - 1);
   localparam int unsigned INDEX_W = $bits(srf_wr_o[0].index);
 
-  // offsets are kept one bit wider than a byte address because fp8 scale positions count
-  // half bytes of the scale array
-  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef unpack_types#(WR_ROWS)::beat_t beat_t;
 
-  typedef struct packed {
-    in_fmt_e               fmt;
-    logic                  transpose;
-    logic                  release_step;
-    gaddr_t                base;
-    gaddr_t                slot_stride;
-    gaddr_t                step_stride;
-    offset_t               scale_pos;
-    logic [3:0]            count;
-    logic [2:0]            first_slot;
-    logic [15:0]           k_steps;
-    offset_t [OFFSETS-1:0] row_offset;
-  } job_t;
-
-  // what the address generator keeps of a job while walking it
-  typedef struct packed {
-    in_fmt_e                   fmt;
-    logic                      transpose;
-    logic                      release_step;
-    gaddr_t                    slot_stride;
-    gaddr_t                    step_stride;
-    logic [3:0]                count;
-    logic [2:0]                first_slot;
-    logic [15:0]               k_steps;
-    offset_t                   group_stride;
-    offset_t [SCALE_OFFSETS:1] scale_offset;
-  } walk_t;
-
-  typedef struct packed {
-    logic [SLOTS-1:0]          need;
-    logic [2:0]                slot;
-    logic [3:0]                row;
-    logic [UNPACK_WR_ROWS-1:0] rows;
-    in_fmt_e                   fmt;
-    logic                      transpose;
-    logic                      step_last;
-    logic                      release_step;
-    logic                      cmd_last;
-    logic [FP8_ROWS-1:0][1:0]  scale_slot;
-    logic [FP8_ROWS-1:0][3:0]  scale_byte;
-  } beat_t;
-
-  function automatic logic [1:0] granule_log(in_fmt_e fmt);
-    case (fmt)
-      IN_BF16, IN_FP16:                  return 2'd1;
-      IN_FP32:                           return 2'd2;
-      IN_FP8_E4M3, IN_FP8_E5M2, IN_INT8: return 2'd0;
-      default:                           return 2'd0;
-    endcase
-  endfunction
-
-  function automatic logic is_fp8(in_fmt_e fmt);
-    return (fmt == IN_FP8_E4M3) || (fmt == IN_FP8_E5M2);
-  endfunction
-
-  // rows per beat: the largest power of two whose rows land in distinct banks; rows d
-  // apart start d * stride mod 32 banks apart and each covers granules consecutive banks
-  function automatic logic [1:0] beat_rate(in_fmt_e fmt, offset_t [OFFSETS-1:0] row_offset);
-    logic [       1:0] rate;
-    logic [       2:0] limit;
-    logic [  BANK_W:0] granules;
-    logic [BANK_W-1:0] bank;
-    logic              fits;
-    granules = (BANK_W + 1)'(1'b1) << granule_log(fmt);
-    limit    = is_fp8(fmt) ? 3'(FP8_RATE) : 3'(MAX_RATE) - 3'(granule_log(fmt));
-    if (limit > 3'(RATE_CAP)) begin
-      limit = 3'(RATE_CAP);
-    end
-    rate = '0;
-    for (int unsigned r = 1; r <= RATE_CAP; r++) begin
-      fits = (3'(r) <= limit);
-      for (int unsigned d = 1; d < (1 << r); d++) begin
-        bank = row_offset[d][BANK_W-1:0];
-        if ({1'b0, bank} < granules || {1'b0, bank} > (BANK_W + 1)'(SPAD_BANKS) - granules) begin
-          fits = 1'b0;
-        end
-      end
-      if (fits) begin
-        rate = 2'(r);
-      end
-    end
-    return rate;
-  endfunction
-
-  // command capture
-  // reserved command bits and the unit field (the list already names the unpacker) are
-  // ignored
+  // command, whose head goes to the completion record
   // verilator lint_off UNUSEDSIGNAL
-  unpack_cmd_t  cmd;
-  unpack_spec_t spec;
+  unpack_cmd_t cmd;
   // verilator lint_on UNUSEDSIGNAL
-  offset_t      stride;
-  job_t         job_in;
-  logic         next_valid_q;
-  job_t         next_job_q;
 
-  assign cmd    = unpack_cmd_t'(cmd_i);
-  assign spec   = unpack_spec_t'(cmd.head.spec);
-  assign stride = OFFSET_W'(cmd.row_stride[SPAD_ADDR_W-1:4]);
-
-  always_comb begin
-    job_in               = '0;
-    job_in.fmt           = spec.in_fmt;
-    job_in.transpose     = spec.transpose && !UNIT_B;
-    job_in.release_step  = spec.release_step;
-    job_in.base          = cmd.spad_addr[SPAD_ADDR_W-1:4];
-    job_in.slot_stride   = cmd.slot_stride[SPAD_ADDR_W-1:4];
-    job_in.step_stride   = cmd.step_stride[SPAD_ADDR_W-1:4];
-    job_in.scale_pos     = {cmd.scale_addr, 1'b0};
-    job_in.count         = cmd.count;
-    job_in.first_slot    = cmd.first_slot;
-    job_in.k_steps       = cmd.k_steps;
-    job_in.row_offset[0] = '0;
-    job_in.row_offset[1] = stride;
-    job_in.row_offset[2] = stride << 1;
-    job_in.row_offset[3] = (stride << 1) + stride;
-    job_in.row_offset[4] = stride << 2;
-    job_in.row_offset[5] = (stride << 2) + stride;
-    job_in.row_offset[6] = (stride << 2) + (stride << 1);
-    job_in.row_offset[7] = (stride << 3) - stride;
-    job_in.row_offset[8] = stride << 3;
-  end
+  assign cmd = unpack_cmd_t'(cmd_i);
 
   // address generator
-  logic                                              ag_valid_q;
-  walk_t                                             ag_job_q;
-  walk_t                                             load_job;
-  logic        [               1:0]                  ag_rate_q;
-  gaddr_t      [         SLOTS-1:0]                  ag_slot_offset_q;
-  logic        [         SLOTS-1:0]                  ag_need_q;
-  logic        [              15:0]                  ag_step_q;
-  logic        [               3:0]                  ag_tile_q;
-  logic        [               3:0]                  ag_group_q;
-  gaddr_t                                            ag_step_addr_q;
-  gaddr_t                                            ag_tile_addr_q;
-  gaddr_t                                            ag_row_addr_q;
-  offset_t                                           ag_step_pos_q;
-  offset_t                                           ag_tile_pos_q;
-  offset_t                                           ag_row_pos_q;
-  logic                                              ag_load;
-  logic        [               1:0]                  load_rate;
-  gaddr_t      [         SLOTS-1:0]                  load_slot_offset;
-  logic        [         SLOTS-1:0]                  load_need;
-
-  logic        [               3:0]                  group_last;
-  logic                                              group_last_hit;
-  logic                                              tile_last_hit;
-  logic                                              step_last_hit;
+  logic                                              next_valid;
+  logic                                              beat_valid;
   beat_t                                             beat;
   gaddr_t      [         SLOTS-1:0]                  beat_addr;
-  offset_t     [      FP8_ROWS-1:0]                  scale_pos;
-  gaddr_t      [      FP8_ROWS-1:0]                  scale_gaddr;
   logic                                              beat_take;
+  beat_t                                             beat_in;
 
   // scratchpad request
   gaddr_t      [         SLOTS-1:0]                  req_addr_q;
@@ -279,160 +127,38 @@ module mxu_unpacker
     return (idx == BUF_IDX_W'(BUF_BEATS - 1)) ? '0 : idx + 1'b1;
   endfunction
 
-  // next command register
-  assign cmd_ready_o = !next_valid_q && (done_count_q < DONE_CNT_W'(DONE_DEPTH));
-  assign ag_load     = next_valid_q && (!ag_valid_q || (beat_take && beat.cmd_last));
+  assign cmd_ready_o = !next_valid && (done_count_q < DONE_CNT_W'(DONE_DEPTH));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-    end else if (cmd_start_i) begin
-      next_valid_q <= 1'b1;
-    end else if (ag_load) begin
-      next_valid_q <= 1'b0;
-    end
-  end
+  // row and stride walk
+  mxu_unpack_addr #(
+    .ROWS   (ROWS),
+    .UNIT_B (UNIT_B),
+    .WR_ROWS(WR_ROWS)
+  ) u_addr (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .cmd_i       (cmd_i),
+    .cmd_start_i (cmd_start_i),
+    .next_valid_o(next_valid),
+    .beat_valid_o(beat_valid),
+    .beat_o      (beat),
+    .beat_addr_o (beat_addr),
+    .beat_take_i (beat_take)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (cmd_start_i) begin
-      next_job_q <= job_in;
-    end
-  end
-
-  // per-command beat shape
+  // The generator sets these fields alike in every beat of the unpacker's sizes. They are
+  // set again here because synthesis keeps the generator as a module of its own, and
+  // would otherwise keep them in the beat buffer.
   always_comb begin
-    logic [1:0] gran_log;
-    logic [2:0] row;
-    load_rate = beat_rate(next_job_q.fmt, next_job_q.row_offset);
-    gran_log = granule_log(next_job_q.fmt);
-    row = '0;
-    load_job = '{
-        fmt: next_job_q.fmt,
-        transpose: next_job_q.transpose,
-        release_step: next_job_q.release_step,
-        slot_stride: next_job_q.slot_stride,
-        step_stride: next_job_q.step_stride,
-        count: next_job_q.count,
-        first_slot: next_job_q.first_slot,
-        k_steps: next_job_q.k_steps,
-        group_stride: next_job_q.row_offset[1<<load_rate],
-        scale_offset: next_job_q.row_offset[SCALE_OFFSETS:1]
-    };
-    for (int unsigned p = 0; p < SLOTS; p++) begin
-      if (is_fp8(next_job_q.fmt)) begin
-        load_slot_offset[p] = (p < FP8_ROWS) ? next_job_q.row_offset[p][GADDR_W-1:0] : '0;
-        load_need[p]        = (p < FP8_ROWS) && (p < (1 << load_rate));
-      end else begin
-        row = 3'(p >> gran_log);
-        load_slot_offset[p] = next_job_q.row_offset[row][GADDR_W-1:0] + GADDR_W'(p & ((1 << gran_log) - 1));
-        load_need[p] = (32'(row) < (1 << load_rate));
-      end
+    beat_in               = beat;
+    beat_in.need[0]       = 1'b1;
+    beat_in.rows[0]       = 1'b1;
+    beat_in.scale_slot[0] = '0;
+    for (int unsigned d = WR_ROWS; d < UNPACK_WR_ROWS; d++) begin
+      beat_in.rows[d] = 1'b0;
     end
-  end
-
-  // beat formation
-  assign group_last     = 4'((TILE_ROWS >> ag_rate_q) - 1);
-  assign group_last_hit = (ag_group_q == group_last);
-  assign tile_last_hit  = (ag_tile_q == ag_job_q.count - 4'd1);
-  assign step_last_hit  = (ag_step_q == ag_job_q.k_steps - 16'd1);
-
-  always_comb begin
-    beat              = '0;
-    beat.need         = ag_need_q;
-    beat.slot         = ag_job_q.first_slot + ag_tile_q[2:0];
-    beat.row          = ag_group_q << ag_rate_q;
-    beat.fmt          = ag_job_q.fmt;
-    beat.transpose    = ag_job_q.transpose;
-    beat.release_step = ag_job_q.release_step;
-    beat.step_last    = group_last_hit && tile_last_hit;
-    beat.cmd_last     = group_last_hit && tile_last_hit && step_last_hit;
-    for (int unsigned d = 0; d < UNPACK_WR_ROWS; d++) begin
-      beat.rows[d] = (d < WR_ROWS) && (d < (1 << ag_rate_q));
-    end
-    for (int unsigned p = 0; p < SLOTS; p++) begin
-      beat_addr[p] = ag_row_addr_q + ag_slot_offset_q[p];
-    end
-
-    // one scale granule per fp8 row, requested once when rows share it
-    for (int unsigned d = 0; d < FP8_ROWS; d++) begin
-      scale_pos[d]       = ag_row_pos_q + ((d == 0) ? '0 : ag_job_q.scale_offset[d]);
-      scale_gaddr[d]     = scale_pos[d][OFFSET_W-1:5];
-      beat.scale_byte[d] = scale_pos[d][4:1];
-    end
-    for (int unsigned d = 0; d < FP8_ROWS; d++) begin
-      beat.scale_slot[d] = 2'(d);
-      for (int i = int'(d) - 1; i >= 0; i--) begin
-        if (scale_gaddr[i] == scale_gaddr[d]) begin
-          beat.scale_slot[d] = 2'(unsigned'(i));
-        end
-      end
-      if (is_fp8(ag_job_q.fmt)) begin
-        beat_addr[SCALE_SLOT+d] = scale_gaddr[d];
-        beat.need[SCALE_SLOT+d] = beat.rows[d] && (beat.scale_slot[d] == 2'(d));
-      end
-    end
-  end
-
-  // address generator state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ag_valid_q <= 1'b0;
-      ag_step_q  <= '0;
-      ag_tile_q  <= '0;
-      ag_group_q <= '0;
-    end else if (ag_load) begin
-      ag_valid_q <= 1'b1;
-      ag_step_q  <= '0;
-      ag_tile_q  <= '0;
-      ag_group_q <= '0;
-    end else if (beat_take) begin
-      if (!group_last_hit) begin
-        ag_group_q <= ag_group_q + 4'd1;
-      end else begin
-        ag_group_q <= '0;
-        if (!tile_last_hit) begin
-          ag_tile_q <= ag_tile_q + 4'd1;
-        end else begin
-          ag_tile_q <= '0;
-          if (!step_last_hit) begin
-            ag_step_q <= ag_step_q + 16'd1;
-          end else begin
-            ag_valid_q <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ag_load) begin
-      ag_job_q         <= load_job;
-      ag_rate_q        <= load_rate;
-      ag_slot_offset_q <= load_slot_offset;
-      ag_need_q        <= load_need;
-      ag_step_addr_q   <= next_job_q.base;
-      ag_tile_addr_q   <= next_job_q.base;
-      ag_row_addr_q    <= next_job_q.base;
-      ag_step_pos_q    <= next_job_q.scale_pos;
-      ag_tile_pos_q    <= next_job_q.scale_pos;
-      ag_row_pos_q     <= next_job_q.scale_pos;
-    end else if (beat_take) begin
-      if (!group_last_hit) begin
-        ag_row_addr_q <= ag_row_addr_q + ag_job_q.group_stride[GADDR_W-1:0];
-        ag_row_pos_q  <= ag_row_pos_q + ag_job_q.group_stride;
-      end else if (!tile_last_hit) begin
-        ag_tile_addr_q <= ag_tile_addr_q + ag_job_q.slot_stride;
-        ag_row_addr_q  <= ag_tile_addr_q + ag_job_q.slot_stride;
-        ag_tile_pos_q  <= ag_tile_pos_q + OFFSET_W'(ag_job_q.slot_stride);
-        ag_row_pos_q   <= ag_tile_pos_q + OFFSET_W'(ag_job_q.slot_stride);
-      end else begin
-        ag_step_addr_q <= ag_step_addr_q + ag_job_q.step_stride;
-        ag_tile_addr_q <= ag_step_addr_q + ag_job_q.step_stride;
-        ag_row_addr_q  <= ag_step_addr_q + ag_job_q.step_stride;
-        ag_step_pos_q  <= ag_step_pos_q + OFFSET_W'(ag_job_q.step_stride);
-        ag_tile_pos_q  <= ag_step_pos_q + OFFSET_W'(ag_job_q.step_stride);
-        ag_row_pos_q   <= ag_step_pos_q + OFFSET_W'(ag_job_q.step_stride);
-      end
+    if (UNIT_B) begin
+      beat_in.transpose = 1'b0;
     end
   end
 
@@ -472,13 +198,13 @@ module mxu_unpacker
   end
 
   assign req_left  = req_pend_q & ~granted;
-  assign beat_take = ag_valid_q && (req_left == '0) && (alloc_count_q < BUF_CNT_W'(BUF_BEATS));
+  assign beat_take = beat_valid && (req_left == '0) && (alloc_count_q < BUF_CNT_W'(BUF_BEATS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_pend_q <= '0;
     end else begin
-      req_pend_q <= beat_take ? beat.need : req_left;
+      req_pend_q <= beat_take ? beat_in.need : req_left;
     end
   end
 
@@ -495,7 +221,7 @@ module mxu_unpacker
 
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
-      buf_beat_q[alloc_ptr_q] <= beat;
+      buf_beat_q[alloc_ptr_q] <= beat_in;
     end
     for (int unsigned p = 0; p < SLOTS; p++) begin
       if (slot_rvalid[p]) begin
@@ -702,6 +428,7 @@ module mxu_unpacker
   end
 
   `MXU_ASSERT(unpacker_bank_unique, !bank_clash)
+  `MXU_ASSERT(unpacker_beat_fixed, beat_valid |-> (beat_in == beat))
   `MXU_ASSERT(unpacker_start_when_ready, cmd_start_i |-> cmd_ready_o)
   `MXU_ASSERT(unpacker_rvalid_expected,
               (slot_rvalid & ~(buf_beat_q[fill_ptr_q].need & ~got_q)) == '0)
@@ -711,7 +438,6 @@ module mxu_unpacker
   `MXU_ASSERT(unpacker_done_stable, done_valid_o && !done_ready_i |=> done_valid_o && $stable
                                     (done_o))
   `MXU_ASSERT(unpacker_done_bound, done_ready_count_q <= done_count_q)
-  `MXU_ASSERT(unpacker_job_shape, ag_valid_q |-> (ag_job_q.count != '0 && ag_job_q.k_steps != '0))
   `MXU_ASSERT_KNOWN(unpacker_ctrl_known, {spad_valid_o, srf_step_done_o, done_valid_o, cmd_ready_o})
 
   // ungranted granules are presented again

@@ -1,0 +1,97 @@
+package mxu_unpack_pkg;
+
+  import mxu_pkg::*;
+
+  // row offsets of a job, for beats of up to 2^UNPACK_MAX_RATE rows
+  localparam int unsigned UNPACK_MAX_RATE = 3;
+  localparam int unsigned UNPACK_OFFSETS = (1 << UNPACK_MAX_RATE) + 1;
+  localparam int unsigned UNPACK_OFFSET_W = SPAD_ADDR_W + 1;
+  localparam int unsigned UNPACK_FP32_GRANULES = 4;
+  localparam int unsigned UNPACK_FP8_MAX_ROWS = 4;
+
+  // offsets are kept one bit wider than a byte address because fp8 scale positions count
+  // half bytes of the scale array
+  typedef logic [UNPACK_OFFSET_W-1:0] unpack_offset_t;
+
+  typedef struct packed {
+    in_fmt_e                             fmt;
+    logic                                transpose;
+    logic                                release_step;
+    gaddr_t                              base;
+    gaddr_t                              slot_stride;
+    gaddr_t                              step_stride;
+    unpack_offset_t                      scale_pos;
+    logic [3:0]                          count;
+    logic [2:0]                          first_slot;
+    logic [15:0]                         k_steps;
+    unpack_offset_t [UNPACK_OFFSETS-1:0] row_offset;
+  } unpack_job_t;
+
+  // one converted operand and its status
+  typedef struct packed {
+    operand_t    operand;
+    unpack_evt_t evt;
+  } unpack_conv_t;
+
+  // granule slots of the widest beat
+  function automatic int unsigned unpack_slots(int unsigned wr_rows);
+    return (UNPACK_FP32_GRANULES * wr_rows < UNPACK_GRANULES) ? UNPACK_FP32_GRANULES * wr_rows
+                                                              : UNPACK_GRANULES;
+  endfunction
+
+  function automatic int unsigned unpack_fp8_rows(int unsigned wr_rows);
+    return (wr_rows < UNPACK_FP8_MAX_ROWS) ? wr_rows : UNPACK_FP8_MAX_ROWS;
+  endfunction
+
+  function automatic logic [1:0] granule_log(in_fmt_e fmt);
+    case (fmt)
+      IN_BF16, IN_FP16:                  return 2'd1;
+      IN_FP32:                           return 2'd2;
+      IN_FP8_E4M3, IN_FP8_E5M2, IN_INT8: return 2'd0;
+      default:                           return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic is_fp8(in_fmt_e fmt);
+    return (fmt == IN_FP8_E4M3) || (fmt == IN_FP8_E5M2);
+  endfunction
+
+  // A package takes no parameters, so the types whose widths follow the write rows of an
+  // unpacker are declared in this class, which is never constructed.
+  virtual class unpack_types #(
+    parameter int unsigned WR_ROWS = UNPACK_WR_ROWS
+  );
+    localparam int unsigned SLOTS = unpack_slots(WR_ROWS);
+    localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS);
+    localparam int unsigned SCALE_OFFSETS = (FP8_ROWS > 1) ? FP8_ROWS - 1 : 1;
+
+    // what the address generator keeps of a job while walking it
+    typedef struct packed {
+      in_fmt_e                          fmt;
+      logic                             transpose;
+      logic                             release_step;
+      gaddr_t                           slot_stride;
+      gaddr_t                           step_stride;
+      logic [3:0]                       count;
+      logic [2:0]                       first_slot;
+      logic [15:0]                      k_steps;
+      unpack_offset_t                   group_stride;
+      unpack_offset_t [SCALE_OFFSETS:1] scale_offset;
+    } walk_t;
+
+    typedef struct packed {
+      logic [SLOTS-1:0]          need;
+      logic [2:0]                slot;
+      logic [3:0]                row;
+      logic [UNPACK_WR_ROWS-1:0] rows;
+      in_fmt_e                   fmt;
+      logic                      transpose;
+      logic                      step_last;
+      logic                      release_step;
+      logic                      cmd_last;
+      logic [FP8_ROWS-1:0][1:0]  scale_slot;
+      logic [FP8_ROWS-1:0][3:0]  scale_byte;
+    } beat_t;
+  endclass
+
+endpackage
