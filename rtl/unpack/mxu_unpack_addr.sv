@@ -29,9 +29,7 @@ module mxu_unpack_addr
 );
 
   localparam int unsigned TILE_ROWS = UNIT_B ? ROWS : KDIM;
-  localparam int unsigned TILE_ROWS_LOG = $clog2(TILE_ROWS);
-  localparam int unsigned WR_ROWS_LOG = $clog2(WR_ROWS);
-  localparam int unsigned RATE_CAP = (TILE_ROWS_LOG < WR_ROWS_LOG) ? TILE_ROWS_LOG : WR_ROWS_LOG;
+  localparam int unsigned RATE_CAP = unpack_rate_cap(TILE_ROWS, WR_ROWS);
   localparam int unsigned OFFSET_W = UNPACK_OFFSET_W;
   localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS);
   localparam int unsigned FP8_RATE = $clog2(FP8_ROWS);

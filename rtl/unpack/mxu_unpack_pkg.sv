@@ -43,6 +43,15 @@ package mxu_unpack_pkg;
     return (wr_rows < UNPACK_FP8_MAX_ROWS) ? wr_rows : UNPACK_FP8_MAX_ROWS;
   endfunction
 
+  // log2 of the most rows a beat can carry
+  function automatic int unsigned unpack_rate_cap(int unsigned tile_rows, int unsigned wr_rows);
+    int unsigned tile_log;
+    int unsigned wr_log;
+    tile_log = unsigned'($clog2(tile_rows));
+    wr_log   = unsigned'($clog2(wr_rows));
+    return (tile_log < wr_log) ? tile_log : wr_log;
+  endfunction
+
   function automatic logic [1:0] granule_log(in_fmt_e fmt);
     case (fmt)
       IN_BF16, IN_FP16:                  return 2'd1;

@@ -43,6 +43,7 @@ module mxu_unpacker
   localparam int unsigned SLOTS = unpack_slots(WR_ROWS);
   localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS);
   localparam int unsigned SCALE_SLOT = SLOTS - FP8_ROWS;
+  localparam int unsigned BEAT_ROWS = 1 << unpack_rate_cap(UNIT_B ? ROWS : KDIM, WR_ROWS);
   localparam int unsigned BUF_IDX_W = $clog2(BUF_BEATS);
   localparam int unsigned BUF_CNT_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned DONE_DEPTH = 4;
@@ -154,7 +155,7 @@ module mxu_unpacker
     beat_in.need[0]       = 1'b1;
     beat_in.rows[0]       = 1'b1;
     beat_in.scale_slot[0] = '0;
-    for (int unsigned d = WR_ROWS; d < UNPACK_WR_ROWS; d++) begin
+    for (int unsigned d = BEAT_ROWS; d < UNPACK_WR_ROWS; d++) begin
       beat_in.rows[d] = 1'b0;
     end
     if (UNIT_B) begin
