@@ -25,5 +25,5 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - Four signed-off layouts were made on RTL that has changed since. ``mxu_dma`` now keeps its scratchpad turn on the load or store path until that path's beat is granted, ``mxu_cmd_r2`` has a second copy of the command RAM for math's refills (8 macros instead of 4), ``mxu_seq_r2`` has a completion queue of 16 entries instead of 8, and ``mxu_csr_r2`` has a fourteenth performance counter. The current RTL of these units has been synthesized and passes the gate-level checks listed in the Physical design chapter, but it has not been laid out again.
    * - FP8 unpack beside its scale granules
      - An unpacker reads a row's E8M0 scale granule in the same cycle as the row and does not schedule it apart, so a scale granule in the bank of a row read with it costs a cycle. The Interface chapter states this as part of the bank rule. With a row stride of 0x210 and scale_addr 0x4000, E4M3 unpacks at 32 bytes per cycle instead of 64 (test_fp8_unpack_rate of dv/tests/top/test_spad_fairness.py).
-   * - Unpacker file size and local types
-     - ``rtl/unpack/mxu_unpacker.sv`` has about 615 lines of logic, past the house limit of about 600, and its address generator is the natural part to move into a module of its own. The unpacker, the unpack conversion, the Dst select and the math array each declare a few packed structs inside the module (``job_t``, ``walk_t``, ``beat_t``, ``conv_t``, ``hold_t``, ``sel_t`` and ``lane_ctrl_t``) instead of in a package. Both were found by review and are not changed in this release.
+   * - Unpack types sized by a class
+     - The unpacker's beat and walk structs (``beat_t`` and ``walk_t``) take their widths from its WR_ROWS parameter, and a package has no parameters, so ``mxu_unpack_pkg`` declares them in the class ``unpack_types``, which is parameterized by WR_ROWS and never constructed. Verilator, slang and Yosys with read_slang accept this form, and Verilator's rule that a file is named after the class it declares is waived for this package. A synthesis tool that does not take types from a class scope would need the two structs declared in the modules again. The other structs of the unpackers, the Dst select and the math array are plain package types.
