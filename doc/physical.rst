@@ -889,7 +889,7 @@ The reset checks below ran on netlists of this release's RTL, synthesized on a m
 
 The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. It came from the write flag of the beat at the head of the write queue, a register that was not reset. The flag is control state, so it is now reset and ``spad_we_o`` is checked. ``make gls-mxu_pack_r2``, which synthesizes the unit in one piece, has not been run since. The same reset testbench, run by hand on the netlists of the Synthesis section (``mxu_pack`` at ROWS = 2 with its lanes as black boxes, linked with the netlist of ``mxu_pack_conv``, whose parameter overrides on the instances were removed for Icarus Verilog), passed with ``spad_we_o`` in the list (65 s, 1.9 GB). Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
 
-The gate-level GEMM ran once for each unit, with the lanes and combiners as one unit, each through its own ``make gls-unit-<unit>``, so ``make gls-units`` has not run as one target. Every run passed, with every byte of AXI memory equal to the model. The runs of ``csr``, ``cmd``, ``dma``, ``seq``, ``srcrf`` and ``pack`` are of this release's RTL. The others ran before the last changes to other units and to the unpacker's assertions, which do not change their netlists. The GEMM takes 254 cycles from the first command to the last store, and the test 424 cycles with reset and checks. Cells are those of the unit in the engine, with every instance of a black-box module counted. The build time covers the hierarchical blocks, Verilator and the C++ compiler with one job, as printed by the run. Two runs went side by side on the machine shared with two layouts, at a load of 10 to 13 on 8 cores.
+The gate-level GEMM ran once for each unit, with the lanes and combiners as one unit, each through its own ``make gls-unit-<unit>``, so ``make gls-units`` has not run as one target. Every run passed, with every byte of AXI memory equal to the model. The runs of ``csr``, ``cmd``, ``dma``, ``seq``, ``srcrf``, ``pack`` and ``unpack`` are of this release's RTL, ``unpack`` after its address generator became ``mxu_unpack_addr``. The others ran before the last changes to other units and to the unpacker's assertions, which do not change their netlists. The GEMM takes 254 cycles from the first command to the last store, and the test 424 cycles with reset and checks. Cells are those of the unit in the engine, with every instance of a black-box module counted. The build time covers the hierarchical blocks, Verilator and the C++ compiler with one job, as printed by the run. Two runs went side by side on the machine shared with two layouts, at a load of 10 to 13 on 8 cores. The ``unpack`` run went beside one other simulation job.
 
 .. list-table:: ``make gls-unit-<unit>``
    :header-rows: 1
@@ -921,9 +921,9 @@ The gate-level GEMM ran once for each unit, with the lanes and combiners as one 
      - 8 s
      - Passed
    * - ``unpack``
-     - ``mxu_unpack_r2_bb`` (102,482), 16 x ``mxu_unpack_conv`` (6,639), 208,706 in all
-     - 504 s
-     - 3 s
+     - ``mxu_unpack_r2_bb`` (104,928), 16 x ``mxu_unpack_conv`` (6,639), 211,152 in all
+     - 306 s
+     - 2 s
      - Passed
    * - ``srcrf``
      - ``mxu_srcrf_r2_bb`` (62,277), 2 x ``mxu_srcrf_bank_r2`` (122,245), 306,767 in all
