@@ -189,7 +189,7 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
 
 The figures come from ``make synth-unit`` (cmd at ROWS = 8, seq, acc, spad, srcrf, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). ``mxu_unpack`` and ``mxu_pack`` were synthesized with their conversion module as a black box (the flow's ``SYNTH_BLACKBOXES``) and timed linked with the netlist of that module synthesized alone, as ``make synth`` does for the lanes, because the front end gives each of the 16 and 64 conversion instances its own module and a plain synthesis maps every copy again. Their cell counts include the conversions. Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic.
 
-The figures of ``mxu_unpack`` were measured before the unpacker's address generator became a module of its own (``mxu_unpack_addr``). Synthesis keeps that module apart, so the unpacker sets again the beat fields that its sizes fix, and the netlist keeps the same registers. The synthesis step of ``make -f syn/flow.mk synth-unit UNIT=mxu_unpack`` with ``SYNTH_BLACKBOXES=mxu_unpack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gives the counts below, without the conversions. The timing report of that target needs the conversions' netlist and does not run this way.
+The figures of ``mxu_unpack`` were measured before the unpacker's address generator became a module of its own (``mxu_unpack_addr``). Synthesis keeps that module apart, so the unpacker sets again the beat fields that its sizes fix, and the netlist keeps the same registers. The synthesis step of ``make -f syn/flow.mk synth-unit UNIT=mxu_unpack`` with ``SYNTH_BLACKBOXES=mxu_unpack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gives the counts below, standard cells without the conversions. The timing report of that target needs the conversions' netlist and does not run this way.
 
 .. list-table:: ``mxu_unpack`` before and after the split, conversions as black boxes
    :header-rows: 1
@@ -200,12 +200,12 @@ The figures of ``mxu_unpack`` were measured before the unpacker's address genera
      - Cells after
      - Registers, both
    * - ROWS = 2
-     - 102,896
-     - 104,944
+     - 102,880
+     - 104,928
      - 14,309
    * - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2
-     - 22,611
-     - 22,752
+     - 22,609
+     - 22,750
      - 3,179
 
 The ``mxu_cmd`` row predates the second command RAM, a copy written by every push from which only math's decode register refills. ``make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 2'`` was run on the RTL before and after that change. Before it the unit had 19,734 cells and 4 macros, 482.0 ps of register-to-register and 14.7 ps of input-to-register setup slack at WC, the latter from ``sem_req_i`` to the free list head (38 levels). After it the unit has 21,243 cells and 8 macros, 440.2 ps register to register with no endpoint under the wire margin, and 70.6 ps input to register, from ``sem_req_i`` to a list head (35 levels). The refill arbiter now chooses among four lists, which shortens the input path. The register-to-register path from the held counts through the room outputs and the push to the links loses about 40 ps, most of it on the push net, which drives the write enables of twice as many macros and is not buffered before placement. The hold figure at BC (-40.0 ps at the macros' write data, before clock tree synthesis) is the same before and after. The unit has not been synthesized at ROWS = 8, and the engine not timed, since the change.
