@@ -198,6 +198,15 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_control_rules.py, test_clear_race
      - mxu_top in mxu_tb_top
      - The cycle in which a load with irq sets IRQ_STATUS.done[0] is measured through irq_o, and W1C writes of done[0] are then set up to end two and one cycles before that cycle, in it (twice) and one and two cycles after it. The bit must be set again, stay set and stay clear, in that order, and the measured latency must be the same at the end.
+   * - dv/tests/top/test_races.py, test_halt_race
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - With run and halt_on_error set, a load whose only R beat answers SLVERR is followed by a CTRL write set up 0 to 12 cycles after the edge that accepts that beat. One sweep writes run and halt_on_error and another writes run alone. The cycle of the halt is not known beforehand, so exactly one halt cycle must explain all 26 outcomes, and it must lie inside the sweep. With that cycle the first write must leave the engine halted up to the halt and running after it, and the second write must leave it halted only when it falls in the halt's cycle, where the halt takes effect and CTRL reads 0. Each failing load must complete with LAST_TAG and an error record as the model gives them.
+   * - dv/tests/top/test_races.py, test_semaphore_race
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - An unpack with irq posts semaphore 3, on which a queued load waits, so the post falls in the cycle before irq_o rises and the wait is granted in the next cycle. Host writes of SEM[3] (value 2 with max 15, and value 1 with max 1, from value 0) and host posts (from value 0 with max 1 and with max 2) are set up from three cycles before to three cycles after the post. The PSLVERR answer, the cycle of the post, the cycle of the load's first AR request against a run without a host request, and the final SEM[3] are compared with the semaphore rules of the Interface chapter, applied cycle by cycle in the test. A host write or post holds PREADY low while it is decided, and the chapter does not give the cycle in which it meets the engines. Exactly one delay after the setup cycle must therefore explain all 14 outcomes of each kind of request, and with it one request of each sweep must fall in the post's cycle and one in the wait's.
+   * - dv/tests/top/test_races.py, test_sticky_race
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - STICKY.dma_error (a failing load), nan_inf (an unpack of one BF16 NaN) and pack_sat (an E4M3 pack of one slot of 1000) are each cleared by a W1C set up from three cycles before to three cycles after the event that sets the bit. The event's cycle is the one before irq_o rises, because the same event sets the IRQ_STATUS bit and irq_o follows IRQ_STATUS by one cycle. The bit must read 1 after a W1C in the event's cycle or before it and 0 after a later one, and every event must fall in the cycle of its first run.
 
 Testbench probes
 ----------------
@@ -542,6 +551,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000.
    * - dv/tests/top/test_control_rules.py
      - The twelve tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 74 s of wall-clock and 97 s of processor time at ROWS = 8 on a loaded machine. They were not part of the timed CI runs above. After they were added, all 90 top-level tests passed in one run of dv/mxu_runner.py with two jobs on the build without coverage (1433 s of processor time). Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
+   * - dv/tests/top/test_races.py
+     - Added after the 8-core CI run of this release and not part of it. The three tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) in ``dv/mxu_runner.py --jobs 2 dv/tests/top/test_races.py`` on the builds without coverage, in 19 s and 16 s of processor time, and again at ROWS = 8 with MXU_COVERAGE=1, as CI runs them. The figures were the same at both sizes. The halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 78 top-level tests, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 8-core CI run of this release timed above:
 
@@ -609,6 +620,6 @@ Not run
 
 CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. In the 8-core run the mutant flow killed 24 rows and left M007, M012, M017 and M021 as proved equivalent and M013 and M018 as waived, without running the proofs, which ``make mutants`` runs. The proofs of M007 and M017 were run again alone on the packer of this release and passed. The 2-core run of this release (``taskset -c 6,7``, commit 7122d9b, documents only after the 8-core one) passed in 3308 s with the same results, beside the layouts.
 
-Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. A halt by a DMA error in the cycle of a CTRL write, host semaphore requests in the cycle of an engine's wait or post, and a STICKY bit set in the cycle of its W1C are not timed at the top level, where test_clear_race races IRQ_STATUS.done[0] alone. The semaphore races are tested at the ports of mxu_cmd by the cmd testbench, and the halt race by no test.
+Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. The same-cycle rules of the halt, the semaphores and the STICKY bits are timed at the top level by test_races.py. It races the host against the post of unpacker A and the wait of the DMA only, so host requests against the waits and posts of several engines in one cycle are tested only at the ports of mxu_cmd by the cmd testbench. Of the STICKY bits only dma_error, nan_inf and pack_sat are raced with their W1C. The bits refused and illegal are set by a push, which the host cannot overlap with a W1C of its own, and scale_sat, fp8_flush, overflow and flush are not raced.
 
 The INT8 rule of the Numerics chapter that every pass adds its products again has no test, because a push of an INT8 math command with passes other than 1 is refused, so no command reaches it. The error bound is checked at the math array's ports only (DR11).
