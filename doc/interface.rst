@@ -651,7 +651,7 @@ Semaphores
 
 There are eight semaphores, each with a 4-bit value and a 4-bit maximum. A command with wait_en starts only in a cycle in which its wait is granted, and the grant decrements the semaphore. A command with post_en posts its semaphore when it is complete. Its completion is accepted only in a cycle in which the post is granted, and an ungranted post is retried every cycle, so no post is lost.
 
-In every cycle each semaphore resolves its requests from the engines and at most one host request. With V the value and M the maximum at the start of the cycle:
+In every cycle each semaphore resolves its requests from the engines and at most one host request. A host write of SEM[i] or SEM_POST is resolved in the cycle after its setup cycle, its first access cycle, together with the engine requests of that cycle. With V the value and M the maximum at the start of the cycle:
 
 #. Engine requests are taken in the fixed order DMA, unpacker A, unpacker B, math, pack.
 #. Waits are granted in that order while fewer than V waits have been granted.
