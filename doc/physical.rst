@@ -121,11 +121,11 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 678 ps
      - ``sem_req_i`` through the wait grant, the start and the refill arbiter to the free list head, 38 levels
    * - ``mxu_dma``
-     - 38,280
-     - 1,343 ps
-     - 1,347 ps
-     - 1,162 ps
-     - ``axi_rvalid_i`` to ``beat_o`` (input to output, 927 ps)
+     - 40,878
+     - 1,395 ps
+     - 1,293 ps
+     - 1,088 ps
+     - ``cmd_i`` to ``cmd_ready_o`` (input to output, 866 ps, 3 levels)
    * - ``mxu_spad``
      - 381,761
      - 1,698 ps
@@ -187,7 +187,7 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 1,044 ps
      - tail valid flag of the write queue through the pipeline hold to the first pipeline register, 13 levels
 
-The figures come from ``make synth-unit`` (cmd at ROWS = 8, seq, acc, spad, srcrf, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). ``mxu_unpack`` and ``mxu_pack`` were synthesized with their conversion module as a black box (the flow's ``SYNTH_BLACKBOXES``) and timed linked with the netlist of that module synthesized alone, as ``make synth`` does for the lanes, because the front end gives each of the 16 and 64 conversion instances its own module and a plain synthesis maps every copy again. Their cell counts include the conversions. Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic.
+The figures come from ``make synth-unit`` (cmd at ROWS = 8, dma, seq, acc, spad, srcrf, pack and unpack conversions) and from the report run on the netlists of ``make synth`` (the other units). ``mxu_unpack`` and ``mxu_pack`` were synthesized with their conversion module as a black box (the flow's ``SYNTH_BLACKBOXES``) and timed linked with the netlist of that module synthesized alone, as ``make synth`` does for the lanes, because the front end gives each of the 16 and 64 conversion instances its own module and a plain synthesis maps every copy again. Their cell counts include the conversions. Inside the engine an input of a unit is driven by a register of another unit rather than 750 ps of outside logic, so a unit's input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, comes from a register of ``mxu_csr`` and has about 1.75 ns of logic.
 
 The figures of ``mxu_unpack`` were measured before the unpacker's address generator became a module of its own (``mxu_unpack_addr``). Synthesis keeps that module apart, so the unpacker sets again the beat fields that its sizes fix, and the netlist keeps the same registers. The synthesis step of ``make -f syn/flow.mk synth-unit UNIT=mxu_unpack`` with ``SYNTH_BLACKBOXES=mxu_unpack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gives the counts below, standard cells without the conversions. The timing report of that target needs the conversions' netlist and does not run this way.
 
