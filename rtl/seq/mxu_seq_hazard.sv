@@ -37,14 +37,14 @@ module mxu_seq_hazard
   logic     [ACC_HALVES-1:0][ACC_BLOCKS-1:0] issue_here;
 
   always_comb begin
-    logic dec;
+    logic land_here;
     for (int unsigned h = 0; h < ACC_HALVES; h++) begin
       for (int unsigned b = 0; b < ACC_BLOCKS; b++) begin
         issue_here[h][b] = issue_i && (issue_half_i == (h == 1))
                         && (issue_block_i == ACC_BLOCK_W'(b));
-        dec = land_i && (land_half_i == (h == 1)) && (land_block_i == ACC_BLOCK_W'(b));
+        land_here = land_i && (land_half_i == (h == 1)) && (land_block_i == ACC_BLOCK_W'(b));
         case ({
-          issue_here[h][b], dec
+          issue_here[h][b], land_here
         })
           2'b10:   count_d[h][b] = count_q[h][b] + 1'b1;
           2'b01:   count_d[h][b] = count_q[h][b] - 1'b1;
