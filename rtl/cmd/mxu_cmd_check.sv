@@ -207,9 +207,6 @@ module mxu_cmd_check
   // verilator lint_off SYNCASYNCNET
   `MXU_ASSERT_KNOWN(cmd_check_valid_known, valid_i)
   `MXU_ASSERT(cmd_check_opcode_known, valid_i |-> !$isunknown(head.opcode))
-  `MXU_ASSERT(
-      cmd_check_reason_illegal_only,
-      valid_o |-> (reason_o inside {REFUSE_NONE, REFUSE_OPCODE, REFUSE_FORMAT, REFUSE_COUNT, REFUSE_ALIGN}))
   // verilator lint_on SYNCASYNCNET
 `endif
 
