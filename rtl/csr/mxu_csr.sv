@@ -621,14 +621,14 @@ module mxu_csr
   // verilator lint_off SYNCASYNCNET
   `MXU_ASSERT_KNOWN(csr_apb_ctrl_known, {psel_i, penable_i})
   `MXU_ASSERT(csr_apb_addr_known, psel_i |-> !$isunknown({paddr_i, pwrite_i, pprot_i}))
-  `MXU_ASSERT(csr_apb_access_after_setup, (psel_i && penable_i) |-> $past(psel_i))
+  `MXU_ASSUME(csr_apb_access_after_setup, (psel_i && penable_i) |-> $past(psel_i))
   `MXU_ASSERT(csr_apb_ready_in_access, pready_o |-> (psel_i && penable_i))
   `MXU_ASSERT(csr_apb_error_with_ready, pslverr_o |-> pready_o)
-  `MXU_ASSERT(csr_apb_held_in_access,
+  `MXU_ASSUME(csr_apb_held_in_access,
               (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable
               ({paddr_i, pwrite_i, pwdata_i, pstrb_i})))
   `MXU_ASSERT(csr_one_request, !(push_valid_o && sem_req_valid_o))
-  `MXU_ASSERT(csr_answer_when_busy,
+  `MXU_ASSUME(csr_answer_when_busy,
               (push_ack_i || push_refused_i || sem_ack_i || sem_refused_i) |-> busy_q)
   `MXU_ASSERT(csr_cmd_stable_while_busy, busy_q |=> $stable(cmd_q))
   `MXU_ASSERT(csr_irq_known, !$isunknown(irq_o))
