@@ -191,7 +191,8 @@ module mxu_math_array
     `MXU_ASSERT(math_lane_ctrl_copy,
                 lane_valid_q[i] |-> (lane_ctrl_q[i] == lane_ctrl_t'(
                     {stage_q[STAGE_R].op, stage_q[STAGE_R].opnd_fmt, stage_q[STAGE_R].acc_fmt,
-                     stage_q[STAGE_R].phase})))
+                     stage_q[STAGE_R].phase}))
+                && (lane_elw_q[i] == (stage_q[STAGE_R].op != MOP_MATMUL)))
   end
 
   logic [SLOTS-1:0] lane0_valid;
