@@ -8,7 +8,7 @@ module mxu_combine_miter
   input logic                         rst_ni,
   input logic                         valid_i,
   input math_op_e                     op_i,
-  input logic     [              1:0] phase_i,
+  input logic     [      PHASE_W-1:0] phase_i,
   input logic                         clear_i,
   input operand_t [LANE_PRODUCTS-1:0] a0_i,
   input operand_t [LANE_PRODUCTS-1:0] b0_i,

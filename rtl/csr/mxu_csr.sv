@@ -52,15 +52,15 @@ module mxu_csr
   // verilator lint_on UNUSEDSIGNAL
 
   // status and counters
-  input logic                                axi_idle_i,
-  input unpack_evt_t [1:0]                   unpack_evt_i,
-  input logic        [7:0]                   ovf_count_i,
-  input logic        [7:0]                   flush_count_i,
-  input logic                                pack_sat_i,
-  input dma_err_t                            dma_err_i,
-  input logic        [1:0][DMA_GRANULES-1:0] dma_moved_i,
-  input math_perf_t                          math_perf_i,
-  input logic                                spad_conflict_i,
+  input logic                                               axi_idle_i,
+  input unpack_evt_t [               1:0]                   unpack_evt_i,
+  input logic        [RESULT_COUNT_W-1:0]                   ovf_count_i,
+  input logic        [RESULT_COUNT_W-1:0]                   flush_count_i,
+  input logic                                               pack_sat_i,
+  input dma_err_t                                           dma_err_i,
+  input logic        [               1:0][DMA_GRANULES-1:0] dma_moved_i,
+  input math_perf_t                                         math_perf_i,
+  input logic                                               spad_conflict_i,
 
   output logic irq_o
 );

@@ -9,8 +9,8 @@ module mxu_fwd_sel
   parameter  int unsigned DELAY     = ACC_RD_LATENCY + 1,
   // copies of the select registers, each serving an equal share of the bits
   parameter  int unsigned GROUPS    = 1,
-  localparam int unsigned DISTANCES = 4,
-  localparam int unsigned DIST_W    = $clog2(DISTANCES + 1),
+  localparam int unsigned DISTANCES = FWD_DISTANCES,
+  localparam int unsigned DIST_W    = FWD_DIST_W,
   localparam int unsigned WHERE_W   = ACC_BLOCK_W + 1
 ) (
   input logic clk_i,

@@ -13,7 +13,7 @@ module mxu_lane
   input  math_op_e                      op_i,
   input  opnd_fmt_e                     opnd_fmt_i,
   input  acc_fmt_e                      acc_fmt_i,
-  input  logic      [              1:0] phase_i,
+  input  logic      [      PHASE_W-1:0] phase_i,
   input  operand_t  [LANE_PRODUCTS-1:0] a_i,
   input  operand_t  [LANE_PRODUCTS-1:0] b_i,
   output logic                          valid_o,
@@ -335,7 +335,7 @@ module mxu_lane
   `MXU_ASSERT_KNOWN(lane_valid_known, valid_i)
   `MXU_ASSERT(lane_ctrl_known, valid_i |-> !$isunknown({op_i, opnd_fmt_i, acc_fmt_i, phase_i}))
   `MXU_ASSERT(lane_fmt_pair, valid_i |-> fmt_pair_legal)
-  `MXU_ASSERT(lane_add_phase0, valid_i && is_add |-> (phase_i == 2'd0))
+  `MXU_ASSERT(lane_add_phase0, valid_i && is_add |-> (phase_i == '0))
   `MXU_ASSERT(lane_sum_range, out_valid_q |-> sum_in_range)
 
 endmodule

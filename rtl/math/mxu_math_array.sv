@@ -6,31 +6,31 @@ module mxu_math_array
 #(
   parameter int unsigned ROWS = 8
 ) (
-  input  logic                                  clk_i,
+  input  logic                                       clk_i,
   // verilator lint_off SYNCASYNCNET
   // the reset also disables the concurrent assertions, which counts as a synchronous use
-  input  logic                                  rst_ni,
+  input  logic                                       rst_ni,
   // verilator lint_on SYNCASYNCNET
-  input  math_issue_t                           issue_i,
-  input  operand_t    [     KDIM-1:0][COLS-1:0] a_tile_i,
-  input  operand_t    [     ROWS-1:0][COLS-1:0] b_block_i,
-  input  operand_t    [     ROWS-1:0][COLS-1:0] a_elw_i,
-  output acc_rd_t                               acc_rd_o,
-  input  slot_t       [ROWS*COLS-1:0]           acc_rd_data_i,
-  output acc_wr_t                               acc_wr_o,
-  output slot_t       [ROWS*COLS-1:0]           acc_wr_data_o,
-  output logic        [          7:0]           ovf_count_o,
-  output logic        [          7:0]           flush_count_o
+  input  math_issue_t                                issue_i,
+  input  operand_t    [          KDIM-1:0][COLS-1:0] a_tile_i,
+  input  operand_t    [          ROWS-1:0][COLS-1:0] b_block_i,
+  input  operand_t    [          ROWS-1:0][COLS-1:0] a_elw_i,
+  output acc_rd_t                                    acc_rd_o,
+  input  slot_t       [     ROWS*COLS-1:0]           acc_rd_data_i,
+  output acc_wr_t                                    acc_wr_o,
+  output slot_t       [     ROWS*COLS-1:0]           acc_wr_data_o,
+  output logic        [RESULT_COUNT_W-1:0]           ovf_count_o,
+  output logic        [RESULT_COUNT_W-1:0]           flush_count_o
 );
 
   localparam int unsigned SLOTS = ROWS * COLS;
-  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned COUNT_W = RESULT_COUNT_W;
   localparam int unsigned STAGE_R = 1;
   localparam int unsigned STAGE_RD = ACC_RD_OFFSET;
   localparam int unsigned STAGE_REQ = STAGE_RD - 1;
   localparam int unsigned STAGE_A = STAGE_RD + ACC_RD_LATENCY;
   localparam int unsigned STAGE_W = MATH_LATENCY;
-  localparam int unsigned DIST_W = 3;
+  localparam int unsigned DIST_W = FWD_DIST_W;
 
   // control pipeline, stage s holds the instruction issued s cycles ago
   logic        [STAGE_W:1] stage_valid_q;
@@ -314,15 +314,15 @@ module mxu_math_array
   assign flush_count_o = stage_valid_q[STAGE_W] ? flush_tree[LEVELS][0] : '0;
 
   // checks
-  if (SLOTS > 255) begin : g_too_many_rows
-    $error("status counts are 8 bits wide, so ROWS must be at most 15");
+  if (SLOTS >= 2 ** COUNT_W) begin : g_too_many_rows
+    $error("the status counts are too narrow for %0d slots", SLOTS);
   end
 
   if (STAGE_W != STAGE_A + COMBINE_LATENCY - COMBINE_PREP_STAGES) begin : g_bad_stages
     $error("stage A and the write stage disagree with the combiner latency");
   end
 
-  if (DISTANCES != 4 || STAGE_W != STAGE_A + 2) begin : g_bad_forwarding
+  if (DISTANCES != FWD_DISTANCES || STAGE_W != STAGE_A + 2) begin : g_bad_forwarding
     $error("forwarding serves distances 1 to 4, distance 2 from the write stage");
   end
 

@@ -11,6 +11,10 @@ package mxu_math_pkg;
   // issue to the accumulator read, so that the read data meets stage A
   localparam int unsigned ACC_RD_OFFSET = 1 + LANE_LATENCY + COMBINE_PREP_STAGES - ACC_RD_LATENCY;
 
+  // Dst forwarding from the writes 1 to 4 stages ahead of the read
+  localparam int unsigned FWD_DISTANCES = 4;
+  localparam int unsigned FWD_DIST_W = $clog2(FWD_DISTANCES + 1);
+
   // lane widths
   localparam int unsigned EXP_SUM_W = 9;
   localparam int unsigned PRODUCT_W = 16;
@@ -64,10 +68,10 @@ package mxu_math_pkg;
 
   // lane controls of one row
   typedef struct packed {
-    math_op_e   op;
-    opnd_fmt_e  opnd_fmt;
-    acc_fmt_e   acc_fmt;
-    logic [1:0] phase;
+    math_op_e           op;
+    opnd_fmt_e          opnd_fmt;
+    acc_fmt_e           acc_fmt;
+    logic [PHASE_W-1:0] phase;
   } lane_ctrl_t;
 
   // Dst select, the held register's load and the source of each group of bits
@@ -87,7 +91,7 @@ package mxu_math_pkg;
     math_op_e               op;
     opnd_fmt_e              opnd_fmt;
     acc_fmt_e               acc_fmt;
-    logic [1:0]             phase;
+    logic [PHASE_W-1:0]     phase;
     logic                   clear;
     logic                   half;
     logic [ACC_BLOCK_W-1:0] block;

@@ -316,13 +316,16 @@ package mxu_pkg;
     operand_t [COLS-1:0] data;
   } srf_wr_t;
 
-  // one instruction as issued by the sequencer
+  // one instruction as issued by the sequencer, with phase naming the pass of a multi-pass
+  // product
+  localparam int unsigned PHASE_W = 2;
+
   typedef struct packed {
     logic                   valid;
     math_op_e               op;
     opnd_fmt_e              opnd_fmt;
     acc_fmt_e               acc_fmt;
-    logic [1:0]             phase;
+    logic [PHASE_W-1:0]     phase;
     logic                   clear;
     logic                   half;
     logic [ACC_BLOCK_W-1:0] block;
@@ -343,6 +346,9 @@ package mxu_pkg;
     logic                   half;
     logic [ACC_BLOCK_W-1:0] block;
   } acc_rd_t;
+
+  // overflow and flush counts of one result cycle
+  localparam int unsigned RESULT_COUNT_W = 8;
 
   // status events into the csr
   typedef struct packed {

@@ -76,94 +76,94 @@ module mxu_top
   );
 
   // control path
-  logic                                                   run;
-  logic                                                   push_valid;
-  cmd_t                                                   push_cmd;
-  logic                                                   push_ack;
-  logic                                                   push_refused;
-  refuse_e                                                push_reason;
-  logic                                                   sem_req_valid;
-  sem_host_req_t                                          sem_req;
-  logic                                                   sem_ack;
-  logic                                                   sem_refused;
-  logic          [    SEM_COUNT-1:0][          SEM_W-1:0] sem_value;
-  logic          [    SEM_COUNT-1:0][          SEM_W-1:0] sem_max;
-  logic          [      ENGINES-1:0][    CMD_COUNT_W-1:0] queue_count;
-  logic          [      ENGINES-1:0][    CMD_COUNT_W-1:0] queue_room;
-  logic          [  CMD_COUNT_W-1:0]                      pool_free;
-  logic                                                   queues_empty;
+  logic                                                    run;
+  logic                                                    push_valid;
+  cmd_t                                                    push_cmd;
+  logic                                                    push_ack;
+  logic                                                    push_refused;
+  refuse_e                                                 push_reason;
+  logic                                                    sem_req_valid;
+  sem_host_req_t                                           sem_req;
+  logic                                                    sem_ack;
+  logic                                                    sem_refused;
+  logic          [     SEM_COUNT-1:0][          SEM_W-1:0] sem_value;
+  logic          [     SEM_COUNT-1:0][          SEM_W-1:0] sem_max;
+  logic          [       ENGINES-1:0][    CMD_COUNT_W-1:0] queue_count;
+  logic          [       ENGINES-1:0][    CMD_COUNT_W-1:0] queue_room;
+  logic          [   CMD_COUNT_W-1:0]                      pool_free;
+  logic                                                    queues_empty;
 
-  logic          [      ENGINES-1:0]                      eng_cmd_valid;
-  cmd_t          [      ENGINES-1:0]                      eng_cmd;
-  logic          [      ENGINES-1:0]                      eng_cmd_ready;
-  logic          [      ENGINES-1:0]                      eng_cmd_start;
-  logic          [      ENGINES-1:0]                      eng_sem_wait;
-  logic          [      ENGINES-1:0]                      eng_done_valid;
-  done_t         [      ENGINES-1:0]                      eng_done;
-  logic          [      ENGINES-1:0]                      eng_done_ready;
-  logic          [      ENGINES-1:0]                      eng_busy;
-  logic          [      ENGINES-1:0]                      done_valid;
-  done_t         [      ENGINES-1:0]                      done;
+  logic          [       ENGINES-1:0]                      eng_cmd_valid;
+  cmd_t          [       ENGINES-1:0]                      eng_cmd;
+  logic          [       ENGINES-1:0]                      eng_cmd_ready;
+  logic          [       ENGINES-1:0]                      eng_cmd_start;
+  logic          [       ENGINES-1:0]                      eng_sem_wait;
+  logic          [       ENGINES-1:0]                      eng_done_valid;
+  done_t         [       ENGINES-1:0]                      eng_done;
+  logic          [       ENGINES-1:0]                      eng_done_ready;
+  logic          [       ENGINES-1:0]                      eng_busy;
+  logic          [       ENGINES-1:0]                      done_valid;
+  done_t         [       ENGINES-1:0]                      done;
 
   // scratchpad requesters
-  logic          [              1:0][UNPACK_GRANULES-1:0] up_spad_valid;
-  gaddr_t        [              1:0][UNPACK_GRANULES-1:0] up_spad_addr;
-  logic          [              1:0][UNPACK_GRANULES-1:0] up_spad_gnt;
-  logic          [              1:0][UNPACK_GRANULES-1:0] up_spad_rvalid;
-  granule_t      [              1:0][UNPACK_GRANULES-1:0] up_spad_rdata;
+  logic          [               1:0][UNPACK_GRANULES-1:0] up_spad_valid;
+  gaddr_t        [               1:0][UNPACK_GRANULES-1:0] up_spad_addr;
+  logic          [               1:0][UNPACK_GRANULES-1:0] up_spad_gnt;
+  logic          [               1:0][UNPACK_GRANULES-1:0] up_spad_rvalid;
+  granule_t      [               1:0][UNPACK_GRANULES-1:0] up_spad_rdata;
 
-  logic          [PACK_GRANULES-1:0]                      pk_spad_valid;
-  logic                                                   pk_spad_we;
-  gaddr_t        [PACK_GRANULES-1:0]                      pk_spad_addr;
-  granule_t      [PACK_GRANULES-1:0]                      pk_spad_wdata;
-  logic          [PACK_GRANULES-1:0]                      pk_spad_gnt;
-  logic          [PACK_GRANULES-1:0]                      pk_spad_rvalid;
-  granule_t      [PACK_GRANULES-1:0]                      pk_spad_rdata;
+  logic          [ PACK_GRANULES-1:0]                      pk_spad_valid;
+  logic                                                    pk_spad_we;
+  gaddr_t        [ PACK_GRANULES-1:0]                      pk_spad_addr;
+  granule_t      [ PACK_GRANULES-1:0]                      pk_spad_wdata;
+  logic          [ PACK_GRANULES-1:0]                      pk_spad_gnt;
+  logic          [ PACK_GRANULES-1:0]                      pk_spad_rvalid;
+  granule_t      [ PACK_GRANULES-1:0]                      pk_spad_rdata;
 
-  logic          [ DMA_GRANULES-1:0]                      dma_spad_valid;
-  logic                                                   dma_spad_we;
-  gaddr_t        [ DMA_GRANULES-1:0]                      dma_spad_addr;
-  granule_t      [ DMA_GRANULES-1:0]                      dma_spad_wdata;
-  logic          [ DMA_GRANULES-1:0]                      dma_spad_gnt;
-  logic          [ DMA_GRANULES-1:0]                      dma_spad_rvalid;
-  granule_t      [ DMA_GRANULES-1:0]                      dma_spad_rdata;
-  logic                                                   spad_conflict;
+  logic          [  DMA_GRANULES-1:0]                      dma_spad_valid;
+  logic                                                    dma_spad_we;
+  gaddr_t        [  DMA_GRANULES-1:0]                      dma_spad_addr;
+  granule_t      [  DMA_GRANULES-1:0]                      dma_spad_wdata;
+  logic          [  DMA_GRANULES-1:0]                      dma_spad_gnt;
+  logic          [  DMA_GRANULES-1:0]                      dma_spad_rvalid;
+  granule_t      [  DMA_GRANULES-1:0]                      dma_spad_rdata;
+  logic                                                    spad_conflict;
 
   // operand file
-  srf_wr_t       [              1:0][ UNPACK_WR_ROWS-1:0] srf_wr;
-  logic          [              1:0]                      srf_step_done;
-  logic          [              1:0]                      srf_free;
-  logic          [              1:0]                      srf_free_next;
-  logic                                                   srf_rd_en;
-  logic          [              1:0]                      srf_rd_a_tile;
-  logic          [              2:0]                      srf_rd_b_block;
-  logic          [              3:0]                      srf_rd_a_row;
-  logic                                                   srf_rd_ready;
-  logic                                                   srf_release;
-  operand_t      [         KDIM-1:0][           COLS-1:0] srf_a_tile;
-  operand_t      [         ROWS-1:0][           COLS-1:0] srf_b_block;
-  operand_t      [         ROWS-1:0][           COLS-1:0] srf_a_elw;
+  srf_wr_t       [               1:0][ UNPACK_WR_ROWS-1:0] srf_wr;
+  logic          [               1:0]                      srf_step_done;
+  logic          [               1:0]                      srf_free;
+  logic          [               1:0]                      srf_free_next;
+  logic                                                    srf_rd_en;
+  logic          [               1:0]                      srf_rd_a_tile;
+  logic          [               2:0]                      srf_rd_b_block;
+  logic          [               3:0]                      srf_rd_a_row;
+  logic                                                    srf_rd_ready;
+  logic                                                    srf_release;
+  operand_t      [          KDIM-1:0][           COLS-1:0] srf_a_tile;
+  operand_t      [          ROWS-1:0][           COLS-1:0] srf_b_block;
+  operand_t      [          ROWS-1:0][           COLS-1:0] srf_a_elw;
 
   // math pipeline and accumulator
-  math_issue_t                                            issue;
-  acc_rd_t                                                math_acc_rd;
-  slot_t         [        SLOTS-1:0]                      math_acc_rd_data;
-  acc_wr_t                                                math_acc_wr;
-  slot_t         [        SLOTS-1:0]                      math_acc_wr_data;
-  acc_rd_t                                                pack_acc_rd;
-  logic                                                   pack_acc_gnt;
-  logic                                                   pack_acc_rvalid;
-  slot_t         [        SLOTS-1:0]                      pack_acc_rd_data;
+  math_issue_t                                             issue;
+  acc_rd_t                                                 math_acc_rd;
+  slot_t         [         SLOTS-1:0]                      math_acc_rd_data;
+  acc_wr_t                                                 math_acc_wr;
+  slot_t         [         SLOTS-1:0]                      math_acc_wr_data;
+  acc_rd_t                                                 pack_acc_rd;
+  logic                                                    pack_acc_gnt;
+  logic                                                    pack_acc_rvalid;
+  slot_t         [         SLOTS-1:0]                      pack_acc_rd_data;
 
   // status
-  unpack_evt_t   [              1:0]                      unpack_evt;
-  logic          [              7:0]                      ovf_count;
-  logic          [              7:0]                      flush_count;
-  logic                                                   pack_sat;
-  dma_err_t                                               dma_err;
-  logic                                                   axi_idle;
-  logic          [              1:0][   DMA_GRANULES-1:0] dma_moved;
-  math_perf_t                                             math_perf;
+  unpack_evt_t   [               1:0]                      unpack_evt;
+  logic          [RESULT_COUNT_W-1:0]                      ovf_count;
+  logic          [RESULT_COUNT_W-1:0]                      flush_count;
+  logic                                                    pack_sat;
+  dma_err_t                                                dma_err;
+  logic                                                    axi_idle;
+  logic          [               1:0][   DMA_GRANULES-1:0] dma_moved;
+  math_perf_t                                              math_perf;
 
   mxu_csr #(
     .ROWS     (ROWS),

@@ -4,10 +4,11 @@
 // is laid out inside this wrapper, which gives it the row type of mxu_math_array.
 module mxu_fwd_sel_row
   import mxu_pkg::*;
+  import mxu_math_pkg::*;
 #(
   localparam type row_t = logic [COLS-1:0][SLOT_W-1:0],
-  localparam int unsigned DISTANCES = 4,
-  localparam int unsigned DIST_W    = $clog2(DISTANCES + 1),
+  localparam int unsigned DISTANCES = FWD_DISTANCES,
+  localparam int unsigned DIST_W    = FWD_DIST_W,
   localparam int unsigned WHERE_W   = ACC_BLOCK_W + 1
 ) (
   input logic clk_i,
