@@ -16,9 +16,6 @@ module mxu_cmd_check
 
   localparam int unsigned SLOT_SUM_W = 5;
   localparam int unsigned ELW_SUBBLOCKS = (A_TILES * KDIM) / ROWS;
-  localparam int unsigned MATH_PASSES_MAX = 4;
-  localparam int unsigned MATH_M_MAX = 8;
-  localparam int unsigned MATH_N_MAX = 4;
   localparam int unsigned PACK_COUNT_MAX = 32;
   localparam int unsigned PACK_INT8_N_MAX = 4;
 

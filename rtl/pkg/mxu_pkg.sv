@@ -242,6 +242,11 @@ package mxu_pkg;
     cmd_head_t              head;
   } math_cmd_t;
 
+  // largest legal counts of a math command
+  localparam int unsigned MATH_PASSES_MAX = 4;
+  localparam int unsigned MATH_M_MAX = 8;
+  localparam int unsigned MATH_N_MAX = 4;
+
   typedef struct packed {
     logic     reserved;
     logic     relu;

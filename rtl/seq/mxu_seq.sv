@@ -217,8 +217,9 @@ module mxu_seq
   logic cmd_counts_legal;
   logic cmd_shape_legal;
 
-  assign cmd_counts_legal = (cmd.passes inside {[1 : 4]}) && (cmd.m_count inside {[1 : 8]})
-                         && (cmd.n_count inside {[1 : 4]}) && (cmd.k_steps != '0);
+  assign cmd_counts_legal = (cmd.passes inside {[1 : MATH_PASSES_MAX]})
+                         && (cmd.m_count inside {[1 : MATH_M_MAX]})
+                         && (cmd.n_count inside {[1 : MATH_N_MAX]}) && (cmd.k_steps != '0);
 
   always_comb begin
     if (spec.op == MOP_MATMUL) begin

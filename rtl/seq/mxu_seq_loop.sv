@@ -31,12 +31,9 @@ module mxu_seq_loop
   localparam int unsigned SUB_BLOCKS = A_TILES * KDIM / ROWS;
   localparam int unsigned SUB_W = $clog2(SUB_BLOCKS);
   localparam int unsigned ROW_SHIFT = $clog2(ROWS);
-  localparam int unsigned PASSES_MAX = 4;
-  localparam int unsigned M_MAX = 8;
-  localparam int unsigned N_MAX = 4;
-  localparam int unsigned PASS_W = $clog2(PASSES_MAX);
-  localparam int unsigned M_W = $clog2(M_MAX);
-  localparam int unsigned N_W = $clog2(N_MAX);
+  localparam int unsigned PASS_W = $clog2(MATH_PASSES_MAX);
+  localparam int unsigned M_W = $clog2(MATH_M_MAX);
+  localparam int unsigned N_W = $clog2(MATH_N_MAX);
   localparam int unsigned STEP_W = 16;
 
   if ((ROWS & (ROWS - 1)) != 0 || ROWS > KDIM) begin : g_rows_check
