@@ -15,6 +15,7 @@ module mxu_cmd_check
 );
 
   localparam int unsigned SLOT_SUM_W = 5;
+  localparam int unsigned ALIGN_W = $clog2(GRANULE_BYTES);
   localparam int unsigned ELW_SUBBLOCKS = (A_TILES * KDIM) / ROWS;
   localparam int unsigned PACK_COUNT_MAX = 32;
   localparam int unsigned PACK_INT8_N_MAX = 4;
@@ -46,8 +47,9 @@ module mxu_cmd_check
   logic dma_align_bad;
 
   assign dma_count_bad = (dma.rows == '0) || (dma.row_bytes == '0);
-  assign dma_align_bad = |{dma.axi_addr[3:0], dma.spad_addr[3:0], dma.row_bytes[3:0],
-                           dma.axi_stride[3:0], dma.spad_stride[3:0]};
+  assign dma_align_bad = |{dma.axi_addr[ALIGN_W-1:0], dma.spad_addr[ALIGN_W-1:0],
+                           dma.row_bytes[ALIGN_W-1:0], dma.axi_stride[ALIGN_W-1:0],
+                           dma.spad_stride[ALIGN_W-1:0]};
 
   // unpack
   logic                  unpack_format_bad;
@@ -64,8 +66,9 @@ module mxu_cmd_check
   assign unpack_count_bad = (unpack.count == '0)
                          || (unpack_slot_end > unpack_slot_limit)
                          || (unpack.k_steps == '0);
-  assign unpack_align_bad = |{unpack.spad_addr[3:0], unpack.row_stride[3:0], unpack.slot_stride[3:0],
-                              unpack.step_stride[3:0], unpack.scale_addr[3:0]};
+  assign unpack_align_bad = |{unpack.spad_addr[ALIGN_W-1:0], unpack.row_stride[ALIGN_W-1:0],
+                              unpack.slot_stride[ALIGN_W-1:0], unpack.step_stride[ALIGN_W-1:0],
+                              unpack.scale_addr[ALIGN_W-1:0]};
 
   // math
   logic math_format_bad;
@@ -117,7 +120,8 @@ module mxu_cmd_check
                        || (pack.n_count == '0)
                        || (32'(pack.n_count) > PACK_COUNT_MAX)
                        || ((pack_spec.out_fmt == OUT_INT8) && (32'(pack.n_count) > PACK_INT8_N_MAX));
-  assign pack_align_bad = |{pack.spad_addr[3:0], pack.row_stride[3:0], pack.scale_addr[3:0]};
+  assign pack_align_bad = |{pack.spad_addr[ALIGN_W-1:0], pack.row_stride[ALIGN_W-1:0],
+                            pack.scale_addr[ALIGN_W-1:0]};
 
   // reason and list, first failing class wins
   refuse_e reason;
