@@ -16,6 +16,8 @@ The block is implemented with the stock OpenROAD flow scripts on the ASAP7 kit. 
      - The full engine (``mxu_top``, ROWS = 8) synthesized unit by unit, linked and timed at both corners, summarized in ``build/syn/summary.txt``. ``make synth-timing`` times the existing netlists again.
    * - ``make synth-unit UNIT=<module>``
      - One module synthesized alone (parameters in ``UNIT_PARAMS``) and timed with the same report, in ``build/syn-unit``.
+   * - ``make synth-unit-path UNIT=<module>``
+     - The worst setup path at WC from each of the points in ``PATH_FROM`` (ports or pins) to those in ``PATH_TO``, with its depth, on the netlist that ``make synth-unit`` left for the same ``UNIT`` and ``UNIT_PARAMS``, in ``build/syn-unit``.
    * - ``make synth-math``
      - ``mxu_lane`` and ``mxu_combine`` synthesized alone and timed, as a quick check of the math pipeline stages.
    * - ``make pnr``

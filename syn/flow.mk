@@ -45,7 +45,7 @@ UNIT_WORK = $(abspath $(BUILD))/syn-unit
 SPACE := $(subst ,, )
 UNIT_BUILD = $(UNIT)$(if $(UNIT_PARAMS),_$(subst $(SPACE),_,$(UNIT_PARAMS)))
 
-.PHONY: synth synth-timing synth-unit synth-math pnr gls
+.PHONY: synth synth-timing synth-unit synth-unit-path synth-math pnr gls
 
 synth:
 	$(FLOW_CHECK)
@@ -89,6 +89,25 @@ synth-unit:
 	@grep -q "^report complete" $(UNIT_WORK)/$(UNIT_BUILD).summary 2>/dev/null \
 	  || { tail -20 $(UNIT_WORK)/$(UNIT_BUILD).timing.log; exit 1; }
 	@cat $(UNIT_WORK)/$(UNIT_BUILD).summary
+
+# the worst setup path at WC from each start point to a set of end points, on the netlist
+# of synth-unit: make synth-unit-path UNIT=mxu_cmd UNIT_PARAMS='ROWS 8'
+#   PATH_FROM='eng_cmd_ready_i*' PATH_TO='u_pool/free_head_q*/D'
+synth-unit-path:
+	$(FLOW_CHECK)
+	@test -n "$(PATH_FROM)" -a -n "$(PATH_TO)" || { echo "PATH_FROM and PATH_TO must name the points"; exit 1; }
+	@test -f $(call orfs_results,$(UNIT_WORK),$(UNIT_BUILD))/1_2_yosys.v \
+	  || { echo "no netlist of $(UNIT_BUILD), run synth-unit first"; exit 1; }
+	@rm -f $(UNIT_WORK)/$(UNIT_BUILD).path
+	@$(ORFS) WORK_HOME=$(UNIT_WORK) MXU_UNIT=$(UNIT) MXU_PARAMS='$(UNIT_PARAMS)' \
+	  MXU_BUILD=$(UNIT_BUILD) \
+	  MXU_NETLISTS=$(call orfs_results,$(UNIT_WORK),$(UNIT_BUILD))/1_2_yosys.v \
+	  MXU_PATH_FROM='$(PATH_FROM)' MXU_PATH_TO='$(PATH_TO)' MXU_SUMMARY=$(UNIT_WORK)/$(UNIT_BUILD).path \
+	  OPENROAD_EXE=$$(command -v sta) RUN_SCRIPT=$(MXU_SYN_DIR)/path_report.tcl RUN_LOG_NAME_STEM=mxu_path run \
+	  > $(UNIT_WORK)/$(UNIT_BUILD).path.log 2>&1 || { tail -20 $(UNIT_WORK)/$(UNIT_BUILD).path.log; exit 1; }
+	@grep -q "^report complete" $(UNIT_WORK)/$(UNIT_BUILD).path 2>/dev/null \
+	  || { tail -20 $(UNIT_WORK)/$(UNIT_BUILD).path.log; exit 1; }
+	@cat $(UNIT_WORK)/$(UNIT_BUILD).path
 
 # a black box has no size figure for the flow's choice of modules to flatten, so a
 # build with black boxes keeps every module
