@@ -52,15 +52,15 @@ module mxu_csr
   // verilator lint_on UNUSEDSIGNAL
 
   // status and counters
-  input logic                                axi_idle_i,
-  input unpack_evt_t [1:0]                   unpack_evt_i,
-  input logic        [7:0]                   ovf_count_i,
-  input logic        [7:0]                   flush_count_i,
-  input logic                                pack_sat_i,
-  input dma_err_t                            dma_err_i,
-  input logic        [1:0][DMA_GRANULES-1:0] dma_moved_i,
-  input math_perf_t                          math_perf_i,
-  input logic                                spad_conflict_i,
+  input logic                                               axi_idle_i,
+  input unpack_evt_t [               1:0]                   unpack_evt_i,
+  input logic        [RESULT_COUNT_W-1:0]                   ovf_count_i,
+  input logic        [RESULT_COUNT_W-1:0]                   flush_count_i,
+  input logic                                               pack_sat_i,
+  input dma_err_t                                           dma_err_i,
+  input logic        [               1:0][DMA_GRANULES-1:0] dma_moved_i,
+  input math_perf_t                                         math_perf_i,
+  input logic                                               spad_conflict_i,
 
   output logic irq_o
 );
@@ -621,14 +621,14 @@ module mxu_csr
   // verilator lint_off SYNCASYNCNET
   `MXU_ASSERT_KNOWN(csr_apb_ctrl_known, {psel_i, penable_i})
   `MXU_ASSERT(csr_apb_addr_known, psel_i |-> !$isunknown({paddr_i, pwrite_i, pprot_i}))
-  `MXU_ASSERT(csr_apb_access_after_setup, (psel_i && penable_i) |-> $past(psel_i))
+  `MXU_ASSUME(csr_apb_access_after_setup, (psel_i && penable_i) |-> $past(psel_i))
   `MXU_ASSERT(csr_apb_ready_in_access, pready_o |-> (psel_i && penable_i))
   `MXU_ASSERT(csr_apb_error_with_ready, pslverr_o |-> pready_o)
-  `MXU_ASSERT(csr_apb_held_in_access,
+  `MXU_ASSUME(csr_apb_held_in_access,
               (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable
               ({paddr_i, pwrite_i, pwdata_i, pstrb_i})))
   `MXU_ASSERT(csr_one_request, !(push_valid_o && sem_req_valid_o))
-  `MXU_ASSERT(csr_answer_when_busy,
+  `MXU_ASSUME(csr_answer_when_busy,
               (push_ack_i || push_refused_i || sem_ack_i || sem_refused_i) |-> busy_q)
   `MXU_ASSERT(csr_cmd_stable_while_busy, busy_q |=> $stable(cmd_q))
   `MXU_ASSERT(csr_irq_known, !$isunknown(irq_o))

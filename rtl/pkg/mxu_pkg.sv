@@ -242,6 +242,11 @@ package mxu_pkg;
     cmd_head_t              head;
   } math_cmd_t;
 
+  // largest legal counts of a math command
+  localparam int unsigned MATH_PASSES_MAX = 4;
+  localparam int unsigned MATH_M_MAX = 8;
+  localparam int unsigned MATH_N_MAX = 4;
+
   typedef struct packed {
     logic     reserved;
     logic     relu;
@@ -316,13 +321,16 @@ package mxu_pkg;
     operand_t [COLS-1:0] data;
   } srf_wr_t;
 
-  // one instruction as issued by the sequencer
+  // one instruction as issued by the sequencer, with phase naming the pass of a multi-pass
+  // product
+  localparam int unsigned PHASE_W = 2;
+
   typedef struct packed {
     logic                   valid;
     math_op_e               op;
     opnd_fmt_e              opnd_fmt;
     acc_fmt_e               acc_fmt;
-    logic [1:0]             phase;
+    logic [PHASE_W-1:0]     phase;
     logic                   clear;
     logic                   half;
     logic [ACC_BLOCK_W-1:0] block;
@@ -343,6 +351,9 @@ package mxu_pkg;
     logic                   half;
     logic [ACC_BLOCK_W-1:0] block;
   } acc_rd_t;
+
+  // overflow and flush counts of one result cycle
+  localparam int unsigned RESULT_COUNT_W = 8;
 
   // status events into the csr
   typedef struct packed {
