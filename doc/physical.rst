@@ -117,11 +117,11 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 1,582 ps
      - ``paddr_i`` to the DMA error log write pointer, 19 levels
    * - ``mxu_cmd``
-     - 19,730
-     - 479 ps
-     - 15 ps
-     - 678 ps
-     - ``sem_req_i`` through the wait grant, the start and the refill arbiter to the free list head, 38 levels
+     - 21,253
+     - 442 ps
+     - 71 ps
+     - 700 ps
+     - ``sem_req_i`` through the wait grant, the start and the refill arbiter to a list head, 35 levels
    * - ``mxu_dma``
      - 40,878
      - 1,395 ps
@@ -210,7 +210,7 @@ The figures of ``mxu_unpack`` were measured before the unpacker's address genera
      - 22,750
      - 3,179
 
-The ``mxu_cmd`` row predates the second command RAM, a copy written by every push from which only math's decode register refills. ``make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 2'`` was run on the RTL before and after that change. Before it the unit had 19,734 cells and 4 macros, 482.0 ps of register-to-register and 14.7 ps of input-to-register setup slack at WC, the latter from ``sem_req_i`` to the free list head (38 levels). After it the unit has 21,243 cells and 8 macros, 440.2 ps register to register with no endpoint under the wire margin, and 70.6 ps input to register, from ``sem_req_i`` to a list head (35 levels). The refill arbiter now chooses among four lists, which shortens the input path. The register-to-register path from the held counts through the room outputs and the push to the links loses about 40 ps, most of it on the push net, which drives the write enables of twice as many macros and is not buffered before placement. The hold figure at BC (-40.0 ps at the macros' write data, before clock tree synthesis) is the same before and after. The unit has not been synthesized at ROWS = 8, and the engine not timed, since the change.
+The ``mxu_cmd`` row is of the RTL with the second command RAM, a copy written by every push from which only math's decode register refills. ``make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 2'`` was run on the RTL before and after that change. Before it the unit had 19,734 cells and 4 macros, 482.0 ps of register-to-register and 14.7 ps of input-to-register setup slack at WC, the latter from ``sem_req_i`` to the free list head (38 levels). After it the unit has 21,243 cells and 8 macros, 440.2 ps register to register with no endpoint under the wire margin, and 70.6 ps input to register, from ``sem_req_i`` to a list head (35 levels). The refill arbiter now chooses among four lists, which shortens the input path. The register-to-register path from the held counts through the room outputs and the push to the links loses about 40 ps, most of it on the push net, which drives the write enables of twice as many macros and is not buffered before placement. At ROWS = 8 (``make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 8'``) the figures are those of the table, with 456 of 3,705 input-to-register endpoints under the margin, all behind the 750 ps input delay. ``make synth-unit-path`` on that netlist, from ``eng_cmd_ready_i`` to the free list head, gives 302.5 ps to 325.2 ps of slack and 29 to 31 levels for the DMA, unpackers and math, through the semaphores, the start and the refill arbiter, and 629.2 ps for pack. The hold figure at BC (-40.0 ps at the macros' write data, before clock tree synthesis) is the same at every size. The engine has not been timed since the change.
 
 ``make synth`` has not been run on this release, so the engine figures above predate its changes to mxu_cmd, mxu_seq, mxu_csr, mxu_dma and mxu_pack. The ``mxu_pack`` row predates two changes to the unit: a block is now read from the accumulator port in the cycle it lands, and the write queue is the module ``mxu_pack_wq``, with its write flag reset. The first adds a path from the accumulator's read valid register through the select of 2,048 slot multiplexers to the first pipeline register. At ROWS = 2, ``make synth-unit UNIT=mxu_pack UNIT_PARAMS='ROWS 2' SYNTH_BLACKBOXES=mxu_pack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gave 76,727 cells without the lanes before the changes and 83,977 after them. The timing step of the same target, run by hand with the netlist of ``make synth-unit UNIT=mxu_pack_conv`` added to ``MXU_NETLISTS``, links 520,777 cells and gives a worst register-to-register slack of 533 ps at WC, from the slot format register into the first register of a lane (28 levels). Its inputs, the read valid flag included, reach their registers with at least 1,068 ps, and the worst hold slack at BC is 17 ps. At ROWS = 8 the same two steps give 151,233 cells outside the lanes and 612,078 in all, a worst register-to-register slack of 533.1 ps at WC, 1,225.1 ps between registers of the unit's own logic, and 17.1 ps of hold slack at BC.
 
