@@ -620,6 +620,8 @@ Not run
 
 CI runs every test in the coverage build only, so the build of ``make test`` without coverage was not part of the timed runs. In the 8-core run the mutant flow killed 24 rows and left M007, M012, M017 and M021 as proved equivalent and M013 and M018 as waived, without running the proofs, which ``make mutants`` runs. The proofs of M007 and M017 were run again alone on the packer of this release and passed. The 2-core run of this release (``taskset -c 6,7``, commit 7122d9b, documents only after the 8-core one) passed in 3308 s with the same results, beside the layouts.
 
+Four tests of test_top.py (test_gemm_64_bf16, test_utilization, test_utilization_strict and test_unpack_a_before_b) are sized for ROWS = 8 and do not run at ROWS = 2, where their M of 32 or 64 rows needs more row blocks than the 4-bit count field of an UNPACK or MATH command holds. The model's encoder refuses the command before the simulation starts, so the tests fail at ROWS = 2 instead of passing without a check. make ci runs test_top.py at ROWS = 8 only.
+
 Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. The same-cycle rules of the halt, the semaphores and the STICKY bits are timed at the top level by test_races.py. It races the host against the post of unpacker A and the wait of the DMA only, so host requests against the waits and posts of several engines in one cycle are tested only at the ports of mxu_cmd by the cmd testbench. Of the STICKY bits only dma_error, nan_inf and pack_sat are raced with their W1C. The bits refused and illegal are set by a push, which the host cannot overlap with a W1C of its own, and scale_sat, fp8_flush, overflow and flush are not raced.
 
 The INT8 rule of the Numerics chapter that every pass adds its products again has no test, because a push of an INT8 math command with passes other than 1 is refused, so no command reaches it. The error bound is checked at the math array's ports only (DR11).
