@@ -33,6 +33,18 @@ BUILD_JOBS = os.environ.get("MXU_BUILD_JOBS") or ("" if "jobserver-auth" in os.e
                                                   else str(cores()))
 
 
+def probe_seed(seed):
+    """seed, or the seed given in MXU_SEED, which replaces the fixed seed of every top-level test."""
+    value = os.environ.get("MXU_SEED")
+    return int(value) if value else seed
+
+
+def probe_seeds(seeds):
+    """A test's own list of seeds, or as many seeds derived from MXU_SEED."""
+    value = os.environ.get("MXU_SEED")
+    return [1000 * int(value) + index for index in range(len(seeds))] if value else list(seeds)
+
+
 class Verilator(cocotb_tools.runner.Verilator):
     """The cocotb Verilator runner with the repository's paths given relative to the build folder.
 
@@ -124,6 +136,8 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
     cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
     stem = "-".join([name, test_module, *cases])
+    if os.environ.get("MXU_SEED"):
+        stem += f"-seed{seed}"
     if coverage:
         # toggle coverage stays off: it is not part of the sign-off figures
         build_dir.mkdir(parents=True, exist_ok=True)
@@ -207,6 +221,7 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
 
 def run_top_level(test_module, testcase, seed, rows):
     """Runs one test of a top-level module on the build that every top-level module shares."""
+    seed = probe_seed(seed)
     top_dir = REPO / "dv" / "tests" / "top"
     sources = list(dict.fromkeys(read_filelist("mxu.f") + [top_dir / "mxu_cover.sv", top_dir / "mxu_tb_top.sv"]))
     build_name = "mxu_top_tb" if rows == 8 else f"mxu_top_tb_rows{rows}"
@@ -266,6 +281,15 @@ def plan(nodes):
     return sorted(folders.values(), key=len, reverse=True)
 
 
+def seed_list(text):
+    """[seed, ...] from a list such as 1-40 or 3,7,20-29."""
+    seeds = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        seeds += range(int(first), int(last or first) + 1)
+    return seeds
+
+
 def outcome(returncode, report):
     """(verdict, expected failures) of one pytest process from its exit code and JUnit report.
 
@@ -294,16 +318,22 @@ def outcome(returncode, report):
 
 
 def run_item(item, logs):
-    """(verdict, expected failures, wall seconds, processor seconds, log) of one pytest process."""
-    log = logs / (item.replace("/", ".").replace("::", "-").replace("[", "-").replace("]", "") + ".log")
+    """(verdict, expected failures, wall seconds, processor seconds, log) of one pytest process.
+
+    An item may end in @<seed>, which runs it with MXU_SEED set to that seed.
+    """
+    path, _, seed = item.partition("@")
+    log = logs / (item.replace("/", ".").replace("::", "-").replace("[", "-").replace("]", "").replace("@", "-seed")
+                  + ".log")
     report = log.with_suffix(".xml")
     report.unlink(missing_ok=True)
     # every expected failure is strict, so a test that passes against its mark fails
     command = [sys.executable, "-m", "pytest", "-q", "-rfEsxX", "-p", "no:cacheprovider", "-o", "xfail_strict=true",
-               f"--junitxml={report}", item]
+               f"--junitxml={report}", path]
+    environment = {**os.environ, "MXU_SEED": seed} if seed else None
     started = time.time()
     with log.open("w") as out:
-        process = subprocess.Popen(command, cwd=REPO, stdout=out, stderr=subprocess.STDOUT)
+        process = subprocess.Popen(command, cwd=REPO, stdout=out, stderr=subprocess.STDOUT, env=environment)
         _, status, usage = os.wait4(process.pid, 0)
         process.returncode = os.waitstatus_to_exitcode(status)
     verdict, expected = outcome(process.returncode, report)
@@ -315,9 +345,13 @@ def main():
     parser.add_argument("paths", nargs="+", help="test folders or files, relative to the repository")
     parser.add_argument("--jobs", type=int, default=cores(), help="pytest processes at a time")
     parser.add_argument("--times", type=Path, help="file for each test's wall-clock and processor seconds")
+    parser.add_argument("--seeds", type=seed_list, default=[],
+                        help="run every test once per seed with MXU_SEED set, e.g. 1-40 or 3,7,20-29")
     args = parser.parse_args()
 
     folders = plan(collect(args.paths))
+    if args.seeds:
+        folders = [[f"{item}@{seed}" for seed in args.seeds for item in items] for items in folders]
     logs = BUILD_ROOT / "test-logs"
     logs.mkdir(parents=True, exist_ok=True)
 

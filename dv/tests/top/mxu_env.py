@@ -18,7 +18,7 @@ DV = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(DV / "model"))
 sys.path.insert(0, str(DV))
 import mxu_model as mm  # noqa: E402
-from mxu_runner import BUILD_ROOT  # noqa: E402
+from mxu_runner import BUILD_ROOT, probe_seed  # noqa: E402
 
 REPORTS = BUILD_ROOT / "mxu_top_tb" / "reports"
 
@@ -201,6 +201,7 @@ def _runs(flags):
 
 class MxuEnv:
     def __init__(self, dut, seed, name="mxu", rows=8, backpressure=0.3, watchdog_cycles=200_000):
+        seed = probe_seed(seed)
         self.dut = dut
         self.name = name
         self.seed = seed

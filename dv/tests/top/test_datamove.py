@@ -16,7 +16,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import MxuEnv, pauses, reg  # noqa: E402
-from mxu_runner import run_top_level  # noqa: E402
+from mxu_runner import probe_seeds, run_top_level  # noqa: E402
 
 mm = env_module.mm
 CASES = json.loads((HERE.parents[0] / "cases" / "datamove.json").read_text())
@@ -251,7 +251,7 @@ async def dma_round_trip(dut):
     env = make_env(dut, "dma_round_trip")
     monitor = AxiMonitor(env)
     await env.start()
-    for seed in case("dma_round_trip")["shape_seeds"]:
+    for seed in probe_seeds(case("dma_round_trip")["shape_seeds"]):
         rng = np.random.default_rng(seed)
         probabilities = [float(p) for p in rng.choice([0.0, 0.2, 0.5, 0.8], 5)]
         set_channel_pauses(env, probabilities)

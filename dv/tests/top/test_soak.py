@@ -536,7 +536,7 @@ async def compute_program(env):
 
 async def soak(dut, name, seed, stalls, make_program):
     env = MxuEnv(dut, seed, name=name, rows=ROWS, backpressure=0, watchdog_cycles=600_000)
-    env.log.info("%s: seed %d, AXI stall probabilities AW W B AR R %s", name, seed, stalls)
+    env.log.info("%s: seed %d, AXI stall probabilities AW W B AR R %s", name, env.seed, stalls)
     await env.start()
     for channel, probability in zip(env.axi.channels, stalls):
         channel.set_pause_generator(pauses(env.rng, probability) if probability else None)
@@ -748,7 +748,7 @@ async def register_rules(dut):
     seed = REGISTER_SEED
     env = MxuEnv(dut, seed, name="register_rules", rows=ROWS, backpressure=0.2)
     rng = env.rng
-    env.log.info("register_rules: seed %d", seed)
+    env.log.info("register_rules: seed %d", env.seed)
     await env.start(run=False)
 
     # a write answered with PSLVERR for its strobes has no side effect, and a refused read returns 0

@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_HALT_ON_ERROR, CTRL_RUN, MxuEnv, reg  # noqa: E402
-from mxu_runner import REPO, run_top_level  # noqa: E402
+from mxu_runner import REPO, probe_seeds, run_top_level  # noqa: E402
 from mxu_streams import Gemm, float_bits  # noqa: E402
 
 mm = env_module.mm
@@ -163,14 +163,15 @@ def random_gemm(seed):
 async def gemm_random(dut):
     env = make_env(dut, "gemm_random")
     await env.start()
-    for seed in case("gemm_random")["gemm_seeds"]:
+    seeds = probe_seeds(case("gemm_random")["gemm_seeds"])
+    for seed in seeds:
         gemm, a_bits, b_bits = random_gemm(seed)
         env.log.info("gemm seed %d: m %d n %d k %d format %d passes %d transpose %d half %d acc base %d "
                      "strides %d/%d", seed, gemm.m, gemm.n, gemm.k, gemm.in_fmt, gemm.passes, gemm.transpose,
                      gemm.half, gemm.acc_base, gemm.m_stride, gemm.n_stride)
         await load_gemm_inputs(env, gemm, a_bits, b_bits)
         await env.run_stream(streams.gemm_stream(gemm, math_post=0, pack_wait=0))
-        await env.check(f"gemm_random_seed{seed}", final=seed == case("gemm_random")["gemm_seeds"][-1])
+        await env.check(f"gemm_random_seed{seed}", final=seed == seeds[-1])
     env.finish()
 
 
