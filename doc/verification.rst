@@ -604,6 +604,57 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
 
 Every unit meets the 90% line and branch target. The three points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr and the rate cap in beat_rate of the unpacker's address generator, which was part of mxu_unpacker when this was measured and is now mxu_unpack_addr. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of an earlier CI run. The 2-core CI run of this release hit all 39.
 
+Seed probe
+----------
+
+Every random top-level test runs with a fixed seed of its own in CI. When MXU_SEED is set, MxuEnv, the simulator and the seed lists of test_gemm_random and test_dma_round_trip take their seeds from it, and ``dv/mxu_runner.py --seeds 1-40`` runs every selected test once per seed of the list (for example ``MXU_TOP_ROWS=2 python dv/mxu_runner.py --jobs 2 --seeds 1-40 dv/tests/top/test_soak.py::test_soak_0``). The seed changes the programs, data and random timing of a test, while each soak shard keeps its own AXI stall probabilities.
+
+The probe of this release ran the tests below on the builds without coverage, two at a time beside two layouts. These are 376 runs at ROWS = 2 in 75 minutes of wall-clock time and 67 runs at ROWS = 8 in 32 minutes, the ROWS = 8 build included, and every run passed. test_gemm_64_bf16, test_utilization, test_utilization_strict and test_unpack_a_before_b size their commands for ROWS = 8, and at ROWS = 2 their block counts do not fit the command fields, so they fail when their first such command is encoded, with any seed and with their fixed seeds alike. They were run at ROWS = 8 only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Tests
+     - Seeds at ROWS = 2
+     - Seeds at ROWS = 8
+   * - test_soak.py, test_soak_0
+     - 1 to 31
+     - 1001, 1004, 1005
+   * - test_soak.py, test_soak_1
+     - 1, 101 to 130
+     - 1002 to 1005
+   * - test_soak.py, test_soak_2
+     - 1, 201 to 230
+     - 1002 to 1005
+   * - test_soak.py, test_soak_3
+     - 1, 301 to 330
+     - 1002 to 1005
+   * - test_soak.py, test_compute_0
+     - 1, 401 to 437
+     - 1002 to 1005
+   * - test_soak.py, test_compute_1
+     - 1, 501 to 537
+     - 1002 to 1005
+   * - test_soak.py, test_register_rules and test_perf_dma_bytes
+     - 1 to 12
+     - none
+   * - test_top.py, test_gemm_random, test_elementwise, test_reset_mid_traffic, test_reset_after_drain, test_dma_errors, test_push_flood, test_registers and test_formats
+     - 1 to 12
+     - 11, 12
+   * - test_top.py, test_gemm_64_bf16, test_utilization, test_utilization_strict and test_unpack_a_before_b
+     - none
+     - 11, 12
+   * - test_pack_stress.py, all four tests
+     - 1 to 7
+     - 11
+   * - test_spad_fairness.py, all four tests
+     - 1 to 7
+     - 11
+   * - test_datamove.py, all six tests (always built at ROWS = 8)
+     - none
+     - 2, 3
+
 Not run
 -------
 
