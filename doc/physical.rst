@@ -824,139 +824,167 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of
 Gate-level results
 ------------------
 
-The reset checks below ran on netlists of this release's RTL, synthesized on a machine shared with two layouts. ``mxu_pack_r2``, whose one-piece synthesis takes about an hour, has not been checked since ``spad_we_o`` was added to its list. The same testbench, run by hand on the packer's netlists of the gate-level runs, passed with ``spad_we_o`` listed, as the paragraph after the table says. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. The time is the wall time of ``make gls-<build>`` with its netlist already synthesized.
+The reset checks below ran on netlists of this release's RTL, each synthesized in a clean build folder on a machine shared with two layouts and other simulations. Every build passed, ``mxu_pack_r2`` included with ``spad_we_o`` in its list. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. Synthesis is the wall time of the flow's two yosys steps, as their logs give it. Check is the wall time of ``make gls-<build>`` with its netlist already synthesized. The netlists that the gate-level GEMM also uses were synthesized once, by ``make gls-units``, and the reset checks ran on the same files.
 
 .. list-table:: ``make gls-<build>``
    :header-rows: 1
-   :widths: 24 14 14 48
+   :widths: 24 16 12 10 38
 
    * - Build
      - Cells
-     - Time
+     - Synthesis
+     - Check
      - Result
    * - ``mxu_csr_r2``
      - 9,806
-     - 4 s
+     - 39 s
+     - 8 s
      - Passed, 6 outputs
    * - ``mxu_cmd_r2``
-     - 21,243
-     - 8 s
+     - 21,243 (8 macros)
+     - 128 s
+     - 11 s
      - Passed, 12 outputs
    * - ``mxu_seq_r2``
      - 5,051
-     - 2 s
+     - 27 s
+     - 4 s
      - Passed, 7 outputs
    * - ``mxu_dma``
      - 40,878
-     - 8 s
+     - 54 s
+     - 18 s
      - Passed, 12 outputs
    * - ``mxu_acc_r2``
-     - 12,347
-     - 11 s
+     - 12,347 (32 macros)
+     - 17 s
+     - 6 s
      - Passed, 2 outputs
    * - ``mxu_pack_r2``
-     - not synthesized
-     - 
-     - Not run on this release
+     - 513,487
+     - 3,183 s
+     - 153 s
+     - Passed, 7 outputs
    * - ``mxu_lane``
      - 9,000
-     - 7 s
+     - 66 s
+     - 4 s
      - Passed, 1 output
    * - ``mxu_combine``
      - 8,841
-     - 7 s
+     - 81 s
+     - 4 s
      - Passed, 1 output
-   * - ``mxu_unpack_r2_w1_b2``
-     - 35,911
-     - 10 s
-     - Passed, 22 outputs
-   * - ``mxu_srcrf_r2_a1_e4``
-     - 36,666
-     - 11 s
-     - Passed, 3 outputs
-   * - ``mxu_spad_b2_d256``
-     - 30,196
-     - 11 s
-     - Passed, 7 outputs
    * - ``mxu_pack_conv``
      - 6,826
-     -
+     - 54 s
+     - 3 s
      - Passed, 1 output
    * - ``mxu_fwd_sel_row``
      - 5,806
-     -
+     - 12 s
+     - 3 s
      - Passed, 3 outputs
+   * - ``mxu_unpack_r2_w1_b2``
+     - 36,449
+     - 350 s
+     - 20 s
+     - Passed, 22 outputs
+   * - ``mxu_srcrf_r2_a1_e4``
+     - 36,666
+     - 57 s
+     - 23 s
+     - Passed, 3 outputs
+   * - ``mxu_spad_b2_d256``
+     - 30,196 (2 macros)
+     - 65 s
+     - 23 s
+     - Passed, 7 outputs
 
-The first run of ``mxu_pack_r2`` (73 s, 5.0 GB) failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. It came from the write flag of the beat at the head of the write queue, a register that was not reset. The flag is control state, so it is now reset and ``spad_we_o`` is checked. ``make gls-mxu_pack_r2``, which synthesizes the unit in one piece, has not been run since. The same reset testbench, run by hand on the netlists of the Synthesis section (``mxu_pack`` at ROWS = 2 with its lanes as black boxes, linked with the netlist of ``mxu_pack_conv``, whose parameter overrides on the instances were removed for Icarus Verilog), passed with ``spad_we_o`` in the list (65 s, 1.9 GB). Of the 505,755 cells of ``mxu_pack_r2``, 430,336 are in its 64 conversion lanes (6,724 each), whose number does not depend on ROWS.
+``mxu_pack_r2`` is synthesized in one piece. Its synthesis peaked at 1.7 GB and its Icarus run at 5.1 GB. Its synthesis figure includes about 80 s in which the virtual machine was paused. Of the 513,487 cells, 430,070 are in the 64 conversion lanes, whose number does not depend on ROWS, and 83,417 in the rest of the unit, 23,981 of them in the write queue (``mxu_pack_wq``). An earlier run of the check, before the write flag at the head of the write queue was reset, failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. The flag is control state, so it is now reset and ``spad_we_o`` is checked.
 
-The gate-level GEMM ran once for each unit, with the lanes and combiners as one unit, each through its own ``make gls-unit-<unit>``, so ``make gls-units`` has not run as one target. Every run passed, with every byte of AXI memory equal to the model. The runs of ``csr``, ``cmd``, ``dma``, ``seq``, ``srcrf``, ``pack`` and ``unpack`` are of this release's RTL, ``unpack`` after its address generator became ``mxu_unpack_addr``. The others ran before the last changes to other units and to the unpacker's assertions, which do not change their netlists. The GEMM takes 254 cycles from the first command to the last store, and the test 424 cycles with reset and checks. Cells are those of the unit in the engine, with every instance of a black-box module counted. The build time covers the hierarchical blocks, Verilator and the C++ compiler with one job, as printed by the run. Two runs went side by side on the machine shared with two layouts, at a load of 10 to 13 on 8 cores. The ``unpack`` run went beside one other simulation job.
+``make gls-units GLS_BUILD_JOBS=2`` ran as one target on this release's RTL, in a clean build folder, and passed. It took 6,609 s (1 h 50 min) of wall time, every synthesis included, on a machine shared with two layouts and other simulations at a load of 7 to 18 on 8 cores. For its first hour the reset checks of the reduced builds and the synthesis of ``mxu_pack_r2`` ran beside it. In every run the 4,194,304 bytes of AXI memory that the model defines, the stored result included, were equal to the model. The GEMM takes 254 cycles from the first command to the last store, and the test 424 cycles with reset and checks.
 
-.. list-table:: ``make gls-unit-<unit>``
+Cells are those of the unit in the engine, with every instance of a black-box module counted. Synthesis is the wall time of the flow's yosys steps for the unit's netlists. Build covers the hierarchical blocks, Verilator and the C++ compiler with two jobs, and Run is the simulation, both as printed by the run. The ``cmd`` build figure, and so the wall time of the target, includes the same 80 s pause.
+
+.. list-table:: ``make gls-units``
    :header-rows: 1
-   :widths: 14 38 10 8 30
+   :widths: 13 39 10 9 7 22
 
    * - Unit
      - Netlists (cells)
+     - Synthesis
      - Build
      - Run
      - Result
    * - ``csr``
      - ``mxu_csr_r2`` (9,806)
-     - 236 s
-     - 4 s
+     - 39 s
+     - 317 s
+     - 10 s
      - Passed
    * - ``cmd``
      - ``mxu_cmd_r2`` (21,243, 8 macros)
-     - 381 s
-     - 3 s
+     - 128 s
+     - 370 s
+     - 4 s
      - Passed
    * - ``dma``
      - ``mxu_dma`` (40,878)
-     - 346 s
+     - 54 s
+     - 187 s
      - 3 s
      - Passed
    * - ``spad``
      - ``mxu_spad_bb`` (64,844), 32 x ``mxu_spad_bank`` (1,466), 34 x ``mxu_spad_rdret`` (7,929), 381,342 in all
-     - 536 s
-     - 8 s
+     - 232 s
+     - 790 s
+     - 10 s
      - Passed
    * - ``unpack``
      - ``mxu_unpack_r2_bb`` (104,928), 16 x ``mxu_unpack_conv`` (6,639), 211,152 in all
-     - 306 s
-     - 2 s
+     - 506 s
+     - 625 s
+     - 8 s
      - Passed
    * - ``srcrf``
-     - ``mxu_srcrf_r2_bb`` (62,277), 2 x ``mxu_srcrf_bank_r2`` (122,245), 306,767 in all
-     - 1,152 s
-     - 7 s
-     - Passed, with two build jobs
+     - ``mxu_srcrf_r2_bb`` (62,311), 2 x ``mxu_srcrf_bank_r2`` (122,245), 306,801 in all
+     - 230 s
+     - 1,164 s
+     - 8 s
+     - Passed
    * - ``seq``
      - ``mxu_seq_r2`` (5,051)
-     - 173 s
-     - 4 s
+     - 27 s
+     - 189 s
+     - 6 s
      - Passed
    * - ``math_array``
      - ``mxu_math_array_r2`` (14,464), lanes and combiners RTL
-     - 260 s
-     - 4 s
+     - 30 s
+     - 200 s
+     - 6 s
      - Passed
    * - ``lanes``
      - 64 x ``mxu_lane`` (9,000), 32 x ``mxu_combine`` (8,841), 858,912 in all
-     - 123 s
-     - 4 s
-     - Passed, with two build jobs
+     - 147 s
+     - 196 s
+     - 8 s
+     - Passed
    * - ``acc``
-     - ``mxu_acc_r2`` (12,347)
-     - 205 s
-     - 3 s
+     - ``mxu_acc_r2`` (12,347, 32 macros)
+     - 17 s
+     - 176 s
+     - 6 s
      - Passed
    * - ``pack``
      - ``mxu_pack_r2_bb`` (83,913), 64 x ``mxu_pack_conv`` (6,826), 520,777 in all
-     - 393 s
-     - 4 s
+     - 285 s
+     - 403 s
+     - 6 s
      - Passed
 
-The ``srcrf`` run is the longest. In its first run, with one compile job beside two layouts, Verilator took 775 s (666 s of processor time, 2.2 GB) for the bank block alone and 158 s for the rest of the unit, and the run was stopped by the 1,200 s limit that ``make gls-unit-<unit>`` then had, while the bank's C++ was still compiling. The limit is now 2,400 s (GLS_UNIT_TIMEOUT in syn/flow.mk). From a clean build with two compile jobs the run passed in 1,159 s, 1,152 s of it building.
+The ``srcrf`` run is the longest, and most of its build is Verilator and the compiler on the bank block. An earlier run with one compile job beside two layouts was stopped by the 1,200 s limit that ``make gls-unit-<unit>`` then had, while the bank's C++ was still compiling, so the limit is now 2,400 s (``GLS_UNIT_TIMEOUT`` in ``syn/flow.mk``).
 
 Before the netlist modules were verilated as hierarchical blocks, the same runs built the engine flat. ``csr``, ``cmd``, ``dma``, ``seq``, ``math_array`` and ``acc`` passed that way too, in 138 s to 312 s of build. ``lanes`` and ``pack`` stopped at the 6 GB limit after 100 s and 400 s (``lanes`` reached 8.9 GB after 160 s of processor time without the limit), and ``srcrf`` was still in Verilator at 4.2 GB when the 1,200 s limit stopped it. Keeping the netlist modules from being inlined (``no_inline``) did not help, because Verilator still copies their logic per instance: a test top with four lanes took 45 s and 0.50 GB to verilate, against 15 s and 0.22 GB for one, and 13 s and 0.22 GB for four as hierarchical blocks.
 
