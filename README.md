@@ -60,8 +60,8 @@ Each figure names the make target or test that produced it on this repository's 
 | test plan cover points | 39 of 39 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models, on the RTL before this release's changes to cmd, seq, csr, dma and pack (not rerun; those units were synthesized alone since, see `doc/physical.rst`) | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
-| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in twelve builds of thirteen; the one-piece netlist of `mxu_pack_r2` was not checked again after its write flag was reset (its gate-level run netlists were, by hand) | `make gls-<build>` |
-| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, each run by its own target | `make gls-unit-<unit>` |
+| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all thirteen builds, the one-piece `mxu_pack_r2` (513,487 cells) included | `make gls-<build>` |
+| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, in one run of the target (1 h 50 min with every synthesis, two compile jobs) | `make gls-units` |
 
 Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for eight builds of thirteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. Four of them (`mxu_cmd_r2`, `mxu_dma`, `mxu_seq_r2` and `mxu_csr_r2`) were laid out on the RTL before this release's changes to those units. `mxu_acc_r2` now passes clock tree synthesis and hold repair, after a change of its floorplan, and was stopped for time in global routing. `mxu_pack_r2` is past 40,000 cells even without its lanes, so one lane is laid out alone (`mxu_pack_conv`). `mxu_unpack_r2_w1_b2` and `mxu_spad_b2_d256` did not finish (detailed routing out of memory and time, global routing overflow), and `mxu_srcrf_r2_a1_e4` was not run. The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. `make pnr` therefore fails. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
