@@ -824,7 +824,9 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of
 Gate-level results
 ------------------
 
-The reset checks below ran on netlists of this release's RTL, each synthesized in a clean build folder on a machine shared with two layouts and other simulations. Every build passed, ``mxu_pack_r2`` included with ``spad_we_o`` in its list. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. Synthesis is the wall time of the flow's two yosys steps, as their logs give it. Check is the wall time of ``make gls-<build>`` with its netlist already synthesized. The netlists that the gate-level GEMM also uses were synthesized once, by ``make gls-units``, and the reset checks ran on the same files.
+The reset checks below ran on netlists synthesized in a clean build folder, on a machine shared with two layouts and other simulations. Every build passed, ``mxu_pack_r2`` included with ``spad_we_o`` in its list. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. Synthesis is the wall time of the flow's two yosys steps, as their logs give it. Check is the wall time of ``make gls-<build>`` with its netlist already synthesized. The netlists that the gate-level GEMM also uses were synthesized once, by ``make gls-units``, and the reset checks ran on the same files.
+
+Both checks ran before the last changes to the RTL, which move constants into the packages, rename local signals and change assertions. The netlists of ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and ``mxu_math_array_r2`` were synthesized again after those changes and are identical to those of the runs apart from their source line attributes, so the runs were not repeated. The sources of the other netlists changed only by the new package constants, and they were not synthesized again.
 
 .. list-table:: ``make gls-<build>``
    :header-rows: 1
@@ -903,7 +905,7 @@ The reset checks below ran on netlists of this release's RTL, each synthesized i
 
 ``mxu_pack_r2`` is synthesized in one piece. Its synthesis peaked at 1.7 GB and its Icarus run at 5.1 GB. Its synthesis figure includes about 80 s in which the virtual machine was paused. Of the 513,487 cells, 430,070 are in the 64 conversion lanes, whose number does not depend on ROWS, and 83,417 in the rest of the unit, 23,981 of them in the write queue (``mxu_pack_wq``). An earlier run of the check, before the write flag at the head of the write queue was reset, failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. The flag is control state, so it is now reset and ``spad_we_o`` is checked.
 
-``make gls-units GLS_BUILD_JOBS=2`` ran as one target on this release's RTL, in a clean build folder, and passed. It took 6,609 s (1 h 50 min) of wall time, every synthesis included, on a machine shared with two layouts and other simulations at a load of 7 to 18 on 8 cores. For its first hour the reset checks of the reduced builds and the synthesis of ``mxu_pack_r2`` ran beside it. In every run the 4,194,304 bytes of AXI memory that the model defines, the stored result included, were equal to the model. The GEMM takes 254 cycles from the first command to the last store, and the test 424 cycles with reset and checks.
+``make gls-units GLS_BUILD_JOBS=2`` ran as one target in the same build folder and passed. It took 6,609 s (1 h 50 min) of wall time, every synthesis included, on a machine shared with two layouts and other simulations at a load of 7 to 18 on 8 cores. For its first hour the reset checks of the reduced builds and the synthesis of ``mxu_pack_r2`` ran beside it. In every run the 4,194,304 bytes of AXI memory that the model defines, the stored result included, were equal to the model. The GEMM takes 254 cycles from the first command to the last store, and the test 424 cycles with reset and checks.
 
 Cells are those of the unit in the engine, with every instance of a black-box module counted. Synthesis is the wall time of the flow's yosys steps for the unit's netlists. Build covers the hierarchical blocks, Verilator and the C++ compiler with two jobs, and Run is the simulation, both as printed by the run. The ``cmd`` build figure, and so the wall time of the target, includes the same 80 s pause.
 
