@@ -32,21 +32,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
-# accumulator builds
-ifeq ($(MXU_UNIT),mxu_acc)
-# the macro pins sit on one side edge and rows are cut 2 um around a macro, so with a 2 um
-# halo the channels had no rows and clock leaf buffers landed across the macros
-export MACRO_PLACE_HALO = 3 2
-# a free ring for the 3,100 ports, which overflowed the global router beside the macros
-export CORE_MARGIN = 5
-# the flow's options without dummy loads, one of which the legalizer could not place
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
-# about 15 cells stay one track over from the 15th extra iteration on, and are left to the
-# detailed router, whose violations the sign-off counts
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 15 -congestion_report_iter_step 5 -verbose \
-  -allow_congestion
-endif
-
 # repair targets above zero slack, because the extracted parasitics of the routed
 # design come out worse than the estimates the repairs work from
 export SETUP_SLACK_MARGIN = 20

@@ -118,7 +118,16 @@ $(eval $(call pnr_build,mxu_csr_r2,mxu_csr,ROWS 2))
 $(eval $(call pnr_build,mxu_cmd_r2,mxu_cmd,ROWS 2))
 $(eval $(call pnr_build,mxu_seq_r2,mxu_seq,ROWS 2))
 $(eval $(call pnr_build,mxu_dma,mxu_dma,))
-$(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2))
+# The accumulator's macro pins sit on one side edge and rows are cut 2 um around a
+# macro, so with a 2 um halo the channels had no rows and clock leaf buffers landed across
+# the macros. A free ring takes its 3,100 ports, which overflowed the global router beside
+# the macros. One of the flow's dummy clock loads could not be legalized. With the
+# platform's 25% layer derating, 15 tracks beside one macro column stayed over capacity
+# and the incremental route after repair did not finish, so the derating is 15%.
+$(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2,\
+  MACRO_PLACE_HALO='3 2' CORE_MARGIN=5 \
+  CTS_ARGS='-sink_clustering_enable -repair_clock_nets -dont_use_dummy_load' \
+  FASTROUTE_TCL= ROUTING_LAYER_ADJUSTMENT=0.15))
 $(eval $(call pnr_build,mxu_pack_r2,mxu_pack,ROWS 2))
 $(eval $(call pnr_build,mxu_lane,mxu_lane,))
 $(eval $(call pnr_build,mxu_combine,mxu_combine,))
