@@ -53,7 +53,8 @@ if { ![regexp {"detailedroute__route__drc_errors": *([0-9]+)} $metrics -> drc] }
   error "no router violation count in $metrics_file"
 }
 
-# drivers timed without extracted wires; the tree's dummy clock loads drive no net
+# drivers timed without extracted wires; the tree's dummy clock loads drive no net, and an
+# unused input port drives a net without loads, which has no wire to extract either
 with_output_to_variable annotation { report_parasitic_annotation -report_unannotated }
 set unannotated 0
 set sections 0
@@ -74,7 +75,7 @@ foreach line [split [string trim $annotation] "\n"] {
       }
       set net [$bterm getNet]
     }
-    if { $partial || $net != "NULL" } {
+    if { $partial || ($net != "NULL" && [$net getITermCount] + [$net getBTermCount] > 1) } {
       incr unannotated
     }
   } else {
