@@ -462,7 +462,7 @@ Unit layouts
      - ``mxu_spad``
      - BANKS = 2, ROWS_PER_BANK = 256. The crossbar connects 34 requester slots of 128 bits to 32 banks, and its size follows the product of the two. The full unit synthesizes to 381,761 cells (Synthesis above), almost all of them outside the macros. The build keeps all 34 slots with their read return pipelines, and each bank's round-robin arbiter, request multiplexer and access register, with the conflict output. The bank is the low bit of the granule address and the row the 8 bits above it, and the address bits above those are ignored. ``make synth-unit UNIT=mxu_spad UNIT_PARAMS='BANKS 2 ROWS_PER_BANK 256'`` gives 30,196 cells and two ``fakeram_256x128`` macros, with 455 ps of setup slack at WC. The same target gives 46,563 cells at four banks and 101,505 at eight. The read return multiplexers select from 2 banks instead of 32, so the full crossbar's timing is the one of ``make synth``.
 
-Every build is checked by ``syn/pnr_report.tcl`` on the final database with the parasitics extracted from the routed wires. A build passes when every signal net with two or more pins has wires, every driver of a net has extracted parasitics, the detailed router reports no violation after its last iteration, and the setup and hold slack is not negative at WC and at BC. The dummy loads that clock tree synthesis adds drive no net and are not counted as drivers. The script writes one line of figures to ``build/pnr/<build>.summary`` and stops with an error if a figure cannot be read, a line of OpenSTA's parasitic annotation report is not understood, WC or BC is not set up, or a corner has no timed path. ``make pnr`` fails unless every build passes.
+Every build is checked by ``syn/pnr_report.tcl`` on the final database with the parasitics extracted from the routed wires. A build passes when every signal net with two or more pins has wires, every driver of a net with a load has extracted parasitics, the detailed router reports no violation after its last iteration, and the setup and hold slack is not negative at WC and at BC. The dummy loads that clock tree synthesis adds drive no net, and an input port that the unit does not read drives a net without loads, so neither is counted as a driver. The script writes one line of figures to ``build/pnr/<build>.summary`` and stops with an error if a figure cannot be read, a line of OpenSTA's parasitic annotation report is not understood, WC or BC is not set up, or a corner has no timed path. ``make pnr`` fails unless every build passes.
 
 Gate-level checks
 -----------------
