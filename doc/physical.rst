@@ -560,6 +560,8 @@ Layout results
 
 The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree synthesis, where the hold repair reached the flow's buffer limit (in ``mxu_csr``, 1,406 endpoints against 1,443 register clock pins failed hold with a 50 ps uncertainty and a 30 ps repair margin). The hold uncertainty is now 10 ps and the hold repair margin 10 ps, and both builds have passed since. ``syn/pnr_report.tcl`` was tried on the global-route database of ``mxu_seq_r2`` before detailed routing, where it read both corners and failed the build on 4,365 nets without wires.
 
+``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_dma`` and ``mxu_cmd_r2`` passed before this release changed their RTL and were laid out again on it. The first sign-off of ``mxu_seq_r2`` on this release failed on 182 input port bits that the unit does not read (command fields and two bits of ``acc_wr_i``). Their nets have no load and therefore no wire to extract. The report no longer counts a driver whose net has no load, and run again on the same routed design it passed. Cutting the extracted wires of one net with a load out of that design's parasitics still failed it.
+
 The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7 ps) on paths from ``dst_i`` and ``dst_fwd_i`` into the accumulate loop of stage A, with the general input budget of 30% of the period. Its register-to-register paths had +69.3 ps. In the engine these ports are driven by the Dst select of ``mxu_fwd_sel`` (see the port delays above), and with their 20% budget the second layout passed.
 
 ``mxu_acc_r2`` failed hold at its macros in its first layout. After clock tree synthesis, 1,800 endpoints failed hold, all at the write data pins of the ``fakeregfile_64x64`` macros, which the unit's input ports drive without a register. The worst was -249.4 ps at BC. The hold repair inserted 4,112 buffers, reached the flow's buffer limit at -158.5 ps and stopped the build. The clock reached the macros between 222 ps and 511 ps at BC, against 234 ps to 284 ps at the registers, and one macro leaf net had a 601 ps slew.
@@ -675,7 +677,7 @@ The first layout of ``mxu_spad_b2_d256`` also stopped at pin placement, because 
 
 ``mxu_fwd_sel_row`` times the select's side of the Dst path with the port delays above, so that its layout and the one of ``mxu_combine`` together cover the path from the launching register to the accumulate register of stage A, with the setup uncertainty counted once. The worst path at WC after routing runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps of slack, the path printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps. The wires between the select, the combiners and ``mxu_acc`` inside the math array, and the math array's own control copies, are not laid out.
 
-The builds ran three or four at a time on a shared 6-core machine next to simulations and a CI run. ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and the later builds ran one at a time with three or four flow threads on a shared 8-core machine, next to one or two other layouts.
+The builds ran three or four at a time on a shared 6-core machine next to simulations and a CI run. ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and the later builds ran one at a time with three or four flow threads on a shared 8-core machine, next to one or two other layouts. The layouts on this release's RTL ran with three flow threads, two at a time, next to simulations.
 
 .. list-table::
    :header-rows: 1
@@ -685,11 +687,11 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Cells after synthesis
      - State
    * - ``mxu_csr_r2``
-     - 9,551
-     - Passed, figures below. The layout predates PERF[13] of this release's mxu_csr (9,806 cells in ``make gls-mxu_csr_r2``), and it has not been run again.
+     - 9,806
+     - Passed on this release's RTL, figures below.
    * - ``mxu_seq_r2``
-     - 4,455
-     - Passed, figures below. The layout predates the 16-entry completion queue of this release's mxu_seq (5,051 cells in ``make gls-mxu_seq_r2``), and it has not been run again.
+     - 5,051
+     - Passed on this release's RTL, figures below.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
      - Passed, figures below. The layout predates the second command RAM of this release's mxu_cmd, so it has 4 macros instead of 8, and it has not been run again.
@@ -741,13 +743,13 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of
      - DRC
      - Unrouted nets
    * - ``mxu_csr_r2``
-     - 10,937
-     - 1,356.5
-     - 3,364.5
-     - 247.5 / 0
-     - 11.5 / 0
-     - 1,022.5 / 0
-     - 10.8 / 0
+     - 11,229
+     - 1,391.4
+     - 3,446.9
+     - 348.2 / 0
+     - 21.5 / 0
+     - 1,046.9 / 0
+     - 12.0 / 0
      - 0
      - 0
    * - ``mxu_cmd_r2``
@@ -771,13 +773,13 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of
      - 0
      - 0
    * - ``mxu_seq_r2``
-     - 5,295
-     - 708.7
-     - 1,814.1
-     - 746.8 / 0
-     - 19.1 / 0
-     - 859.5 / 0
-     - 11.6 / 0
+     - 5,966
+     - 804.4
+     - 2,034.6
+     - 682.7 / 0
+     - 9.2 / 0
+     - 821.8 / 0
+     - 7.8 / 0
      - 0
      - 0
    * - ``mxu_lane``
@@ -820,6 +822,25 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of
      - 17.3 / 0
      - 0
      - 0
+
+The wall time below is that of ``make pnr-<build>``, and the peak memory is the largest of its flow steps, which was the detailed router every time.
+
+.. list-table:: Run time and memory of the layouts on this release's RTL
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Build
+     - Wall time
+     - Detailed routing
+     - Peak memory
+   * - ``mxu_seq_r2``
+     - 41 min
+     - 31 min
+     - 2.7 GB
+   * - ``mxu_csr_r2``
+     - 54 min
+     - 38 min
+     - 4.0 GB
 
 Gate-level results
 ------------------
