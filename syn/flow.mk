@@ -142,10 +142,16 @@ $(eval $(call pnr_build,mxu_fwd_sel_row,mxu_fwd_sel_row,))
 # 4,412 pins two tracks apart, so its die is larger and its pins one track apart.
 $(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2,\
   CORE_UTILIZATION=25 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
-$(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4))
+# The operand file's 11,108 ports need about 14,000 pin slots one track apart, and the
+# edge of a die at 15% utilization gives that.
+$(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4,\
+  CORE_UTILIZATION=15 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 # The scratchpad's 34 requester slots of 128 bits give 7,273 pins, more than the edge of
-# a die at 40% utilization has places for.
-$(eval $(call pnr_build,mxu_spad_b2_d256,mxu_spad,BANKS 2 ROWS_PER_BANK 256,CORE_UTILIZATION=22))
+# a die at 40% utilization has places for. With the platform's 25% layer derating, one
+# track on M7 stayed over capacity after 30 extra global routing iterations, so the
+# derating is 15% as for the accumulator.
+$(eval $(call pnr_build,mxu_spad_b2_d256,mxu_spad,BANKS 2 ROWS_PER_BANK 256,\
+  CORE_UTILIZATION=22 FASTROUTE_TCL= ROUTING_LAYER_ADJUSTMENT=0.15))
 
 pnr:
 	@mkdir -p $(PNR_WORK); status=0; \
