@@ -562,15 +562,17 @@ The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree syn
 
 ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_dma`` and ``mxu_cmd_r2`` passed before this release changed their RTL and were laid out again on it. The first sign-off of ``mxu_seq_r2`` on this release failed on 182 input port bits that the unit does not read (command fields and two bits of ``acc_wr_i``). Their nets have no load and therefore no wire to extract. The report no longer counts a driver whose net has no load, and run again on the same routed design it passed. Cutting the extracted wires of one net with a load out of that design's parasitics still failed it.
 
+The layout of ``mxu_dma`` on this release's RTL passed clock tree synthesis (17 hold buffers) and global routing with no overflow, 13.9% of the routing resources used and an estimated setup slack of 763.7 ps at WC. Its detailed router grew to 9.6 GB within 8 minutes, 30% into its first iteration with 1,886 violations, while the one of ``mxu_acc_r2`` held 10.6 GB. It was stopped when less than 1 GB of the machine's memory was left, 56 minutes after the build started. Its detailed routing needs about 10 GB or more and must not overlap another router of that size, so it has been started again from its global route after ``mxu_acc_r2`` ended, and it has not finished. ``mxu_cmd_r2`` has been placed and routed globally on this release's RTL (21,243 cells and 8 macros), with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC. Its detailed routing waits for the one of ``mxu_dma``.
+
 The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7 ps) on paths from ``dst_i`` and ``dst_fwd_i`` into the accumulate loop of stage A, with the general input budget of 30% of the period. Its register-to-register paths had +69.3 ps. In the engine these ports are driven by the Dst select of ``mxu_fwd_sel`` (see the port delays above), and with their 20% budget the second layout passed.
 
 ``mxu_acc_r2`` failed hold at its macros in its first layout. After clock tree synthesis, 1,800 endpoints failed hold, all at the write data pins of the ``fakeregfile_64x64`` macros, which the unit's input ports drive without a register. The worst was -249.4 ps at BC. The hold repair inserted 4,112 buffers, reached the flow's buffer limit at -158.5 ps and stopped the build. The clock reached the macros between 222 ps and 511 ps at BC, against 234 ps to 284 ps at the registers, and one macro leaf net had a 601 ps slew.
 
 The cause was the floorplan, not the clock tree options. Every pin of the macro sits on one side edge, and the flow cuts the rows 2 um around every macro. The macro placer spaces the macros by their halo, so with a 2 um halo the channels between them had no rows, and a clock leaf buffer was placed across the macro from its clock pins, 28 um to 92 um away. No option of the clock tree synthesis moved it there (table below). Turning each macro so that its clock pins faced open rows brought the worst hold slack before repair from -154.5 ps to -59.1 ps, but three macros inside a block of nine were still 68 um from a row. With a 3 um x halo, a strip of rows is left beside every pin edge and every clock pin is 2.2 um from a row, so the turning is not used.
 
-The 3 um halo alone gave the macros 248 ps to 303 ps at BC, and the hold repair closed the 1,210 failing endpoints with 2,271 buffers. That layout was stopped in global routing after 22 of the 30 extra iterations with 711 congested cells left, nearly all where the ports meet macros placed against the core edge. A 30% utilization with a 5 um margin moved the macros, and the macro clock tree went back to 222 ps to 480 ps, past the repair (5,843 buffers, -151.2 ps). The build now keeps 40% utilization and adds the 5 um margin as a ring for the ports, and drops the clock tree's dummy loads, one of which the legalizer could not place in that floorplan (``syn/config.mk``, set for ``mxu_acc`` only).
+The 3 um halo alone gave the macros 248 ps to 303 ps at BC, and the hold repair closed the 1,210 failing endpoints with 2,271 buffers. That layout was stopped in global routing after 22 of the 30 extra iterations with 711 congested cells left, nearly all where the ports meet macros placed against the core edge. A 30% utilization with a 5 um margin moved the macros, and the macro clock tree went back to 222 ps to 480 ps, past the repair (5,843 buffers, -151.2 ps). The build now keeps 40% utilization and adds the 5 um margin as a ring for the ports, and drops the clock tree's dummy loads, one of which the legalizer could not place in that floorplan. These settings are on the build's line in ``syn/flow.mk``.
 
-In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps to 285 ps, and the worst macro clock slew is 137 ps. The write data still fail hold before repair, at 1,668 endpoints and -73.7 ps. Even with no skew they reach a macro 20 ps of input delay and an input buffer of about 20 ps after the reference register's clock, against the macro's 50 ps hold time and the 10 ps uncertainty. The hold repair closed every endpoint with 3,593 buffers (hold WNS +10.1 ps, the repair margin). Global routing with 15 extra iterations left an overflow of 15 tracks in 15 cells, one track each, beside one macro column, and the build hands them to the detailed router. The incremental global routing after the repair that follows had run for 25 minutes without finishing when the layout was stopped for time. Resumed from its clock tree database, the same build repeated the first global routing and the repair and was stopped again after 51 minutes in that incremental pass, so detailed routing and the sign-off report have not run. Registering the write data in front of the macros would remove the hold buffers and the input buffers they sit behind, but it moves the accumulator write one cycle later and changes the forwarding distances, so it was left for a later release. Each layout ran with three threads next to one other layout, about 8 minutes to the end of clock tree synthesis and 13 minutes for the first global routing. Each attempt without a layout in the table is the flow's clock tree step run alone on the placed design of ``make pnr-mxu_acc_r2`` and timed before repair, 25 s to 60 s each.
+In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps to 285 ps, and the worst macro clock slew is 137 ps. The write data still fail hold before repair, at 1,668 endpoints and -73.7 ps. Even with no skew they reach a macro 20 ps of input delay and an input buffer of about 20 ps after the reference register's clock, against the macro's 50 ps hold time and the 10 ps uncertainty. The hold repair closed every endpoint with 3,593 buffers (hold WNS +10.1 ps, the repair margin). With the platform's global routing settings, which derate the capacity of every routing layer by 25%, global routing with 15 extra iterations left an overflow of 15 tracks in 15 cells, one track each, beside one macro column, and the build handed them to the detailed router (``-allow_congestion``). The incremental global routing after the repair then ran for 25 minutes without finishing before the layout was stopped for time. Resumed from its clock tree database, the same build repeated the first global routing and the repair and was stopped again after 51 minutes in that incremental pass. Registering the write data in front of the macros would remove the hold buffers and the input buffers they sit behind, but it moves the accumulator write one cycle later and changes the forwarding distances, so it was left for a later release. Each layout ran with three threads next to one other layout, about 8 minutes to the end of clock tree synthesis and 13 minutes for the first global routing. Each attempt without a layout in the table is the flow's clock tree step run alone on the placed design of ``make pnr-mxu_acc_r2`` and timed before repair, 25 s to 60 s each.
 
 .. list-table:: Floorplan and clock tree attempts for ``mxu_acc_r2``, before hold repair. Latencies are at BC, slack WC / BC in ps.
    :header-rows: 1
@@ -669,11 +671,15 @@ In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps
      - Final layout
 
 
-``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-synth-mxu_pack_r2``). It has no reduced build. Without its lanes the unit has 83,977 cells (Synthesis above), 14,438 of them flip-flops and 23,981 in the write queue (``mxu_pack_wq``). Most of the flip-flops hold the block ring (4,096 bits at ROWS = 2), the INT8 scales (1,408 bits) and the two queued beats of 16 granules (4,854 bits with their addresses and flags), which every command needs at these widths. A parameter that converts fewer columns per cycle therefore still leaves the unit past 40,000 cells, and narrower beats would change how column-adjacent blocks are paired and how the INT8 scales are read, so they would not lay out the same unit. The new reduced builds ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` have been synthesized but not laid out.
+The build now leaves out the platform's global routing script (``FASTROUTE_TCL`` empty) and derates the routing layers by 15% (``ROUTING_LAYER_ADJUSTMENT=0.15``), without ``-allow_congestion``. In ``make pnr-mxu_acc_r2`` on this release's RTL, 1,692 endpoints failed hold after clock tree synthesis and the repair closed them with 3,672 buffers, 20 minutes from the start of the build. Global routing then ended with no overflow and 23.6% of the routing resources used, and the incremental route after the repair finished and added 3 hold buffers, 13 minutes for both. The first iteration of detailed routing took 48 minutes, peaked at 10.0 GB and left 5,823 violations, and the second took 46 minutes, peaked at 10.9 GB and left 1,053. The third left 636 and the ninth none, after 140 minutes of detailed routing. The first sign-off report failed on three bits of ``math_wr_i`` that the unit does not read, as for ``mxu_seq_r2``, and the corrected report passed the build, with 529.5 ps of setup slack at WC and 19.9 ps of hold slack at BC. The build took 2 hours 57 minutes next to one other layout.
+
+``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-synth-mxu_pack_r2``). It has no reduced build. Without its lanes the unit has 83,977 cells (Synthesis above), 14,438 of them flip-flops and 23,981 in the write queue (``mxu_pack_wq``). Most of the flip-flops hold the block ring (4,096 bits at ROWS = 2), the INT8 scales (1,408 bits) and the two queued beats of 16 granules (4,854 bits with their addresses and flags), which every command needs at these widths. A parameter that converts fewer columns per cycle therefore still leaves the unit past 40,000 cells, and narrower beats would change how column-adjacent blocks are paired and how the INT8 scales are read, so they would not lay out the same unit.
 
 The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis with 678.7 ps of setup slack at WC (estimated from placement) after 96 hold buffers. The detailed router then grew to 11.8 GB in its first iteration, with four threads, and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. The second attempt ran the router again from the same global route, with two threads. Its first iteration took 26 minutes, peaked at 12.7 GB and left 9,641 violations, about as many per cell as the first iteration of ``mxu_pack_conv``, which converged to none. It was stopped in the second iteration for lack of time, so the build has no sign-off figures. The global route of ``make pnr-mxu_unpack_r2_w1_b2`` estimated 591.2 ps of setup slack at WC with no negative slack. The build needs about 13 GB of free memory and an hour or more for detailed routing.
 
-The first layout of ``mxu_spad_b2_d256`` also stopped at pin placement, because its 7,273 ports needed a die edge of 698 um where 40% utilization gave 534 um. At 22% utilization (``make pnr-mxu_spad_b2_d256``) it passed placement and clock tree synthesis and failed in global routing, where one track of overflow on M7 remained after 30 extra iterations (22.9% of the routing resources used, 39,568 nets). Its global routing used 29 minutes of processor time, and its wall time is not given, because the run was paused for part of it to keep the machine within two layouts. A second attempt, which would let the global router finish with that overflow (``-allow_congestion``, as ``mxu_acc_r2`` does) and leave it to the detailed router, was not run for lack of time.
+The first layout of ``mxu_spad_b2_d256`` also stopped at pin placement, because its 7,273 ports needed a die edge of 698 um where 40% utilization gave 534 um. At 22% utilization (``make pnr-mxu_spad_b2_d256``) it passed placement and clock tree synthesis and failed in global routing, where one track of overflow on M7 remained after 30 extra iterations (22.9% of the routing resources used, 39,568 nets). Its global routing used 29 minutes of processor time, and its wall time is not given, because the run was paused for part of it to keep the machine within two layouts. Its usage is far below capacity, and ``mxu_acc_r2`` routed without overflow once the platform's 25% derating of every layer was replaced by 15%, so the build line now sets the same derating. A second attempt with that setting is not finished, so the build has no sign-off figures.
+
+The first layout of ``mxu_srcrf_r2_a1_e4`` ran at 15% utilization with its pins one track apart, because its 11,108 ports need about 14,000 pin places. It passed pin placement and global routing, with 7.94% of the routing resources used and no overflow. Its detailed router reached 9.4 GB after 6.5 minutes beside the detailed router of ``mxu_acc_r2`` and was stopped to keep the machine's memory, so the build has no sign-off figures. It has not been run again, because its detailed routing needs the machine without another large router, and ``mxu_acc_r2``, ``mxu_dma`` and ``mxu_cmd_r2`` came first.
 
 ``mxu_fwd_sel_row`` times the select's side of the Dst path with the port delays above, so that its layout and the one of ``mxu_combine`` together cover the path from the launching register to the accumulate register of stage A, with the setup uncertainty counted once. The worst path at WC after routing runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps of slack, the path printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps. The wires between the select, the combiners and ``mxu_acc`` inside the math array, and the math array's own control copies, are not laid out.
 
@@ -694,10 +700,10 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed on this release's RTL, figures below.
    * - ``mxu_cmd_r2``
      - 19,734 (4 macros)
-     - Passed, figures below. The layout predates the second command RAM of this release's mxu_cmd, so it has 4 macros instead of 8, and it has not been run again.
+     - Passed, figures below. The layout predates the second command RAM of this release's mxu_cmd, so it has 4 macros instead of 8. Its layout on this release's RTL is not finished, see above.
    * - ``mxu_dma``
      - 40,390
-     - Passed, figures below. The layout predates the scratchpad turn of this release's mxu_dma, which now passes only once the selected path's beat is granted (40,878 cells in ``make gls-mxu_dma``), and it has not been run again.
+     - Passed, figures below. The layout predates the scratchpad turn of this release's mxu_dma, which now passes only once the selected path's beat is granted (40,878 cells in ``make gls-mxu_dma``). Its layout on this release's RTL was stopped in detailed routing, see above.
    * - ``mxu_lane``
      - 9,000
      - Passed, figures below.
@@ -706,7 +712,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed at the second attempt, figures below.
    * - ``mxu_acc_r2``
      - 12,347 (32 macros)
-     - Clock tree synthesis and hold repair pass with a 3 um x halo and a 5 um core margin. Stopped for time in global routing, no sign-off yet, see above.
+     - Passed on this release's RTL with a 3 um x halo, a 5 um core margin and its routing layers derated by 15%, figures below.
    * - ``mxu_pack_r2``
      - 505,755
      - Not laid out, past 40,000 cells with no reduced build, see above.
@@ -721,12 +727,12 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Not finished. Detailed routing was stopped by the out-of-memory killer at the first attempt and for lack of time at the second, see above. Synthesized with ``make synth-unit``. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
    * - ``mxu_srcrf_r2_a1_e4``
      - 36,666
-     - Synthesized with ``make synth-unit``, not laid out.
+     - Passed pin placement and global routing, detailed routing stopped for memory at the first attempt, see above.
    * - ``mxu_spad_b2_d256``
      - 30,196 (2 macros)
-     - Failed in global routing with one track of overflow, see above.
+     - Failed in global routing with one track of overflow at the first attempt, the second attempt is not finished, see above.
 
-The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of ``make pnr-<build>``, are below. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
+The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of ``make pnr-<build>``, are below. The rows of ``mxu_cmd_r2`` and ``mxu_dma`` come from their layouts on the RTL before this release. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -780,6 +786,16 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of
      - 9.2 / 0
      - 821.8 / 0
      - 7.8 / 0
+     - 0
+     - 0
+   * - ``mxu_acc_r2``
+     - 22,017 (32 macros)
+     - 9,881.8
+     - 26,001.2
+     - 529.5 / 0
+     - 35.0 / 0
+     - 746.9 / 0
+     - 19.9 / 0
      - 0
      - 0
    * - ``mxu_lane``
@@ -841,6 +857,10 @@ The wall time below is that of ``make pnr-<build>``, and the peak memory is the 
      - 54 min
      - 38 min
      - 4.0 GB
+   * - ``mxu_acc_r2``
+     - 2 h 57 min
+     - 2 h 20 min
+     - 10.9 GB
 
 Gate-level results
 ------------------

@@ -63,13 +63,14 @@ Each figure names the make target or test that produced it on this repository's 
 | reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in twelve builds of thirteen; the one-piece netlist of `mxu_pack_r2` was not checked again after its write flag was reset (its gate-level run netlists were, by hand) | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, each run by its own target | `make gls-unit-<unit>` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for eight builds of thirteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_seq_r2` and `mxu_csr_r2` were laid out again on this release's RTL, while `mxu_cmd_r2` and `mxu_dma` were laid out on the RTL before this release's changes to those units. `mxu_acc_r2` now passes clock tree synthesis and hold repair, after a change of its floorplan, and was stopped for time in global routing. `mxu_pack_r2` is past 40,000 cells even without its lanes, so one lane is laid out alone (`mxu_pack_conv`). `mxu_unpack_r2_w1_b2` and `mxu_spad_b2_d256` did not finish (detailed routing out of memory and time, global routing overflow), and `mxu_srcrf_r2_a1_e4` was not run. The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. `make pnr` therefore fails. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for nine builds of thirteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_seq_r2`, `mxu_csr_r2` and `mxu_acc_r2` were laid out on this release's RTL, while the rows of `mxu_cmd_r2` and `mxu_dma` come from the RTL before this release's changes to those units, and their new layouts are not finished. `mxu_acc_r2` routes without overflow since its routing layers are derated by 15% instead of the platform's 25%. `mxu_pack_r2` is past 40,000 cells even without its lanes, so one lane is laid out alone (`mxu_pack_conv`) and `make pnr` fails. `mxu_unpack_r2_w1_b2`, `mxu_srcrf_r2_a1_e4` and `mxu_spad_b2_d256` did not finish (detailed routing stopped for memory or time, global routing overflow). The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
-| mxu_cmd_r2 | 22,591 + 4 macros | 3,924 um² | +16 / +562 ps | +30 / +6 ps | 0 | 0 | all nets | `make pnr-mxu_cmd_r2` |
-| mxu_dma | 40,772 | 5,803 um² | +694 / +827 ps | +32 / +15 ps | 0 | 0 | all nets | `make pnr-mxu_dma` |
+| mxu_cmd_r2 (earlier RTL) | 22,591 + 4 macros | 3,924 um² | +16 / +562 ps | +30 / +6 ps | 0 | 0 | all nets | `make pnr-mxu_cmd_r2` |
+| mxu_dma (earlier RTL) | 40,772 | 5,803 um² | +694 / +827 ps | +32 / +15 ps | 0 | 0 | all nets | `make pnr-mxu_dma` |
 | mxu_seq_r2 | 5,966 | 804 um² | +683 / +822 ps | +9 / +8 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
+| mxu_acc_r2 | 22,017 + 32 macros | 9,882 um² | +530 / +747 ps | +35 / +20 ps | 0 | 0 | all nets | `make pnr-mxu_acc_r2` |
 | mxu_lane | 8,871 | 1,132 um² | +294 / +1,030 ps | +18 / +10 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
 | mxu_combine | 8,662 | 1,022 um² | +50 / +1,071 ps | +59 / +21 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
 | mxu_csr_r2 | 11,229 | 1,391 um² | +348 / +1,047 ps | +22 / +12 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
