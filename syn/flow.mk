@@ -137,7 +137,16 @@ $(eval $(call pnr_build,mxu_csr_r2,mxu_csr,ROWS 2))
 $(eval $(call pnr_build,mxu_cmd_r2,mxu_cmd,ROWS 2))
 $(eval $(call pnr_build,mxu_seq_r2,mxu_seq,ROWS 2))
 $(eval $(call pnr_build,mxu_dma,mxu_dma,))
-$(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2))
+# The accumulator's macro pins sit on one side edge and rows are cut 2 um around a
+# macro, so with a 2 um halo the channels had no rows and clock leaf buffers landed across
+# the macros. A free ring takes its 3,100 ports, which overflowed the global router beside
+# the macros. One of the flow's dummy clock loads could not be legalized. With the
+# platform's 25% layer derating, 15 tracks beside one macro column stayed over capacity
+# and the incremental route after repair did not finish, so the derating is 15%.
+$(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2,\
+  MACRO_PLACE_HALO='3 2' CORE_MARGIN=5 \
+  CTS_ARGS='-sink_clustering_enable -repair_clock_nets -dont_use_dummy_load' \
+  FASTROUTE_TCL= ROUTING_LAYER_ADJUSTMENT=0.15))
 $(eval $(call pnr_build,mxu_pack_r2,mxu_pack,ROWS 2))
 $(eval $(call pnr_build,mxu_lane,mxu_lane,))
 $(eval $(call pnr_build,mxu_combine,mxu_combine,))
@@ -152,10 +161,16 @@ $(eval $(call pnr_build,mxu_fwd_sel_row,mxu_fwd_sel_row,))
 # 4,412 pins two tracks apart, so its die is larger and its pins one track apart.
 $(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2,\
   CORE_UTILIZATION=25 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
-$(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4))
+# The operand file's 11,108 ports need about 14,000 pin slots one track apart, and the
+# edge of a die at 15% utilization gives that.
+$(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4,\
+  CORE_UTILIZATION=15 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 # The scratchpad's 34 requester slots of 128 bits give 7,273 pins, more than the edge of
-# a die at 40% utilization has places for.
-$(eval $(call pnr_build,mxu_spad_b2_d256,mxu_spad,BANKS 2 ROWS_PER_BANK 256,CORE_UTILIZATION=22))
+# a die at 40% utilization has places for. With the platform's 25% layer derating, one
+# track on M7 stayed over capacity after 30 extra global routing iterations, so the
+# derating is 15% as for the accumulator.
+$(eval $(call pnr_build,mxu_spad_b2_d256,mxu_spad,BANKS 2 ROWS_PER_BANK 256,\
+  CORE_UTILIZATION=22 FASTROUTE_TCL= ROUTING_LAYER_ADJUSTMENT=0.15))
 
 pnr:
 	@mkdir -p $(PNR_WORK); status=0; \
