@@ -675,7 +675,7 @@ In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps
 
 The build now leaves out the platform's global routing script (``FASTROUTE_TCL`` empty) and derates the routing layers by 15% (``ROUTING_LAYER_ADJUSTMENT=0.15``), without ``-allow_congestion``. In ``make pnr-mxu_acc_r2`` on this release's RTL, 1,692 endpoints failed hold after clock tree synthesis and the repair closed them with 3,672 buffers, 20 minutes from the start of the build. Global routing then ended with no overflow and 23.6% of the routing resources used, and the incremental route after the repair finished and added 3 hold buffers, 13 minutes for both. The first iteration of detailed routing took 48 minutes, peaked at 10.0 GB and left 5,823 violations, and the second took 46 minutes, peaked at 10.9 GB and left 1,053. The third left 636 and the ninth none, after 140 minutes of detailed routing. The first sign-off report failed on three bits of ``math_wr_i`` that the unit does not read, as for ``mxu_seq_r2``, and the corrected report passed the build, with 529.5 ps of setup slack at WC and 19.9 ps of hold slack at BC. The build took 2 hours 57 minutes next to one other layout.
 
-``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 505,755 cells at ROWS = 2 (``make gls-synth-mxu_pack_r2``). It has no reduced build. Without its lanes the unit has 83,977 cells (Synthesis above), 14,438 of them flip-flops and 23,981 in the write queue (``mxu_pack_wq``). Most of the flip-flops hold the block ring (4,096 bits at ROWS = 2), the INT8 scales (1,408 bits) and the two queued beats of 16 granules (4,854 bits with their addresses and flags), which every command needs at these widths. A parameter that converts fewer columns per cycle therefore still leaves the unit past 40,000 cells, and narrower beats would change how column-adjacent blocks are paired and how the INT8 scales are read, so they would not lay out the same unit.
+``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 513,487 cells at ROWS = 2, 430,070 of them in the lanes (``make gls-synth-mxu_pack_r2``). It has no reduced build. Without its lanes the unit has 83,977 cells (Synthesis above), 14,438 of them flip-flops and 23,981 in the write queue (``mxu_pack_wq``). Most of the flip-flops hold the block ring (4,096 bits at ROWS = 2), the INT8 scales (1,408 bits) and the two queued beats of 16 granules (4,854 bits with their addresses and flags), which every command needs at these widths. A parameter that converts fewer columns per cycle therefore still leaves the unit past 40,000 cells, and narrower beats would change how column-adjacent blocks are paired and how the INT8 scales are read, so they would not lay out the same unit.
 
 The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis with 678.7 ps of setup slack at WC (estimated from placement) after 96 hold buffers. The detailed router then grew to 11.8 GB in its first iteration, with four threads, and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. The second attempt ran the router again from the same global route, with two threads. Its first iteration took 26 minutes, peaked at 12.7 GB and left 9,641 violations, about as many per cell as the first iteration of ``mxu_pack_conv``, which converged to none. It was stopped in the second iteration for lack of time, so the build has no sign-off figures. The global route of ``make pnr-mxu_unpack_r2_w1_b2`` estimated 591.2 ps of setup slack at WC with no negative slack. The build needs about 13 GB of free memory and an hour or more for detailed routing.
 
@@ -716,7 +716,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - 12,347 (32 macros)
      - Passed on this release's RTL with a 3 um x halo, a 5 um core margin and its routing layers derated by 15%, figures below.
    * - ``mxu_pack_r2``
-     - 505,755
+     - 513,487
      - Not laid out, past 40,000 cells with no reduced build, see above.
    * - ``mxu_pack_conv``
      - 6,826
@@ -725,7 +725,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - 5,806
      - Passed, figures below.
    * - ``mxu_unpack_r2_w1_b2``
-     - 35,911
+     - 36,449
      - Not finished. Detailed routing was stopped by the out-of-memory killer at the first attempt and for lack of time at the second, see above. Synthesized with ``make synth-unit``. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
    * - ``mxu_srcrf_r2_a1_e4``
      - 36,666
