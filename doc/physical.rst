@@ -564,7 +564,7 @@ The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree syn
 
 ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_dma`` and ``mxu_cmd_r2`` passed before this release changed their RTL and were laid out again on it. The first sign-off of ``mxu_seq_r2`` on this release failed on 182 input port bits that the unit does not read (command fields and two bits of ``acc_wr_i``). Their nets have no load and therefore no wire to extract. The report no longer counts a driver whose net has no load, and run again on the same routed design it passed. Cutting the extracted wires of one net with a load out of that design's parasitics still failed it.
 
-The layout of ``mxu_dma`` on this release's RTL passed clock tree synthesis (17 hold buffers) and global routing with no overflow, 13.9% of the routing resources used and an estimated setup slack of 763.7 ps at WC. Its detailed router grew to 9.6 GB within 8 minutes, 30% into its first iteration with 1,886 violations, while the one of ``mxu_acc_r2`` held 10.6 GB. It was stopped when less than 1 GB of the machine's memory was left, 56 minutes after the build started. Its detailed routing needs about 10 GB or more and must not overlap another router of that size, so it has been started again from its global route after ``mxu_acc_r2`` ended, and it has not finished. ``mxu_cmd_r2`` has been placed and routed globally on this release's RTL (21,243 cells and 8 macros), with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC. Its detailed routing waits for the one of ``mxu_dma``.
+The layout of ``mxu_dma`` on this release's RTL passed clock tree synthesis (17 hold buffers) and global routing with no overflow, 13.9% of the routing resources used and an estimated setup slack of 763.7 ps at WC. Its detailed router grew to 9.6 GB within 8 minutes, 30% into its first iteration with 1,886 violations, while the one of ``mxu_acc_r2`` held 10.6 GB. It was stopped when less than 1 GB of the machine's memory was left, 56 minutes after the build started. Its detailed routing needs about 10 GB or more and must not overlap another router of that size, so it was started again from its global route after ``mxu_acc_r2`` ended. That run was stopped for time after 20 minutes, 10% into the first iteration with no violation found so far, and the build has no sign-off on this release's RTL. ``mxu_cmd_r2`` has been placed and routed globally on this release's RTL (21,243 cells and 8 macros), with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC. Its detailed routing has not run.
 
 The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7 ps) on paths from ``dst_i`` and ``dst_fwd_i`` into the accumulate loop of stage A, with the general input budget of 30% of the period. Its register-to-register paths had +69.3 ps. In the engine these ports are driven by the Dst select of ``mxu_fwd_sel`` (see the port delays above), and with their 20% budget the second layout passed.
 
