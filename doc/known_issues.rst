@@ -14,7 +14,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Reset recovery is not timed in the engine
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - CI run time
-     - On this release, ``.ci/run`` on the 8-core machine (clean clone, empty HOME) passed in 1291 s, inside the thirty-minute aim, with lint (149 s) and elab (242 s) inside the ten-minute aim and tests (740 s) past it. Two layouts and several simulations ran beside it, so the figures are upper bounds. A run pinned to two cores (``taskset -c 6,7``), of a later commit that changes documents only, started half an hour later beside the layouts, passed in 3308 s, 55 minutes, well inside the 120-minute limit, its mutant stage (3292 s) the longest. The previous release passed on two cores in 2681 s. The Verification chapter gives the stages.
+     - On this release, ``.ci/run`` on the 8-core machine (clean clone, empty HOME) passed in 1969 s, past the thirty-minute aim, with lint (245 s) and elab (470 s) inside the ten-minute aim and tests (1278 s) and mutants (1946 s) past it. A layout's detailed router shared the machine for the first 13 minutes and another layout's placement and global routing throughout, so the figures are upper bounds. The previous release passed on two cores in 2681 s, well inside the 120-minute limit, and a 2-core run of this release was not made. The Verification chapter gives the stages.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs
