@@ -679,7 +679,7 @@ The build now leaves out the platform's global routing script (``FASTROUTE_TCL``
 
 The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis with 678.7 ps of setup slack at WC (estimated from placement) after 96 hold buffers. The detailed router then grew to 11.8 GB in its first iteration, with four threads, and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. The second attempt ran the router again from the same global route, with two threads. Its first iteration took 26 minutes, peaked at 12.7 GB and left 9,641 violations, about as many per cell as the first iteration of ``mxu_pack_conv``, which converged to none. It was stopped in the second iteration for lack of time, so the build has no sign-off figures. The global route of ``make pnr-mxu_unpack_r2_w1_b2`` estimated 591.2 ps of setup slack at WC with no negative slack. The build needs about 13 GB of free memory and an hour or more for detailed routing.
 
-The first layout of ``mxu_spad_b2_d256`` also stopped at pin placement, because its 7,273 ports needed a die edge of 698 um where 40% utilization gave 534 um. At 22% utilization (``make pnr-mxu_spad_b2_d256``) it passed placement and clock tree synthesis and failed in global routing, where one track of overflow on M7 remained after 30 extra iterations (22.9% of the routing resources used, 39,568 nets). Its global routing used 29 minutes of processor time, and its wall time is not given, because the run was paused for part of it to keep the machine within two layouts. Its usage is far below capacity, and ``mxu_acc_r2`` routed without overflow once the platform's 25% derating of every layer was replaced by 15%, so the build line now sets the same derating. A second attempt with that setting is not finished, so the build has no sign-off figures.
+The first layout of ``mxu_spad_b2_d256`` also stopped at pin placement, because its 7,273 ports needed a die edge of 698 um where 40% utilization gave 534 um. At 22% utilization (``make pnr-mxu_spad_b2_d256``) it passed placement and clock tree synthesis and failed in global routing, where one track of overflow on M7 remained after 30 extra iterations (22.9% of the routing resources used, 39,568 nets). Its global routing used 29 minutes of processor time, and its wall time is not given, because the run was paused for part of it to keep the machine within two layouts. Its usage is far below capacity, and ``mxu_acc_r2`` routed without overflow once the platform's 25% derating of every layer was replaced by 15%, so the build line now sets the same derating. With that setting the second attempt passed placement and clock tree synthesis and routed globally with no overflow after 14 extra iterations, 19.95% of the derated resources used. It was stopped for time in the repair after global routing, before detailed routing, so the build has no sign-off figures.
 
 The first layout of ``mxu_srcrf_r2_a1_e4`` ran at 15% utilization with its pins one track apart, because its 11,108 ports need about 14,000 pin places. It passed pin placement and global routing, with 7.94% of the routing resources used and no overflow. Its detailed router reached 9.4 GB after 6.5 minutes beside the detailed router of ``mxu_acc_r2`` and was stopped to keep the machine's memory, so the build has no sign-off figures. It has not been run again, because its detailed routing needs the machine without another large router, and ``mxu_acc_r2``, ``mxu_dma`` and ``mxu_cmd_r2`` came first.
 
@@ -732,7 +732,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed pin placement and global routing, detailed routing stopped for memory at the first attempt, see above.
    * - ``mxu_spad_b2_d256``
      - 30,196 (2 macros)
-     - Failed in global routing with one track of overflow at the first attempt, the second attempt is not finished, see above.
+     - Failed in global routing with one track of overflow at the first attempt. The second attempt routed globally with no overflow and was stopped before detailed routing, see above.
 
 The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of ``make pnr-<build>``, are below. The rows of ``mxu_cmd_r2`` and ``mxu_dma`` come from their layouts on the RTL before this release. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
 
