@@ -353,7 +353,7 @@ module mxu_csr
   refuse_e                push_reason_q;
   refuse_e                illegal_reason_q;
   logic    [         3:0] illegal_opcode_q;
-  logic    [         7:0] illegal_tag_q;
+  logic    [   TAG_W-1:0] illegal_tag_q;
   logic    [   IRQ_W-1:0] irq_enable_q;
   logic    [   IRQ_W-1:0] irq_status_q;
   logic    [   IRQ_W-1:0] irq_set;
@@ -447,8 +447,8 @@ module mxu_csr
   end
 
   // last completed tag per list
-  logic [ENGINES-1:0][7:0] last_tag_q;
-  logic [ENGINES-1:0]      last_tag_valid_q;
+  logic [ENGINES-1:0][TAG_W-1:0] last_tag_q;
+  logic [ENGINES-1:0]            last_tag_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -562,9 +562,9 @@ module mxu_csr
         rdata[3:0] = push_reason_q;
       end
       REG_ILLEGAL: begin
-        rdata[3:0]   = illegal_reason_q;
-        rdata[11:8]  = illegal_opcode_q;
-        rdata[23:16] = illegal_tag_q;
+        rdata[3:0]       = illegal_reason_q;
+        rdata[11:8]      = illegal_opcode_q;
+        rdata[16+:TAG_W] = illegal_tag_q;
       end
       REG_SEM: begin
         rdata[3:0]  = sem_value_i[index[SEM_IDX_W-1:0]];
@@ -580,8 +580,8 @@ module mxu_csr
         rdata = flush_q;
       end
       REG_LAST_TAG: begin
-        rdata[7:0] = last_tag_q[list_index];
-        rdata[31]  = last_tag_valid_q[list_index];
+        rdata[TAG_W-1:0] = last_tag_q[list_index];
+        rdata[31]        = last_tag_valid_q[list_index];
       end
       REG_IRQ_ENABLE: begin
         rdata[IRQ_W-1:0] = irq_enable_q;
@@ -595,8 +595,8 @@ module mxu_csr
         rdata[31:16]           = log_dropped;
       end
       REG_DMA_ERR_INFO: begin
-        rdata[7:0] = log_head.tag;
-        rdata[9:8] = log_head.resp;
+        rdata[TAG_W-1:0] = log_head.tag;
+        rdata[9:8]       = log_head.resp;
       end
       REG_DMA_ERR_ADDR_LO: begin
         rdata = log_head.addr[31:0];

@@ -34,7 +34,7 @@ package mxu_csr_pkg;
 
   // dma error log entry
   typedef struct packed {
-    logic [7:0]            tag;
+    logic [TAG_W-1:0]      tag;
     axi_resp_e             resp;
     logic [AXI_ADDR_W-1:0] addr;
   } csr_err_record_t;

@@ -37,7 +37,8 @@ package mxu_pkg;
   localparam int unsigned SPAD_DEPTH = 1024;
   localparam int unsigned GRANULE_BYTES = 16;
   localparam int unsigned GRANULE_W = 8 * GRANULE_BYTES;
-  localparam int unsigned GADDR_W = SPAD_ADDR_W - 4;
+  localparam int unsigned GRANULE_OFFSET_W = $clog2(GRANULE_BYTES);
+  localparam int unsigned GADDR_W = SPAD_ADDR_W - GRANULE_OFFSET_W;
   localparam int unsigned SPAD_RD_LATENCY = 3;
   localparam int unsigned SPAD_REQUESTERS = 4;
   localparam int unsigned UNPACK_GRANULES = 8;
@@ -74,6 +75,7 @@ package mxu_pkg;
   } axi_resp_e;
 
   // command store and semaphores
+  localparam int unsigned TAG_W = 8;
   localparam int unsigned CMD_WORDS = 8;
   localparam int unsigned CMD_W = 32 * CMD_WORDS;
   localparam int unsigned CMD_DEPTH = 64;
@@ -145,15 +147,15 @@ package mxu_pkg;
 
   // command word 0, common to every opcode
   typedef struct packed {
-    logic [7:0] spec;
-    logic [7:0] tag;
-    logic [2:0] reserved;
-    logic       irq;
-    logic [2:0] post_sem;
-    logic       post_en;
-    logic [2:0] wait_sem;
-    logic       wait_en;
-    opcode_e    opcode;
+    logic [7:0]       spec;
+    logic [TAG_W-1:0] tag;
+    logic [2:0]       reserved;
+    logic             irq;
+    logic [2:0]       post_sem;
+    logic             post_en;
+    logic [2:0]       wait_sem;
+    logic             wait_en;
+    opcode_e          opcode;
   } cmd_head_t;
 
   typedef struct packed {
@@ -294,7 +296,7 @@ package mxu_pkg;
     logic                 post_en;
     logic [SEM_IDX_W-1:0] post_sem;
     logic                 irq;
-    logic [7:0]           tag;
+    logic [TAG_W-1:0]     tag;
   } done_t;
 
   // host semaphore access
@@ -364,7 +366,7 @@ package mxu_pkg;
 
   typedef struct packed {
     logic                  valid;
-    logic [7:0]            tag;
+    logic [TAG_W-1:0]      tag;
     axi_resp_e             resp;
     logic [AXI_ADDR_W-1:0] addr;
   } dma_err_t;
