@@ -20,6 +20,7 @@ module mxu_cmd_pool
   localparam int unsigned RESERVED = 4;
   localparam int unsigned LIST_W = $clog2(ENGINES);
   localparam int unsigned OCCUPANCY_W = 2;
+  localparam int unsigned PREFETCH = 3;
 
   typedef logic [CMD_PTR_W-1:0] ptr_t;
   typedef logic [CMD_COUNT_W-1:0] count_t;
@@ -36,11 +37,13 @@ module mxu_cmd_pool
   count_t free_linked_d, free_linked_q;
   count_t free_d, free_q;
 
-  // prefetch: decode register, second stage and the ram read in flight
+  // prefetch: decode register, two stages and the ram read in flight
   logic [ENGINES-1:0] dec_valid_d, dec_valid_q;
   logic [ENGINES-1:0] stage_valid_d, stage_valid_q;
+  logic [ENGINES-1:0] spare_valid_d, spare_valid_q;
   cmd_t [ENGINES-1:0] dec_q;
   cmd_t [ENGINES-1:0] stage_q;
+  cmd_t [ENGINES-1:0] spare_q;
   logic [ENGINES-1:0] inflight_d, inflight_q;
   logic [LIST_W-1:0] rr_d, rr_q;
 
@@ -83,21 +86,25 @@ module mxu_cmd_pool
     .wr_data_i(push_cmd_i)
   );
 
-  // refill requests
+  // refill requests use registered state only, which keeps the engines' ready out of the
+  // read arbiter and the free list. The spare stage holds a read for an engine that stalls.
   logic [ENGINES-1:0] dec_free;
   logic [ENGINES-1:0] dec_load;
   logic [ENGINES-1:0] stage_load;
+  logic [ENGINES-1:0] spare_load;
   logic [ENGINES-1:0] need;
 
   always_comb begin
     for (int unsigned l = 0; l < ENGINES; l++) begin
       logic [OCCUPANCY_W-1:0] occupancy;
       occupancy = OCCUPANCY_W'(dec_valid_q[l]) + OCCUPANCY_W'(stage_valid_q[l])
-                + OCCUPANCY_W'(inflight_q[l]) - OCCUPANCY_W'(start_i[l]);
+                + OCCUPANCY_W'(spare_valid_q[l]) + OCCUPANCY_W'(inflight_q[l]);
       dec_free[l] = !dec_valid_q[l] || start_i[l];
       dec_load[l] = dec_free[l] && (stage_valid_q[l] || inflight_q[l]);
-      stage_load[l] = inflight_q[l] && !dec_free[l];
-      need[l] = (linked_q[l] != '0) && (occupancy < 2'd2);
+      stage_load[l] = dec_free[l] ? (stage_valid_q[l] && (spare_valid_q[l] || inflight_q[l]))
+                                  : (!stage_valid_q[l] && inflight_q[l]);
+      spare_load[l] = !dec_free[l] && stage_valid_q[l] && !spare_valid_q[l] && inflight_q[l];
+      need[l] = (linked_q[l] != '0) && (32'(occupancy) < PREFETCH);
     end
   end
 
@@ -139,14 +146,16 @@ module mxu_cmd_pool
     end
   end
 
-  assign rd_addr       = head_q[rd_list];
-  assign rd_next       = next_q[rd_addr];
+  assign rd_addr = head_q[rd_list];
+  assign rd_next = next_q[rd_addr];
 
-  // decode registers and second stage, fed by a read only while fewer than two commands
-  // are held after this cycle's start, so the second stage and a read in flight never meet
-  assign dec_valid_d   = ~dec_free | dec_load;
-  assign stage_valid_d = ~dec_free & (stage_valid_q | inflight_q);
-  assign inflight_d    = read;
+  // decode registers and stages, fed by a read only while fewer than three commands are
+  // held or in flight, so the spare stage and a read in flight never meet
+  assign dec_valid_d = ~dec_free | dec_load;
+  assign stage_valid_d = (dec_free & stage_valid_q & (spare_valid_q | inflight_q))
+                       | (~dec_free & (stage_valid_q | inflight_q));
+  assign spare_valid_d = ~dec_free & (spare_valid_q | (stage_valid_q & inflight_q));
+  assign inflight_d = read;
 
   cmd_t [ENGINES-1:0] fill;
 
@@ -163,7 +172,10 @@ module mxu_cmd_pool
         dec_q[l] <= stage_valid_q[l] ? stage_q[l] : fill[l];
       end
       if (stage_load[l]) begin
-        stage_q[l] <= fill[l];
+        stage_q[l] <= spare_valid_q[l] ? spare_q[l] : fill[l];
+      end
+      if (spare_load[l]) begin
+        spare_q[l] <= fill[l];
       end
     end
   end
@@ -251,6 +263,7 @@ module mxu_cmd_pool
       free_q        <= count_t'(CMD_DEPTH);
       dec_valid_q   <= '0;
       stage_valid_q <= '0;
+      spare_valid_q <= '0;
       inflight_q    <= '0;
       rr_q          <= '0;
     end else begin
@@ -265,6 +278,7 @@ module mxu_cmd_pool
       free_q        <= free_d;
       dec_valid_q   <= dec_valid_d;
       stage_valid_q <= stage_valid_d;
+      spare_valid_q <= spare_valid_d;
       inflight_q    <= inflight_d;
       rr_q          <= rr_d;
     end
@@ -330,7 +344,8 @@ module mxu_cmd_pool
     for (int unsigned l = 0; l < ENGINES; l++) begin
       held_sum   = held_sum + held_q[l];
       linked_sum = linked_sum + linked_q[l];
-      if (held_q[l] != linked_q[l] + count_t'(stage_valid_q[l]) + count_t'(inflight_q[l])) begin
+      if (held_q[l] != linked_q[l] + count_t'(stage_valid_q[l]) + count_t'(spare_valid_q[l])
+          + count_t'(inflight_q[l])) begin
         held_split_ok = 1'b0;
       end
     end
@@ -348,8 +363,9 @@ module mxu_cmd_pool
   `MXU_ASSERT(pool_math_read_nonempty, math_rd_en |-> (linked_q[ENG_MATH] != '0))
   `MXU_ASSERT(pool_frees_distinct, (rd_en && math_rd_en) |-> (rd_addr != math_rd_addr))
   `MXU_ASSERT(pool_push_link_apart, push_links |-> push_link_apart)
-  `MXU_ASSERT(pool_stage_no_overrun, (inflight_q & stage_valid_q) == '0)
+  `MXU_ASSERT(pool_spare_no_overrun, (inflight_q & spare_valid_q) == '0)
   `MXU_ASSERT(pool_stage_behind_decode, (stage_valid_q & ~dec_valid_q) == '0)
+  `MXU_ASSERT(pool_spare_behind_stage, (spare_valid_q & ~stage_valid_q) == '0)
   `MXU_ASSERT(pool_inflight_shared_onehot, $onehot0(shared_inflight))
   `MXU_ASSERT(pool_start_needs_valid, (start_i & ~dec_valid_q) == '0)
   `MXU_ASSERT_KNOWN(pool_ctrl_known, {push_i, start_i})
@@ -427,6 +443,7 @@ module mxu_cmd_pool
 
   `MXU_COVER(pool_list_takes_all, queue_count_o[ENG_DMA] == count_t'(CMD_DEPTH - 4 * RESERVED + 1))
   `MXU_COVER(pool_back_to_back, start_i[ENG_MATH] ##1 start_i[ENG_MATH])
+  `MXU_COVER(pool_spare_taken, spare_load != '0)
   // verilator lint_on SYNCASYNCNET
 `endif
 
