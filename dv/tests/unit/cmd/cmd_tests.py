@@ -263,6 +263,33 @@ async def back_to_back_starts(dut):
     assert last - first <= total, f"{total} commands took {last - first + 1} cycles"
 
 
+@cocotb.test()
+async def stall_mid_stream(dut):
+    """An engine that drops ready for a few cycles in the middle of a stream, while refills are in
+    flight, takes the rest of its list one command per cycle once ready returns."""
+    bench = CmdBench(dut)
+    for engine in range(ENGINES):
+        for stream, stall in ((1, 1), (2, 2), (3, 5)):
+            await bench.reset()
+            bench.run = 1
+            for tag in range(16):
+                assert await bench.push(legal_command(engine, tag=tag)) == REFUSE_NONE
+            await bench.idle(4)
+            bench.ready[engine] = 1
+            await bench.idle(stream)
+            bench.ready[engine] = 0
+            await bench.idle(stall)
+            resumed = bench.cycle
+            bench.ready[engine] = 1
+            await bench.idle(20)
+            assert tags_started(bench, engine) == list(range(16)), f"engine {engine} order"
+            after = [cycle for cycle, e, _ in bench.start_log if e == engine and cycle >= resumed]
+            assert after[0] == resumed, f"engine {engine} resumed at {after[0]}, ready from {resumed}"
+            gaps = [b - a for a, b in zip(after, after[1:])]
+            assert gaps == [1] * (16 - stream - 1), (
+                f"engine {engine} start gaps after a stall of {stall} at {stream}: {gaps}")
+
+
 async def set_semaphore(bench, idx, value, maximum):
     assert await bench.sem_write(idx, value, maximum) is True
 
