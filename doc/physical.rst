@@ -117,11 +117,11 @@ Recovery and removal are not timed after synthesis. The reset tree is not buffer
      - 1,582 ps
      - ``paddr_i`` to the DMA error log write pointer, 19 levels
    * - ``mxu_cmd``
-     - 21,253
-     - 442 ps
-     - 71 ps
-     - 700 ps
-     - ``sem_req_i`` through the wait grant, the start and the refill arbiter to a list head, 35 levels
+     - 28,644
+     - 414 ps
+     - 371 ps
+     - 640 ps
+     - ``sem_req_i`` through the wait grant to ``eng_cmd_start_o`` (input to output, 321 ps, 16 levels)
    * - ``mxu_dma``
      - 40,878
      - 1,395 ps
@@ -210,7 +210,40 @@ The figures of ``mxu_unpack`` were measured before the unpacker's address genera
      - 22,750
      - 3,179
 
-The ``mxu_cmd`` row is of the RTL with the second command RAM, a copy written by every push from which only math's decode register refills. ``make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 2'`` was run on the RTL before and after that change. Before it the unit had 19,734 cells and 4 macros, 482.0 ps of register-to-register and 14.7 ps of input-to-register setup slack at WC, the latter from ``sem_req_i`` to the free list head (38 levels). After it the unit has 21,243 cells and 8 macros, 440.2 ps register to register with no endpoint under the wire margin, and 70.6 ps input to register, from ``sem_req_i`` to a list head (35 levels). The refill arbiter now chooses among four lists, which shortens the input path. The register-to-register path from the held counts through the room outputs and the push to the links loses about 40 ps, most of it on the push net, which drives the write enables of twice as many macros and is not buffered before placement. At ROWS = 8 (``make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 8'``) the figures are those of the table, with 456 of 3,705 input-to-register endpoints under the margin, all behind the 750 ps input delay. ``make synth-unit-path`` on that netlist, from ``eng_cmd_ready_i`` to the free list head, gives 302.5 ps to 325.2 ps of slack and 29 to 31 levels for the DMA, unpackers and math, through the semaphores, the start and the refill arbiter, and 629.2 ps for pack. The hold figure at BC (-40.0 ps at the macros' write data, before clock tree synthesis) is the same at every size. The engine has not been timed since the change.
+``make synth-unit UNIT=mxu_cmd UNIT_PARAMS='ROWS 2'`` was run on the RTL before and after the second command RAM of ``mxu_cmd``, a copy written by every push from which only math's decode register refills. Before it the unit had 19,734 cells and 4 macros, 482.0 ps of register-to-register and 14.7 ps of input-to-register setup slack at WC, the latter from ``sem_req_i`` to the free list head (38 levels). After it the unit has 21,243 cells and 8 macros, 440.2 ps register to register with no endpoint under the wire margin, and 70.6 ps input to register, from ``sem_req_i`` to a list head (35 levels). The refill arbiter now chooses among four lists, which shortens the input path. The register-to-register path from the held counts through the room outputs and the push to the links loses about 40 ps, most of it on the push net, which drives the write enables of twice as many macros and is not buffered before placement. The hold figure at BC (-40.0 ps at the macros' write data, before clock tree synthesis) is the same at every size.
+
+The table's ``mxu_cmd`` row is of the RTL after a later change, which takes the refill decision of every list from registered state. A list reads its next command while fewer than three of its commands are held in its decode register and stages or are in flight, whatever its engine does in that cycle. A third register per list (the spare stage, 256 bits) takes a read that lands while the engine stalls with the decode register and the first stage full. An engine's ready therefore enables the decode register and the stages and changes the pool counts, but it no longer reaches the refill arbiter, the list heads, the links or the free list. The figures below come from ``make synth-unit UNIT=mxu_cmd`` with ``UNIT_PARAMS='ROWS 8'`` and with ``UNIT_PARAMS='ROWS 2'`` (the parameters of the layout build ``mxu_cmd_r2``) and from ``make synth-unit-path`` on each netlist, on the RTL before and after the change. The ready paths were timed with ``PATH_FROM='eng_cmd_ready_i*'``, to the free list head with ``PATH_TO='u_pool/free_head_q*/D'`` and to every register with ``PATH_TO='u_pool/*/D u_sem/*/D'``. Both sizes give the same figures except where the table names a size.
+
+.. list-table:: ``mxu_cmd`` before and after the registered refill decision, WC setup slack without wires
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, ROWS = 8 and ROWS = 2
+     - 21,253 and 21,243 (4,658.5 um² at ROWS = 8)
+     - 28,644 and 28,622 (5,655.0 um² at ROWS = 8)
+   * - ``eng_cmd_ready_i`` to the free list head
+     - 302.5 ps to 325.2 ps, 29 to 31 levels (DMA, unpackers, math), 629.2 ps (pack)
+     - no path
+   * - ``eng_cmd_ready_i`` to any register, ROWS = 8
+     - 138.0 ps, 33 levels, to a list head
+     - 578.3 ps, 27 levels, to the pool's free count
+   * - Register to register, ROWS = 8
+     - 441.5 ps, 32 levels
+     - 413.5 ps, 36 levels
+   * - Register to register, ROWS = 2
+     - 440.2 ps, 32 levels
+     - 580.8 ps, 36 levels
+   * - Input to register
+     - 70.6 ps, 35 levels, ``sem_req_i`` to a list head, 456 of 3,705 endpoints under the margin
+     - 370.5 ps, 30 levels, ``sem_req_i`` to the pool's free count, none of 4,482 endpoints under the margin
+   * - Input to output
+     - 321.9 ps, 5 of 90 endpoints under the margin
+     - 321.3 ps, 16 levels, ``sem_req_i`` through the wait grant to ``eng_cmd_start_o``, 4 of 90 endpoints under the margin
+
+ROWS reaches only the push check, so the pool and the semaphores are the same logic at both sizes. The worst register-to-register path after the change is the one from the held counts through the room outputs and the push to the links at both sizes, and its slack differs with the synthesis of the push logic. The paths from ``sem_req_i`` through the wait grant to ``eng_cmd_start_o``, ``done_valid_o`` and ``eng_sem_wait_o`` did not change, and they are input-to-output paths held by the SDC's port delays. The spare stages add 1,280 register bits and their multiplexers, 7,391 cells and 996.5 um² at ROWS = 8. The engine has not been timed since either change, and the row from ``mxu_dma`` to ``mxu_cmd`` of the engine table below names a path that the second change removes.
 
 ``make synth`` has not been run on this release, so the engine figures above predate its changes to mxu_cmd, mxu_seq, mxu_csr, mxu_dma and mxu_pack. The ``mxu_pack`` row predates two changes to the unit: a block is now read from the accumulator port in the cycle it lands, and the write queue is the module ``mxu_pack_wq``, with its write flag reset. The first adds a path from the accumulator's read valid register through the select of 2,048 slot multiplexers to the first pipeline register. At ROWS = 2, ``make synth-unit UNIT=mxu_pack UNIT_PARAMS='ROWS 2' SYNTH_BLACKBOXES=mxu_pack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gave 76,727 cells without the lanes before the changes and 83,977 after them. The timing step of the same target, run by hand with the netlist of ``make synth-unit UNIT=mxu_pack_conv`` added to ``MXU_NETLISTS``, links 520,777 cells and gives a worst register-to-register slack of 533 ps at WC, from the slot format register into the first register of a lane (28 levels). Its inputs, the read valid flag included, reach their registers with at least 1,068 ps, and the worst hold slack at BC is 17 ps. At ROWS = 8 the same two steps give 151,233 cells outside the lanes and 612,078 in all, a worst register-to-register slack of 533.1 ps at WC, 1,225.1 ps between registers of the unit's own logic, and 17.1 ps of hold slack at BC.
 
@@ -564,7 +597,7 @@ The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree syn
 
 ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_dma`` and ``mxu_cmd_r2`` passed before this release changed their RTL and were laid out again on it. The first sign-off of ``mxu_seq_r2`` on this release failed on 182 input port bits that the unit does not read (command fields and two bits of ``acc_wr_i``). Their nets have no load and therefore no wire to extract. The report no longer counts a driver whose net has no load, and run again on the same routed design it passed. Cutting the extracted wires of one net with a load out of that design's parasitics still failed it.
 
-The layout of ``mxu_dma`` on this release's RTL passed clock tree synthesis (17 hold buffers) and global routing with no overflow, 13.9% of the routing resources used and an estimated setup slack of 763.7 ps at WC. Its detailed router grew to 9.6 GB within 8 minutes, 30% into its first iteration with 1,886 violations, while the one of ``mxu_acc_r2`` held 10.6 GB. It was stopped when less than 1 GB of the machine's memory was left, 56 minutes after the build started. Its detailed routing needs about 10 GB or more and must not overlap another router of that size, so it was started again from its global route after ``mxu_acc_r2`` ended. That run was stopped for time after 20 minutes, 10% into the first iteration with no violation found so far, and the build has no sign-off on this release's RTL. ``mxu_cmd_r2`` has been placed and routed globally on this release's RTL (21,243 cells and 8 macros), with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC. Its detailed routing has not run.
+The layout of ``mxu_dma`` on this release's RTL passed clock tree synthesis (17 hold buffers) and global routing with no overflow, 13.9% of the routing resources used and an estimated setup slack of 763.7 ps at WC. Its detailed router grew to 9.6 GB within 8 minutes, 30% into its first iteration with 1,886 violations, while the one of ``mxu_acc_r2`` held 10.6 GB. It was stopped when less than 1 GB of the machine's memory was left, 56 minutes after the build started. Its detailed routing needs about 10 GB or more and must not overlap another router of that size, so it was started again from its global route after ``mxu_acc_r2`` ended. That run was stopped for time after 20 minutes, 10% into the first iteration with no violation found so far, and the build has no sign-off on this release's RTL. ``mxu_cmd_r2`` has been placed and routed globally on this release's RTL (21,243 cells and 8 macros), with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC. Its detailed routing has not run. The unit's RTL has changed since, by the spare stages of the registered refill decision (see Synthesis).
 
 The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7 ps) on paths from ``dst_i`` and ``dst_fwd_i`` into the accumulate loop of stage A, with the general input budget of 30% of the period. Its register-to-register paths had +69.3 ps. In the engine these ports are driven by the Dst select of ``mxu_fwd_sel`` (see the port delays above), and with their 20% budget the second layout passed.
 

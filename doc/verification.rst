@@ -20,7 +20,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Command layouts, input and output conversions against ml-dtypes, and the arithmetic model.
    * - dv/tests/unit/cmd
      - mxu_cmd
-     - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts, math and another list (or all four others) starting a command every cycle together, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
+     - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts (also when an engine drops ready in the middle of a stream), math and another list (or all four others) starting a command every cycle together, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
    * - dv/tests/unit/csr
      - mxu_csr
      - The clearing of OVF_COUNT and FLUSH_COUNT by a register write, with results counted in the setup cycle of that write, in the setup cycle of another register's write and after the write. The rule can only be tested at the register block, because at the top level no stimulus places a result in one chosen cycle of an APB transfer.
