@@ -335,36 +335,38 @@ module mxu_dma
 
 `ifndef SYNTHESIS
   // axi rules, checked on the ports only
-  localparam int unsigned OUT_W = $clog2(AXI_MAX_OUTSTANDING) + 2;
+  localparam int unsigned OUTSTANDING_W = $clog2(AXI_MAX_OUTSTANDING) + 2;
 
-  logic             ar_hs;
-  logic             r_last_hs;
-  logic             aw_hs;
-  logic             b_hs;
-  logic [OUT_W-1:0] rd_out_q;
-  logic [OUT_W-1:0] wr_out_q;
+  logic                     ar_handshake;
+  logic                     r_last_handshake;
+  logic                     aw_handshake;
+  logic                     b_handshake;
+  logic [OUTSTANDING_W-1:0] rd_outstanding_q;
+  logic [OUTSTANDING_W-1:0] wr_outstanding_q;
 
-  assign ar_hs     = arvalid && axi_arready_i;
-  assign r_last_hs = axi_rvalid_i && rready && axi_rlast_i;
-  assign aw_hs     = awvalid && axi_awready_i;
-  assign b_hs      = axi_bvalid_i && bready;
+  assign ar_handshake     = arvalid && axi_arready_i;
+  assign r_last_handshake = axi_rvalid_i && rready && axi_rlast_i;
+  assign aw_handshake     = awvalid && axi_awready_i;
+  assign b_handshake      = axi_bvalid_i && bready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_out_q <= '0;
-      wr_out_q <= '0;
+      rd_outstanding_q <= '0;
+      wr_outstanding_q <= '0;
     end else begin
-      rd_out_q <= rd_out_q + OUT_W'(ar_hs) - OUT_W'(r_last_hs);
-      wr_out_q <= wr_out_q + OUT_W'(aw_hs) - OUT_W'(b_hs);
+      rd_outstanding_q <= rd_outstanding_q + OUTSTANDING_W'(ar_handshake)
+                          - OUTSTANDING_W'(r_last_handshake);
+      wr_outstanding_q <= wr_outstanding_q + OUTSTANDING_W'(aw_handshake)
+                          - OUTSTANDING_W'(b_handshake);
     end
   end
 
-  `MXU_ASSERT(dma_axi_rd_outstanding, rd_out_q <= OUT_W'(AXI_MAX_OUTSTANDING))
-  `MXU_ASSERT(dma_axi_wr_outstanding, wr_out_q <= OUT_W'(AXI_MAX_OUTSTANDING))
-  `MXU_ASSERT(dma_axi_r_expected, (axi_rvalid_i && rready) |-> (rd_out_q != '0))
-  `MXU_ASSERT(dma_axi_b_expected, b_hs |-> (wr_out_q != '0))
+  `MXU_ASSERT(dma_axi_rd_outstanding, rd_outstanding_q <= OUTSTANDING_W'(AXI_MAX_OUTSTANDING))
+  `MXU_ASSERT(dma_axi_wr_outstanding, wr_outstanding_q <= OUTSTANDING_W'(AXI_MAX_OUTSTANDING))
+  `MXU_ASSERT(dma_axi_r_expected, (axi_rvalid_i && rready) |-> (rd_outstanding_q != '0))
+  `MXU_ASSERT(dma_axi_b_expected, b_handshake |-> (wr_outstanding_q != '0))
   `MXU_ASSERT(dma_axi_rid, (axi_rvalid_i && rready) |-> (axi_rid_i == '0))
-  `MXU_ASSERT(dma_axi_bid, b_hs |-> (axi_bid_i == '0))
+  `MXU_ASSERT(dma_axi_bid, b_handshake |-> (axi_bid_i == '0))
   `MXU_ASSERT(
       dma_axi_ar_page,
       arvalid |-> ((32'(araddr[11:DMA_BEAT_OFFSET_W]) + 32'(arlen)) < (DMA_PAGE_BYTES / AXI_BEAT_BYTES)))

@@ -182,48 +182,48 @@ module mxu_dma_rd
   assign rready_o = rready_q;
 
   // scratchpad write stage, ungranted halves retried
-  logic         [DMA_GRANULES-1:0] st_pending_q;
-  gaddr_t                          st_gaddr_lo_q;
-  gaddr_t                          st_gaddr_hi_q;
-  granule_t     [DMA_GRANULES-1:0] st_data_q;
-  dma_cmd_idx_t                    st_cmd_q;
-  logic                            st_last_q;
-  logic                            st_clear;
+  logic         [DMA_GRANULES-1:0] stage_pending_q;
+  gaddr_t                          stage_gaddr_lo_q;
+  gaddr_t                          stage_gaddr_hi_q;
+  granule_t     [DMA_GRANULES-1:0] stage_data_q;
+  dma_cmd_idx_t                    stage_cmd_q;
+  logic                            stage_last_q;
+  logic                            stage_clear;
   dma_beat_t                       buf_head;
 
-  assign buf_head = buf_beat_q[buf_rd_ptr_q[BUF_IDX_W-1:0]];
-  assign st_clear = ((st_pending_q & ~spad_gnt_i) == '0);
-  assign buf_pop  = st_clear && (buf_count != '0);
+  assign buf_head    = buf_beat_q[buf_rd_ptr_q[BUF_IDX_W-1:0]];
+  assign stage_clear = ((stage_pending_q & ~spad_gnt_i) == '0);
+  assign buf_pop     = stage_clear && (buf_count != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      st_pending_q <= '0;
-      st_cmd_q     <= '0;
-      st_last_q    <= 1'b0;
+      stage_pending_q <= '0;
+      stage_cmd_q     <= '0;
+      stage_last_q    <= 1'b0;
     end else if (buf_pop) begin
-      st_pending_q <= buf_head.need;
-      st_cmd_q     <= buf_head.cmd;
-      st_last_q    <= buf_head.cmd_last;
+      stage_pending_q <= buf_head.need;
+      stage_cmd_q     <= buf_head.cmd;
+      stage_last_q    <= buf_head.cmd_last;
     end else begin
-      st_pending_q <= st_pending_q & ~spad_gnt_i;
+      stage_pending_q <= stage_pending_q & ~spad_gnt_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (buf_pop) begin
-      st_gaddr_lo_q <= buf_head.gaddr;
-      st_gaddr_hi_q <= buf_head.gaddr + GADDR_W'(1'b1);
-      st_data_q     <= buf_data_q[buf_rd_ptr_q[BUF_IDX_W-1:0]];
+      stage_gaddr_lo_q <= buf_head.gaddr;
+      stage_gaddr_hi_q <= buf_head.gaddr + GADDR_W'(1'b1);
+      stage_data_q     <= buf_data_q[buf_rd_ptr_q[BUF_IDX_W-1:0]];
     end
   end
 
-  assign spad_valid_o = st_pending_q;
-  assign spad_addr_o  = {st_gaddr_hi_q, st_gaddr_lo_q};
-  assign spad_wdata_o = st_data_q;
+  assign spad_valid_o = stage_pending_q;
+  assign spad_addr_o  = {stage_gaddr_hi_q, stage_gaddr_lo_q};
+  assign spad_wdata_o = stage_data_q;
 
   // a load completes when the last granule of its last beat is granted
-  assign done_o.valid = (st_pending_q != '0) && st_clear && st_last_q;
-  assign done_o.cmd   = st_cmd_q;
+  assign done_o.valid = (stage_pending_q != '0) && stage_clear && stage_last_q;
+  assign done_o.cmd   = stage_cmd_q;
 
   // ring and beat rules
   logic [PTR_W-1:0] issued;

@@ -33,10 +33,10 @@ module mxu_dma_track
   logic         [     PTR_W-1:0] wr_ptr_q;
   logic         [     PTR_W-1:0] rd_ptr_q;
   logic         [     PTR_W-1:0] count;
-  done_t                         ent_done_q    [DMA_CMD_SLOTS];
-  logic                          ent_complete_q[DMA_CMD_SLOTS];
-  axi_resp_e                     ent_resp_q    [DMA_CMD_SLOTS];
-  logic         [AXI_ADDR_W-1:0] ent_addr_q    [DMA_CMD_SLOTS];
+  done_t                         entry_done_q    [DMA_CMD_SLOTS];
+  logic                          entry_complete_q[DMA_CMD_SLOTS];
+  axi_resp_e                     entry_resp_q    [DMA_CMD_SLOTS];
+  logic         [AXI_ADDR_W-1:0] entry_addr_q    [DMA_CMD_SLOTS];
   dma_cmd_idx_t                  head_idx;
   logic                          pop;
 
@@ -52,18 +52,18 @@ module mxu_dma_track
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       for (int unsigned e = 0; e < DMA_CMD_SLOTS; e++) begin
-        ent_done_q[e]     <= '0;
-        ent_complete_q[e] <= 1'b0;
+        entry_done_q[e]     <= '0;
+        entry_complete_q[e] <= 1'b0;
       end
     end else begin
       if (start_i) begin
-        wr_ptr_q                   <= wr_ptr_q + PTR_W'(1'b1);
-        ent_done_q[idx_o]          <= '0;
-        ent_done_q[idx_o].post_en  <= head_i.post_en;
-        ent_done_q[idx_o].post_sem <= head_i.post_sem;
-        ent_done_q[idx_o].irq      <= head_i.irq;
-        ent_done_q[idx_o].tag      <= head_i.tag;
-        ent_complete_q[idx_o]      <= 1'b0;
+        wr_ptr_q                     <= wr_ptr_q + PTR_W'(1'b1);
+        entry_done_q[idx_o]          <= '0;
+        entry_done_q[idx_o].post_en  <= head_i.post_en;
+        entry_done_q[idx_o].post_sem <= head_i.post_sem;
+        entry_done_q[idx_o].irq      <= head_i.irq;
+        entry_done_q[idx_o].tag      <= head_i.tag;
+        entry_complete_q[idx_o]      <= 1'b0;
       end
       if (pop) begin
         rd_ptr_q <= rd_ptr_q + PTR_W'(1'b1);
@@ -71,13 +71,13 @@ module mxu_dma_track
       for (int unsigned e = 0; e < DMA_CMD_SLOTS; e++) begin
         if ((rd_done_i.valid && (rd_done_i.cmd == DMA_CMD_IDX_W'(e)))
             || (wr_done_i.valid && (wr_done_i.cmd == DMA_CMD_IDX_W'(e)))) begin
-          ent_complete_q[e] <= 1'b1;
+          entry_complete_q[e] <= 1'b1;
         end
-        if (!ent_done_q[e].error) begin
+        if (!entry_done_q[e].error) begin
           if (rd_fail_i.valid && (rd_fail_i.cmd == DMA_CMD_IDX_W'(e))) begin
-            ent_done_q[e].error <= 1'b1;
+            entry_done_q[e].error <= 1'b1;
           end else if (wr_fail_i.valid && (wr_fail_i.cmd == DMA_CMD_IDX_W'(e))) begin
-            ent_done_q[e].error <= 1'b1;
+            entry_done_q[e].error <= 1'b1;
           end
         end
       end
@@ -87,20 +87,20 @@ module mxu_dma_track
   // first failing burst of each command
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < DMA_CMD_SLOTS; e++) begin
-      if (!ent_done_q[e].error) begin
+      if (!entry_done_q[e].error) begin
         if (rd_fail_i.valid && (rd_fail_i.cmd == DMA_CMD_IDX_W'(e))) begin
-          ent_resp_q[e] <= rd_fail_i.resp;
-          ent_addr_q[e] <= rd_fail_i.addr;
+          entry_resp_q[e] <= rd_fail_i.resp;
+          entry_addr_q[e] <= rd_fail_i.addr;
         end else if (wr_fail_i.valid && (wr_fail_i.cmd == DMA_CMD_IDX_W'(e))) begin
-          ent_resp_q[e] <= wr_fail_i.resp;
-          ent_addr_q[e] <= wr_fail_i.addr;
+          entry_resp_q[e] <= wr_fail_i.resp;
+          entry_addr_q[e] <= wr_fail_i.addr;
         end
       end
     end
   end
 
-  assign done_valid_o = busy_o && ent_complete_q[head_idx];
-  assign done_o       = ent_done_q[head_idx];
+  assign done_valid_o = busy_o && entry_complete_q[head_idx];
+  assign done_o       = entry_done_q[head_idx];
 
   // one error record per failed command, as its completion is accepted
   dma_err_t err_q;
@@ -109,11 +109,11 @@ module mxu_dma_track
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
-      err_q.valid <= pop && ent_done_q[head_idx].error;
-      if (pop && ent_done_q[head_idx].error) begin
-        err_q.tag  <= ent_done_q[head_idx].tag;
-        err_q.resp <= ent_resp_q[head_idx];
-        err_q.addr <= ent_addr_q[head_idx];
+      err_q.valid <= pop && entry_done_q[head_idx].error;
+      if (pop && entry_done_q[head_idx].error) begin
+        err_q.tag  <= entry_done_q[head_idx].tag;
+        err_q.resp <= entry_resp_q[head_idx];
+        err_q.addr <= entry_addr_q[head_idx];
       end
     end
   end
@@ -135,34 +135,34 @@ module mxu_dma_track
   // verilator lint_off UNUSEDSIGNAL
   dma_spec_t head_spec;  // reserved bits ignored
   // verilator lint_on UNUSEDSIGNAL
-  logic      ent_store_q                         [DMA_CMD_SLOTS];
+  logic      entry_store_q                       [DMA_CMD_SLOTS];
 
   assign head_spec = dma_spec_t'(head_i.spec);
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      ent_store_q[idx_o] <= head_spec.dir_store;
+      entry_store_q[idx_o] <= head_spec.dir_store;
     end
   end
 
-  `MXU_ASSERT(dma_track_rd_done_load, rd_done_i.valid |-> !ent_store_q[rd_done_i.cmd])
-  `MXU_ASSERT(dma_track_rd_fail_load, rd_fail_i.valid |-> !ent_store_q[rd_fail_i.cmd])
-  `MXU_ASSERT(dma_track_wr_done_store, wr_done_i.valid |-> ent_store_q[wr_done_i.cmd])
-  `MXU_ASSERT(dma_track_wr_fail_store, wr_fail_i.valid |-> ent_store_q[wr_fail_i.cmd])
+  `MXU_ASSERT(dma_track_rd_done_load, rd_done_i.valid |-> !entry_store_q[rd_done_i.cmd])
+  `MXU_ASSERT(dma_track_rd_fail_load, rd_fail_i.valid |-> !entry_store_q[rd_fail_i.cmd])
+  `MXU_ASSERT(dma_track_wr_done_store, wr_done_i.valid |-> entry_store_q[wr_done_i.cmd])
+  `MXU_ASSERT(dma_track_wr_fail_store, wr_fail_i.valid |-> entry_store_q[wr_fail_i.cmd])
 `endif
 
   `MXU_ASSERT(dma_track_start_room, start_i |-> room_o)
   `MXU_ASSERT(dma_track_rd_done_live, rd_done_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q,
                                                                      rd_done_i.cmd
-                                      ) && !ent_complete_q[rd_done_i.cmd]))
+                                      ) && !entry_complete_q[rd_done_i.cmd]))
   `MXU_ASSERT(dma_track_wr_done_live, wr_done_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q,
                                                                      wr_done_i.cmd
-                                      ) && !ent_complete_q[wr_done_i.cmd]))
+                                      ) && !entry_complete_q[wr_done_i.cmd]))
   `MXU_ASSERT(dma_track_rd_fail_live, rd_fail_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q,
                                                                      rd_fail_i.cmd
-                                      ) && !ent_complete_q[rd_fail_i.cmd]))
+                                      ) && !entry_complete_q[rd_fail_i.cmd]))
   `MXU_ASSERT(dma_track_wr_fail_live, wr_fail_i.valid |-> (in_flight(wr_ptr_q, rd_ptr_q,
                                                                      wr_fail_i.cmd
-                                      ) && !ent_complete_q[wr_fail_i.cmd]))
+                                      ) && !entry_complete_q[wr_fail_i.cmd]))
 
 endmodule

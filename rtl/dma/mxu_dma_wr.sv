@@ -124,54 +124,54 @@ module mxu_dma_wr
   assign buf_head_idx  = buf_head_ptr_q[BUF_IDX_W-1:0];
 
   // scratchpad read stage, ungranted halves retried
-  logic   [DMA_GRANULES-1:0] st_pending_q;
-  gaddr_t                    st_gaddr_lo_q;
-  gaddr_t                    st_gaddr_hi_q;
-  logic   [   BUF_IDX_W-1:0] st_idx_q;
-  logic                      st_clear;
+  logic   [DMA_GRANULES-1:0] stage_pending_q;
+  gaddr_t                    stage_gaddr_lo_q;
+  gaddr_t                    stage_gaddr_hi_q;
+  logic   [   BUF_IDX_W-1:0] stage_idx_q;
+  logic                      stage_clear;
 
-  assign st_clear  = ((st_pending_q & ~spad_gnt_i) == '0);
-  assign walk_take = st_clear && walk_valid && (buf_count < BUF_PTR_W'(BUF_DEPTH));
+  assign stage_clear = ((stage_pending_q & ~spad_gnt_i) == '0);
+  assign walk_take   = stage_clear && walk_valid && (buf_count < BUF_PTR_W'(BUF_DEPTH));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      st_pending_q  <= '0;
-      st_gaddr_lo_q <= '0;
-      st_gaddr_hi_q <= '0;
-      st_idx_q      <= '0;
+      stage_pending_q  <= '0;
+      stage_gaddr_lo_q <= '0;
+      stage_gaddr_hi_q <= '0;
+      stage_idx_q      <= '0;
     end else if (walk_take) begin
-      st_pending_q  <= walk_need;
-      st_gaddr_lo_q <= walk_gaddr;
-      st_gaddr_hi_q <= walk_gaddr + GADDR_W'(1'b1);
-      st_idx_q      <= buf_alloc_idx;
+      stage_pending_q  <= walk_need;
+      stage_gaddr_lo_q <= walk_gaddr;
+      stage_gaddr_hi_q <= walk_gaddr + GADDR_W'(1'b1);
+      stage_idx_q      <= buf_alloc_idx;
     end else begin
-      st_pending_q <= st_pending_q & ~spad_gnt_i;
+      stage_pending_q <= stage_pending_q & ~spad_gnt_i;
     end
   end
 
-  assign spad_valid_o = st_pending_q;
-  assign spad_addr_o  = {st_gaddr_hi_q, st_gaddr_lo_q};
+  assign spad_valid_o = stage_pending_q;
+  assign spad_addr_o  = {stage_gaddr_hi_q, stage_gaddr_lo_q};
 
   // granted reads, tracked to their data
-  logic [SPAD_RD_LATENCY-1:0][DMA_GRANULES-1:0] ret_mask_q;
-  logic [SPAD_RD_LATENCY-1:0][   BUF_IDX_W-1:0] ret_idx_q;
-  logic [      BUF_IDX_W-1:0]                   ret_idx;
+  logic [SPAD_RD_LATENCY-1:0][DMA_GRANULES-1:0] return_mask_q;
+  logic [SPAD_RD_LATENCY-1:0][   BUF_IDX_W-1:0] return_idx_q;
+  logic [      BUF_IDX_W-1:0]                   return_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_mask_q <= '0;
-      ret_idx_q  <= '0;
+      return_mask_q <= '0;
+      return_idx_q  <= '0;
     end else begin
-      ret_mask_q[0] <= st_pending_q & spad_gnt_i;
-      ret_idx_q[0]  <= st_idx_q;
+      return_mask_q[0] <= stage_pending_q & spad_gnt_i;
+      return_idx_q[0]  <= stage_idx_q;
       for (int unsigned k = 1; k < SPAD_RD_LATENCY; k++) begin
-        ret_mask_q[k] <= ret_mask_q[k-1];
-        ret_idx_q[k]  <= ret_idx_q[k-1];
+        return_mask_q[k] <= return_mask_q[k-1];
+        return_idx_q[k]  <= return_idx_q[k-1];
       end
     end
   end
 
-  assign ret_idx = ret_idx_q[SPAD_RD_LATENCY-1];
+  assign return_idx = return_idx_q[SPAD_RD_LATENCY-1];
 
   // w channel
   logic                  w_load;
@@ -199,7 +199,7 @@ module mxu_dma_wr
     end else begin
       for (int unsigned s = 0; s < DMA_GRANULES; s++) begin
         if (spad_rvalid_i[s]) begin
-          buf_fill_q[ret_idx][s] <= 1'b1;
+          buf_fill_q[return_idx][s] <= 1'b1;
         end
       end
       if (walk_take) begin
@@ -223,7 +223,7 @@ module mxu_dma_wr
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < DMA_GRANULES; s++) begin
       if (spad_rvalid_i[s]) begin
-        buf_data_q[ret_idx][s] <= spad_rdata_i[s];
+        buf_data_q[return_idx][s] <= spad_rdata_i[s];
       end
     end
   end
@@ -301,9 +301,9 @@ module mxu_dma_wr
   `MXU_ASSERT(dma_wr_push_room, push_i |-> !full_o)
   `MXU_ASSERT(dma_wr_b_expected, b_accept |-> (aw_issued != '0))
   `MXU_ASSERT(dma_wr_b_after_data, b_accept |-> (walk_ptr_q != b_ptr_q))
-  `MXU_ASSERT(dma_wr_rvalid_expected, spad_rvalid_i == ret_mask_q[SPAD_RD_LATENCY-1])
+  `MXU_ASSERT(dma_wr_rvalid_expected, spad_rvalid_i == return_mask_q[SPAD_RD_LATENCY-1])
   `MXU_ASSERT(dma_wr_beat_moves, walk_take |-> (walk_need != '0))
-  `MXU_ASSERT(dma_wr_empty_buffer, empty_o |-> ((buf_count == '0) && (st_pending_q == '0)))
+  `MXU_ASSERT(dma_wr_empty_buffer, empty_o |-> ((buf_count == '0) && (stage_pending_q == '0)))
   `MXU_ASSERT(
       dma_wr_ptr_order,
       ((push_ptr_q - aw_ptr_q) <= (push_ptr_q - b_ptr_q)) && ((push_ptr_q - walk_ptr_q) <= (push_ptr_q - b_ptr_q)) && ((push_ptr_q - b_ptr_q) <= PTR_W'(DMA_RING_DEPTH)))
@@ -312,30 +312,30 @@ module mxu_dma_wr
 
 `ifndef SYNTHESIS
   // wlast against the burst lengths in the ring
-  logic [    PTR_W-1:0] chk_w_ptr_q;
-  logic [DMA_LEN_W-1:0] chk_w_beat_q;
+  logic [    PTR_W-1:0] check_w_ptr_q;
+  logic [DMA_LEN_W-1:0] check_w_beat_q;
   logic                 w_accept;
 
   assign w_accept = wvalid_q && wready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chk_w_ptr_q  <= '0;
-      chk_w_beat_q <= '0;
+      check_w_ptr_q  <= '0;
+      check_w_beat_q <= '0;
     end else if (w_accept) begin
       if (wlast_q) begin
-        chk_w_ptr_q  <= chk_w_ptr_q + PTR_W'(1'b1);
-        chk_w_beat_q <= '0;
+        check_w_ptr_q  <= check_w_ptr_q + PTR_W'(1'b1);
+        check_w_beat_q <= '0;
       end else begin
-        chk_w_beat_q <= chk_w_beat_q + DMA_LEN_W'(1'b1);
+        check_w_beat_q <= check_w_beat_q + DMA_LEN_W'(1'b1);
       end
     end
   end
 
   `MXU_ASSERT(dma_wr_wlast_beat,
-              w_accept |-> (wlast_q == (chk_w_beat_q == ring_q[chk_w_ptr_q[PTR_W-2:0]].len)))
-  `MXU_ASSERT(dma_wr_w_in_ring, w_accept |-> (chk_w_ptr_q != push_ptr_q))
-  `MXU_ASSERT(dma_wr_b_after_wlast, b_accept |-> (chk_w_ptr_q != b_ptr_q))
+              w_accept |-> (wlast_q == (check_w_beat_q == ring_q[check_w_ptr_q[PTR_W-2:0]].len)))
+  `MXU_ASSERT(dma_wr_w_in_ring, w_accept |-> (check_w_ptr_q != push_ptr_q))
+  `MXU_ASSERT(dma_wr_b_after_wlast, b_accept |-> (check_w_ptr_q != b_ptr_q))
 `endif
 
 endmodule
