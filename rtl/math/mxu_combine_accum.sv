@@ -360,45 +360,46 @@ module mxu_combine_accum
 
   assign int_dst = prep_i.ctrl.clear ? '0 : (dst_fwd_i ? accum_q.value : dst_i);
 
-  // four vectors and three carries
-  sum_t vec_a;
-  sum_t vec_b;
-  sum_t vec_c;
-  sum_t vec_d;
-  logic carry_a;
-  logic carry_b;
-  logic carry_d;
+  // four terms and three carries, where the lanes enter as their sum, or as two terms when
+  // they are integers or are rounded again at the exponent of a dominant Dst
+  sum_t lanes_term;
+  sum_t lane1_term;
+  sum_t dst_term;
+  sum_t dst_round_term;
+  logic lane0_carry;
+  logic lane1_carry;
+  logic dst_term_carry;
 
   function automatic sum_t extend_frame(logic [FRAME_W-1:0] value);
     return {{(SUM_W - FRAME_W) {value[FRAME_W-1]}}, value};
   endfunction
 
   always_comb begin
-    vec_a   = {{(SUM_W - LANE_PART_W) {prep_i.lane_part[LANE_PART_W-1]}}, prep_i.lane_part};
-    vec_b   = '0;
-    vec_c   = '0;
-    vec_d   = '0;
-    carry_a = 1'b0;
-    carry_b = 1'b0;
-    carry_d = 1'b0;
+    lanes_term     = {{(SUM_W - LANE_PART_W) {prep_i.lane_part[LANE_PART_W-1]}}, prep_i.lane_part};
+    lane1_term     = '0;
+    dst_term       = '0;
+    dst_round_term = '0;
+    lane0_carry    = 1'b0;
+    lane1_carry    = 1'b0;
+    dst_term_carry = 1'b0;
     if (is_int) begin
-      vec_a = extend_frame(prep_i.lane0);
-      vec_b = extend_frame(prep_i.lane1);
-      vec_c = {{(SUM_W - ACC_VALUE_W) {int_dst[ACC_VALUE_W-1]}}, int_dst};
+      lanes_term = extend_frame(prep_i.lane0);
+      lane1_term = extend_frame(prep_i.lane1);
+      dst_term   = {{(SUM_W - ACC_VALUE_W) {int_dst[ACC_VALUE_W-1]}}, int_dst};
     end else begin
       if (dst_major) begin
-        vec_a   = extend_frame(lane0_halves[FRAME_W:1]);
-        vec_b   = extend_frame(lane1_halves[FRAME_W:1]);
-        carry_a = lane0_halves[0];
-        carry_b = lane1_halves[0];
+        lanes_term  = extend_frame(lane0_halves[FRAME_W:1]);
+        lane1_term  = extend_frame(lane1_halves[FRAME_W:1]);
+        lane0_carry = lane0_halves[0];
+        lane1_carry = lane1_halves[0];
       end
       if (special) begin
-        vec_c   = {{(SUM_W - MAG_W) {src_sign}}, prep_i.special_mag ^ {MAG_W{src_sign}}};
-        carry_d = src_sign;
+        dst_term       = {{(SUM_W - MAG_W) {src_sign}}, prep_i.special_mag ^ {MAG_W{src_sign}}};
+        dst_term_carry = src_sign;
       end else if (!dst_zero) begin
-        vec_c   = {{(SUM_W - MAG_W) {src_sign}}, sig_placed};
-        vec_d   = round_kill ? '0 : {{(SUM_W - MAG_W) {round_fill}}, round_placed};
-        carry_d = src_sign ^ dst_carry;
+        dst_term       = {{(SUM_W - MAG_W) {src_sign}}, sig_placed};
+        dst_round_term = round_kill ? '0 : {{(SUM_W - MAG_W) {round_fill}}, round_placed};
+        dst_term_carry = src_sign ^ dst_carry;
       end
     end
   end
@@ -412,16 +413,18 @@ module mxu_combine_accum
   sum_t             carry2;
   sum_t             total;
 
-  assign sum1   = vec_a ^ vec_b ^ vec_c;
-  assign major1 = (SUM_W - 1)'((vec_a & vec_b) | (vec_a & vec_c) | (vec_b & vec_c));
-  assign carry1 = {major1, carry_a};
-  assign sum2   = sum1 ^ carry1 ^ vec_d;
-  assign major2 = (SUM_W - 1)'((sum1 & carry1) | (sum1 & vec_d) | (carry1 & vec_d));
-  assign carry2 = {major2, carry_b};
-  assign total  = sum2 + carry2 + sum_t'(carry_d);
+  assign sum1 = lanes_term ^ lane1_term ^ dst_term;
+  assign major1 = (SUM_W - 1)'((lanes_term & lane1_term) | (lanes_term & dst_term)
+                               | (lane1_term & dst_term));
+  assign carry1 = {major1, lane0_carry};
+  assign sum2 = sum1 ^ carry1 ^ dst_round_term;
+  assign major2 = (SUM_W - 1)'((sum1 & carry1) | (sum1 & dst_round_term)
+                               | (carry1 & dst_round_term));
+  assign carry2 = {major2, lane1_carry};
+  assign total = sum2 + carry2 + sum_t'(dst_term_carry);
 
-  // the magnitude of a negative sum: -(sum2 + carry2 + carry_d) is
-  // ~sum2 + ~carry2 + 2 - carry_d, of which only the magnitude bits are kept
+  // the magnitude of a negative sum: -(sum2 + carry2 + dst_term_carry) is
+  // ~sum2 + ~carry2 + 2 - dst_term_carry, of which only the magnitude bits are kept
   logic [MAG_W-1:0] inv_sum2;
   logic [MAG_W-1:0] inv_carry2;
   logic [MAG_W-1:0] neg_const;
@@ -431,7 +434,7 @@ module mxu_combine_accum
 
   assign inv_sum2 = ~sum2[MAG_W-1:0];
   assign inv_carry2 = ~carry2[MAG_W-1:0];
-  assign neg_const = MAG_W'({!carry_d, carry_d});
+  assign neg_const = MAG_W'({!dst_term_carry, dst_term_carry});
   assign sum3 = inv_sum2 ^ inv_carry2 ^ neg_const;
   assign major3     = (MAG_W - 1)'((inv_sum2 & inv_carry2) | (inv_sum2 & neg_const)
                     | (inv_carry2 & neg_const));
