@@ -904,6 +904,8 @@ The reset checks below ran on netlists synthesized in a clean build folder, on a
 
 Both checks ran before the last changes to the RTL, which move constants into the packages, rename local signals and change assertions. The netlists of ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and ``mxu_math_array_r2`` were synthesized again after those changes and are identical to those of the runs apart from their source line attributes, so the runs were not repeated. The sources of the other netlists changed only by the new package constants, and they were not synthesized again.
 
+The registered refill decision of ``mxu_cmd`` came after both runs. On its RTL, ``make gls-mxu_cmd_r2`` passed with a netlist of 28,622 cells (8 macros), all 12 listed outputs known after reset, and ``make gls-unit-cmd`` passed the gate-level GEMM with that netlist (483 s to build, 7 s to run). The tables below keep the figures of the earlier runs.
+
 .. list-table:: ``make gls-<build>``
    :header-rows: 1
    :widths: 24 16 12 10 38
