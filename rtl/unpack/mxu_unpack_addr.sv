@@ -86,45 +86,45 @@ module mxu_unpack_addr
   assign stride = OFFSET_W'(cmd.row_stride[SPAD_ADDR_W-1:4]);
 
   always_comb begin
-    job_in               = '0;
-    job_in.fmt           = spec.in_fmt;
-    job_in.transpose     = spec.transpose && !UNIT_B;
-    job_in.release_step  = spec.release_step;
-    job_in.base          = cmd.spad_addr[SPAD_ADDR_W-1:4];
-    job_in.slot_stride   = cmd.slot_stride[SPAD_ADDR_W-1:4];
-    job_in.step_stride   = cmd.step_stride[SPAD_ADDR_W-1:4];
-    job_in.scale_pos     = {cmd.scale_addr, 1'b0};
-    job_in.count         = cmd.count;
-    job_in.first_slot    = cmd.first_slot;
-    job_in.k_steps       = cmd.k_steps;
-    job_in.row_offset[0] = '0;
-    job_in.row_offset[1] = stride;
-    job_in.row_offset[2] = stride << 1;
-    job_in.row_offset[3] = (stride << 1) + stride;
-    job_in.row_offset[4] = stride << 2;
-    job_in.row_offset[5] = (stride << 2) + stride;
-    job_in.row_offset[6] = (stride << 2) + (stride << 1);
-    job_in.row_offset[7] = (stride << 3) - stride;
-    job_in.row_offset[8] = stride << 3;
+    job_in                = '0;
+    job_in.fmt            = spec.in_fmt;
+    job_in.transpose      = spec.transpose && !UNIT_B;
+    job_in.release_step   = spec.release_step;
+    job_in.base           = cmd.spad_addr[SPAD_ADDR_W-1:4];
+    job_in.slot_stride    = cmd.slot_stride[SPAD_ADDR_W-1:4];
+    job_in.step_stride    = cmd.step_stride[SPAD_ADDR_W-1:4];
+    job_in.scale_position = {cmd.scale_addr, 1'b0};
+    job_in.count          = cmd.count;
+    job_in.first_slot     = cmd.first_slot;
+    job_in.k_steps        = cmd.k_steps;
+    job_in.row_offset[0]  = '0;
+    job_in.row_offset[1]  = stride;
+    job_in.row_offset[2]  = stride << 1;
+    job_in.row_offset[3]  = (stride << 1) + stride;
+    job_in.row_offset[4]  = stride << 2;
+    job_in.row_offset[5]  = (stride << 2) + stride;
+    job_in.row_offset[6]  = (stride << 2) + (stride << 1);
+    job_in.row_offset[7]  = (stride << 3) - stride;
+    job_in.row_offset[8]  = stride << 3;
   end
 
   // walk state
-  logic                          ag_valid_q;
-  walk_t                         ag_job_q;
+  logic                          address_valid_q;
+  walk_t                         address_job_q;
   walk_t                         load_job;
-  logic           [         1:0] ag_rate_q;
-  gaddr_t         [   SLOTS-1:0] ag_slot_offset_q;
-  logic           [   SLOTS-1:0] ag_need_q;
-  logic           [        15:0] ag_step_q;
-  logic           [         3:0] ag_tile_q;
-  logic           [         3:0] ag_group_q;
-  gaddr_t                        ag_step_addr_q;
-  gaddr_t                        ag_tile_addr_q;
-  gaddr_t                        ag_row_addr_q;
-  unpack_offset_t                ag_step_pos_q;
-  unpack_offset_t                ag_tile_pos_q;
-  unpack_offset_t                ag_row_pos_q;
-  logic                          ag_load;
+  logic           [         1:0] address_rate_q;
+  gaddr_t         [   SLOTS-1:0] address_slot_offset_q;
+  logic           [   SLOTS-1:0] address_need_q;
+  logic           [        15:0] address_step_q;
+  logic           [         3:0] address_tile_q;
+  logic           [         3:0] address_group_q;
+  gaddr_t                        address_step_base_q;
+  gaddr_t                        address_tile_base_q;
+  gaddr_t                        address_row_base_q;
+  unpack_offset_t                address_step_position_q;
+  unpack_offset_t                address_tile_position_q;
+  unpack_offset_t                address_row_position_q;
+  logic                          address_load;
   logic           [         1:0] load_rate;
   gaddr_t         [   SLOTS-1:0] load_slot_offset;
   logic           [   SLOTS-1:0] load_need;
@@ -135,18 +135,18 @@ module mxu_unpack_addr
   logic                          step_last_hit;
   beat_t                         beat;
   gaddr_t         [   SLOTS-1:0] beat_addr;
-  unpack_offset_t [FP8_ROWS-1:0] scale_pos;
-  gaddr_t         [FP8_ROWS-1:0] scale_gaddr;
+  unpack_offset_t [FP8_ROWS-1:0] scale_position;
+  gaddr_t         [FP8_ROWS-1:0] scale_addr;
 
   // next command register, emptied when the walk is idle or leaves its last beat
-  assign ag_load = next_valid_q && (!ag_valid_q || (beat_take_i && beat.cmd_last));
+  assign address_load = next_valid_q && (!address_valid_q || (beat_take_i && beat.cmd_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_valid_q <= 1'b0;
     end else if (cmd_start_i) begin
       next_valid_q <= 1'b1;
-    end else if (ag_load) begin
+    end else if (address_load) begin
       next_valid_q <= 1'b0;
     end
   end
@@ -159,10 +159,10 @@ module mxu_unpack_addr
 
   // per-command beat shape
   always_comb begin
-    logic [1:0] gran_log;
+    logic [1:0] granule_count_log;
     logic [2:0] row;
     load_rate = beat_rate(next_job_q.fmt, next_job_q.row_offset);
-    gran_log = granule_log(next_job_q.fmt);
+    granule_count_log = granule_log(next_job_q.fmt);
     row = '0;
     load_job = '{
         fmt: next_job_q.fmt,
@@ -181,51 +181,51 @@ module mxu_unpack_addr
         load_slot_offset[p] = (p < FP8_ROWS) ? next_job_q.row_offset[p][GADDR_W-1:0] : '0;
         load_need[p]        = (p < FP8_ROWS) && (p < (1 << load_rate));
       end else begin
-        row = 3'(p >> gran_log);
-        load_slot_offset[p] = next_job_q.row_offset[row][GADDR_W-1:0] + GADDR_W'(p & ((1 << gran_log) - 1));
+        row = 3'(p >> granule_count_log);
+        load_slot_offset[p] = next_job_q.row_offset[row][GADDR_W-1:0] + GADDR_W'(p & ((1 << granule_count_log) - 1));
         load_need[p] = (32'(row) < (1 << load_rate));
       end
     end
   end
 
   // beat formation
-  assign group_last     = 4'((TILE_ROWS >> ag_rate_q) - 1);
-  assign group_last_hit = (ag_group_q == group_last);
-  assign tile_last_hit  = (ag_tile_q == ag_job_q.count - 4'd1);
-  assign step_last_hit  = (ag_step_q == ag_job_q.k_steps - 16'd1);
+  assign group_last     = 4'((TILE_ROWS >> address_rate_q) - 1);
+  assign group_last_hit = (address_group_q == group_last);
+  assign tile_last_hit  = (address_tile_q == address_job_q.count - 4'd1);
+  assign step_last_hit  = (address_step_q == address_job_q.k_steps - 16'd1);
 
   always_comb begin
     beat              = '0;
-    beat.need         = ag_need_q;
-    beat.slot         = ag_job_q.first_slot + ag_tile_q[2:0];
-    beat.row          = ag_group_q << ag_rate_q;
-    beat.fmt          = ag_job_q.fmt;
-    beat.transpose    = ag_job_q.transpose;
-    beat.release_step = ag_job_q.release_step;
+    beat.need         = address_need_q;
+    beat.slot         = address_job_q.first_slot + address_tile_q[2:0];
+    beat.row          = address_group_q << address_rate_q;
+    beat.fmt          = address_job_q.fmt;
+    beat.transpose    = address_job_q.transpose;
+    beat.release_step = address_job_q.release_step;
     beat.step_last    = group_last_hit && tile_last_hit;
     beat.cmd_last     = group_last_hit && tile_last_hit && step_last_hit;
     for (int unsigned d = 0; d < UNPACK_WR_ROWS; d++) begin
-      beat.rows[d] = (d < WR_ROWS) && (d < (1 << ag_rate_q));
+      beat.rows[d] = (d < WR_ROWS) && (d < (1 << address_rate_q));
     end
     for (int unsigned p = 0; p < SLOTS; p++) begin
-      beat_addr[p] = ag_row_addr_q + ag_slot_offset_q[p];
+      beat_addr[p] = address_row_base_q + address_slot_offset_q[p];
     end
 
     // one scale granule per fp8 row, requested once when rows share it
     for (int unsigned d = 0; d < FP8_ROWS; d++) begin
-      scale_pos[d]       = ag_row_pos_q + ((d == 0) ? '0 : ag_job_q.scale_offset[d]);
-      scale_gaddr[d]     = scale_pos[d][OFFSET_W-1:5];
-      beat.scale_byte[d] = scale_pos[d][4:1];
+      scale_position[d]  = address_row_position_q + ((d == 0) ? '0 : address_job_q.scale_offset[d]);
+      scale_addr[d]      = scale_position[d][OFFSET_W-1:5];
+      beat.scale_byte[d] = scale_position[d][4:1];
     end
     for (int unsigned d = 0; d < FP8_ROWS; d++) begin
       beat.scale_slot[d] = 2'(d);
       for (int i = int'(d) - 1; i >= 0; i--) begin
-        if (scale_gaddr[i] == scale_gaddr[d]) begin
+        if (scale_addr[i] == scale_addr[d]) begin
           beat.scale_slot[d] = 2'(unsigned'(i));
         end
       end
-      if (is_fp8(ag_job_q.fmt)) begin
-        beat_addr[SCALE_SLOT+d] = scale_gaddr[d];
+      if (is_fp8(address_job_q.fmt)) begin
+        beat_addr[SCALE_SLOT+d] = scale_addr[d];
         beat.need[SCALE_SLOT+d] = beat.rows[d] && (beat.scale_slot[d] == 2'(d));
       end
     end
@@ -234,28 +234,28 @@ module mxu_unpack_addr
   // walk counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ag_valid_q <= 1'b0;
-      ag_step_q  <= '0;
-      ag_tile_q  <= '0;
-      ag_group_q <= '0;
-    end else if (ag_load) begin
-      ag_valid_q <= 1'b1;
-      ag_step_q  <= '0;
-      ag_tile_q  <= '0;
-      ag_group_q <= '0;
+      address_valid_q <= 1'b0;
+      address_step_q  <= '0;
+      address_tile_q  <= '0;
+      address_group_q <= '0;
+    end else if (address_load) begin
+      address_valid_q <= 1'b1;
+      address_step_q  <= '0;
+      address_tile_q  <= '0;
+      address_group_q <= '0;
     end else if (beat_take_i) begin
       if (!group_last_hit) begin
-        ag_group_q <= ag_group_q + 4'd1;
+        address_group_q <= address_group_q + 4'd1;
       end else begin
-        ag_group_q <= '0;
+        address_group_q <= '0;
         if (!tile_last_hit) begin
-          ag_tile_q <= ag_tile_q + 4'd1;
+          address_tile_q <= address_tile_q + 4'd1;
         end else begin
-          ag_tile_q <= '0;
+          address_tile_q <= '0;
           if (!step_last_hit) begin
-            ag_step_q <= ag_step_q + 16'd1;
+            address_step_q <= address_step_q + 16'd1;
           end else begin
-            ag_valid_q <= 1'b0;
+            address_valid_q <= 1'b0;
           end
         end
       end
@@ -263,48 +263,48 @@ module mxu_unpack_addr
   end
 
   always_ff @(posedge clk_i) begin
-    if (ag_load) begin
-      ag_job_q         <= load_job;
-      ag_rate_q        <= load_rate;
-      ag_slot_offset_q <= load_slot_offset;
-      ag_need_q        <= load_need;
-      ag_step_addr_q   <= next_job_q.base;
-      ag_tile_addr_q   <= next_job_q.base;
-      ag_row_addr_q    <= next_job_q.base;
-      ag_step_pos_q    <= next_job_q.scale_pos;
-      ag_tile_pos_q    <= next_job_q.scale_pos;
-      ag_row_pos_q     <= next_job_q.scale_pos;
+    if (address_load) begin
+      address_job_q           <= load_job;
+      address_rate_q          <= load_rate;
+      address_slot_offset_q   <= load_slot_offset;
+      address_need_q          <= load_need;
+      address_step_base_q     <= next_job_q.base;
+      address_tile_base_q     <= next_job_q.base;
+      address_row_base_q      <= next_job_q.base;
+      address_step_position_q <= next_job_q.scale_position;
+      address_tile_position_q <= next_job_q.scale_position;
+      address_row_position_q  <= next_job_q.scale_position;
     end else if (beat_take_i) begin
       if (!group_last_hit) begin
-        ag_row_addr_q <= ag_row_addr_q + ag_job_q.group_stride[GADDR_W-1:0];
-        ag_row_pos_q  <= ag_row_pos_q + ag_job_q.group_stride;
+        address_row_base_q     <= address_row_base_q + address_job_q.group_stride[GADDR_W-1:0];
+        address_row_position_q <= address_row_position_q + address_job_q.group_stride;
       end else if (!tile_last_hit) begin
-        ag_tile_addr_q <= ag_tile_addr_q + ag_job_q.slot_stride;
-        ag_row_addr_q  <= ag_tile_addr_q + ag_job_q.slot_stride;
-        ag_tile_pos_q  <= ag_tile_pos_q + OFFSET_W'(ag_job_q.slot_stride);
-        ag_row_pos_q   <= ag_tile_pos_q + OFFSET_W'(ag_job_q.slot_stride);
+        address_tile_base_q     <= address_tile_base_q + address_job_q.slot_stride;
+        address_row_base_q      <= address_tile_base_q + address_job_q.slot_stride;
+        address_tile_position_q <= address_tile_position_q + OFFSET_W'(address_job_q.slot_stride);
+        address_row_position_q  <= address_tile_position_q + OFFSET_W'(address_job_q.slot_stride);
       end else begin
-        ag_step_addr_q <= ag_step_addr_q + ag_job_q.step_stride;
-        ag_tile_addr_q <= ag_step_addr_q + ag_job_q.step_stride;
-        ag_row_addr_q  <= ag_step_addr_q + ag_job_q.step_stride;
-        ag_step_pos_q  <= ag_step_pos_q + OFFSET_W'(ag_job_q.step_stride);
-        ag_tile_pos_q  <= ag_step_pos_q + OFFSET_W'(ag_job_q.step_stride);
-        ag_row_pos_q   <= ag_step_pos_q + OFFSET_W'(ag_job_q.step_stride);
+        address_step_base_q     <= address_step_base_q + address_job_q.step_stride;
+        address_tile_base_q     <= address_step_base_q + address_job_q.step_stride;
+        address_row_base_q      <= address_step_base_q + address_job_q.step_stride;
+        address_step_position_q <= address_step_position_q + OFFSET_W'(address_job_q.step_stride);
+        address_tile_position_q <= address_step_position_q + OFFSET_W'(address_job_q.step_stride);
+        address_row_position_q  <= address_step_position_q + OFFSET_W'(address_job_q.step_stride);
       end
     end
   end
 
   assign next_valid_o = next_valid_q;
-  assign beat_valid_o = ag_valid_q;
+  assign beat_valid_o = address_valid_q;
   assign beat_o       = beat;
   assign beat_addr_o  = beat_addr;
 
   // checks
-  `MXU_ASSERT(unpack_addr_take_valid, beat_take_i |-> ag_valid_q)
+  `MXU_ASSERT(unpack_addr_take_valid, beat_take_i |-> address_valid_q)
   `MXU_ASSERT(unpack_addr_start_empty, cmd_start_i |-> !next_valid_q)
   `MXU_ASSERT(unpack_addr_job_shape,
-              ag_valid_q |-> (ag_job_q.count != '0 && ag_job_q.k_steps != '0))
-  `MXU_ASSERT(unpack_addr_need_one, ag_valid_q |-> (beat.need != '0))
-  `MXU_ASSERT_KNOWN(unpack_addr_ctrl_known, {next_valid_q, ag_valid_q, ag_load})
+              address_valid_q |-> (address_job_q.count != '0 && address_job_q.k_steps != '0))
+  `MXU_ASSERT(unpack_addr_need_one, address_valid_q |-> (beat.need != '0))
+  `MXU_ASSERT_KNOWN(unpack_addr_ctrl_known, {next_valid_q, address_valid_q, address_load})
 
 endmodule

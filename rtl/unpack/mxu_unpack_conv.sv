@@ -135,7 +135,7 @@ module mxu_unpack_conv
     return result;
   endfunction
 
-  unpack_conv_t [COLS-1:0] conv;
+  unpack_conv_t [COLS-1:0] converted;
   operand_t     [COLS-1:0] row_q;
   unpack_evt_t             evt_d;
   unpack_evt_t             evt_q;
@@ -144,15 +144,15 @@ module mxu_unpack_conv
     evt_d = '0;
     for (int unsigned c = 0; c < COLS; c++) begin
       case (fmt_i)
-        IN_BF16:     conv[c] = convert_bf16(raw_i[16*c+:16]);
-        IN_FP16:     conv[c] = convert_fp16(raw_i[16*c+:16]);
-        IN_FP32:     conv[c] = convert_fp32(raw_i[32*c+:32]);
-        IN_FP8_E4M3: conv[c] = convert_fp8(raw_i[8*c+:8], 1'b0, scale_i);
-        IN_FP8_E5M2: conv[c] = convert_fp8(raw_i[8*c+:8], 1'b1, scale_i);
-        IN_INT8:     conv[c] = '{operand: operand_t'({11'd0, raw_i[8*c+:8]}), evt: '0};
-        default:     conv[c] = '0;
+        IN_BF16:     converted[c] = convert_bf16(raw_i[16*c+:16]);
+        IN_FP16:     converted[c] = convert_fp16(raw_i[16*c+:16]);
+        IN_FP32:     converted[c] = convert_fp32(raw_i[32*c+:32]);
+        IN_FP8_E4M3: converted[c] = convert_fp8(raw_i[8*c+:8], 1'b0, scale_i);
+        IN_FP8_E5M2: converted[c] = convert_fp8(raw_i[8*c+:8], 1'b1, scale_i);
+        IN_INT8:     converted[c] = '{operand: operand_t'({11'd0, raw_i[8*c+:8]}), evt: '0};
+        default:     converted[c] = '0;
       endcase
-      evt_d = evt_d | conv[c].evt;
+      evt_d = evt_d | converted[c].evt;
     end
   end
 
@@ -160,7 +160,7 @@ module mxu_unpack_conv
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       for (int unsigned c = 0; c < COLS; c++) begin
-        row_q[c] <= conv[c].operand;
+        row_q[c] <= converted[c].operand;
       end
     end
   end

@@ -20,7 +20,7 @@ package mxu_unpack_pkg;
     gaddr_t                              base;
     gaddr_t                              slot_stride;
     gaddr_t                              step_stride;
-    unpack_offset_t                      scale_pos;
+    unpack_offset_t                      scale_position;
     logic [3:0]                          count;
     logic [2:0]                          first_slot;
     logic [15:0]                         k_steps;
@@ -45,11 +45,11 @@ package mxu_unpack_pkg;
 
   // log2 of the most rows a beat can carry
   function automatic int unsigned unpack_rate_cap(int unsigned tile_rows, int unsigned wr_rows);
-    int unsigned tile_log;
-    int unsigned wr_log;
-    tile_log = unsigned'($clog2(tile_rows));
-    wr_log   = unsigned'($clog2(wr_rows));
-    return (tile_log < wr_log) ? tile_log : wr_log;
+    int unsigned tile_rows_log;
+    int unsigned wr_rows_log;
+    tile_rows_log = unsigned'($clog2(tile_rows));
+    wr_rows_log   = unsigned'($clog2(wr_rows));
+    return (tile_rows_log < wr_rows_log) ? tile_rows_log : wr_rows_log;
   endfunction
 
   function automatic logic [1:0] granule_log(in_fmt_e fmt);

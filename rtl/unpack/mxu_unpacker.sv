@@ -74,7 +74,7 @@ module mxu_unpacker
 
   // scratchpad request
   gaddr_t      [         SLOTS-1:0]                  req_addr_q;
-  logic        [         SLOTS-1:0]                  req_pend_q;
+  logic        [         SLOTS-1:0]                  req_pending_q;
   logic        [         SLOTS-1:0]                  present;
   logic        [         SLOTS-1:0]                  granted;
   logic        [         SLOTS-1:0]                  req_left;
@@ -97,7 +97,7 @@ module mxu_unpacker
   // operand file write
   beat_t                                             head;
   granule_t    [         SLOTS-1:0]                  head_data;
-  logic        [               1:0]                  head_log;
+  logic        [               1:0]                  head_granule_log;
   logic                                              armed_q;
   logic                                              can_write;
   logic                                              pop;
@@ -167,9 +167,9 @@ module mxu_unpacker
   // scale granules because the data granules of a beat are in distinct banks
   always_comb begin
     for (int unsigned p = 0; p < SLOTS; p++) begin
-      present[p] = req_pend_q[p];
+      present[p] = req_pending_q[p];
       for (int unsigned q = 0; q < p; q++) begin
-        if (req_pend_q[q] && req_addr_q[q][BANK_W-1:0] == req_addr_q[p][BANK_W-1:0]) begin
+        if (req_pending_q[q] && req_addr_q[q][BANK_W-1:0] == req_addr_q[p][BANK_W-1:0]) begin
           present[p] = 1'b0;
         end
       end
@@ -198,14 +198,14 @@ module mxu_unpacker
     `MXU_ASSERT(unpacker_idle_slots_quiet, spad_rvalid_i[UNPACK_GRANULES-1:SLOTS] == '0)
   end
 
-  assign req_left  = req_pend_q & ~granted;
+  assign req_left  = req_pending_q & ~granted;
   assign beat_take = beat_valid && (req_left == '0) && (alloc_count_q < BUF_CNT_W'(BUF_BEATS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_pend_q <= '0;
+      req_pending_q <= '0;
     end else begin
-      req_pend_q <= beat_take ? beat_in.need : req_left;
+      req_pending_q <= beat_take ? beat_in.need : req_left;
     end
   end
 
@@ -259,12 +259,12 @@ module mxu_unpacker
 
   // operand file write; in the cycle of a step_done pulse the free flag still names the
   // region just filled, so the next region's flag is used in that cycle
-  assign head      = buf_beat_q[read_ptr_q];
-  assign head_data = buf_data_q[read_ptr_q];
-  assign head_log  = granule_log(head.fmt);
-  assign can_write = armed_q || (step_done_q ? srf_free_next_i : srf_free_i);
-  assign pop       = (ready_count_q != '0) && can_write;
-  assign step_end  = pop && head.step_last && head.release_step;
+  assign head             = buf_beat_q[read_ptr_q];
+  assign head_data        = buf_data_q[read_ptr_q];
+  assign head_granule_log = granule_log(head.fmt);
+  assign can_write        = armed_q || (step_done_q ? srf_free_next_i : srf_free_i);
+  assign pop              = (ready_count_q != '0) && can_write;
+  assign step_end         = pop && head.step_last && head.release_step;
 
   // write ports; a beat of 2^n rows starts at a multiple of 2^n, and its operand row i
   // leaves on port i mod 8, so the operand file decodes each row from one port only
@@ -309,7 +309,7 @@ module mxu_unpacker
       row_raw[d]   = '0;
       row_scale[d] = '0;
       for (int unsigned g = 0; g < 4; g++) begin
-        case (head_log)
+        case (head_granule_log)
           2'd2: begin
             if (4 * d + g < SLOTS) begin
               row_raw[d][g*GRANULE_W+:GRANULE_W] = head_data[4*d+g];
