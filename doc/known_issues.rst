@@ -25,7 +25,5 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - Two signed-off layouts were made on RTL that has changed since. ``mxu_dma`` now keeps its scratchpad turn on the load or store path until that path's beat is granted, and ``mxu_cmd_r2`` has a second copy of the command RAM for math's refills (8 macros instead of 4). The current RTL of these units has been synthesized and passes the gate-level checks listed in the Physical design chapter. On it, ``mxu_dma`` passed global routing with 763.7 ps of estimated setup slack at WC, and its detailed routing was stopped for memory next to the one of ``mxu_acc_r2``, and a second start was stopped for time in its first iteration. ``mxu_cmd_r2`` passed global routing with 21.7 ps of estimated setup slack at WC, and its detailed routing has not run. ``mxu_seq_r2`` and ``mxu_csr_r2`` have passed on this release's RTL.
    * - FP8 unpack beside its scale granules
      - An unpacker reads a row's E8M0 scale granule in the same cycle as the row and does not schedule it apart, so a scale granule in the bank of a row read with it costs a cycle. The Interface chapter states this as part of the bank rule. With a row stride of 0x210 and scale_addr 0x4000, E4M3 unpacks at 32 bytes per cycle instead of 64 (test_fp8_unpack_rate of dv/tests/top/test_spad_fairness.py).
-   * - Unpack types sized by a class
-     - The unpacker's beat and walk structs (``beat_t`` and ``walk_t``) take their widths from its WR_ROWS parameter, and a package has no parameters, so ``mxu_unpack_pkg`` declares them in the class ``unpack_types``, which is parameterized by WR_ROWS and never constructed. Verilator, slang and Yosys with read_slang accept this form, and Verilator's rule that a file is named after the class it declares is waived for this package. A synthesis tool that does not take types from a class scope would need the two structs declared in the modules again. The other structs of the unpackers, the Dst select and the math array are plain package types.
    * - Wide enables not yet placed at full size
      - Three paths found by reading the RTL have enough logic after synthesis but a fan-out that only a layout at ROWS = 8 would time. The issue signal of mxu_seq, combinational from its hazard lookup and the bank-ready check (about 1.16 ns of logic before wires), enables 9,728 read registers of mxu_srcrf, whose tile and block selects drive 9,728 and 4,864 loads from the loop registers. The packer's ``pipe_en`` enables its pipeline and all 64 lanes, about 12,000 registers, with 466 ps of slack before placement. The path from an engine's ready through the wait grant, start and refill arbiter of mxu_cmd to the free-list head has 29 to 31 levels and 302.5 ps of setup slack before wires at ROWS = 8 (``make synth-unit-path``), 47.5 ps inside the 350 ps wire margin. No layout build holds these fan-outs at ROWS = 8. Registered copies of the enables per group of registers would cut them and were not built. The scratchpad grant is a fourth such path. It is combinational from a requester's registers through the bank arbiters of mxu_spad and back into the requester, where in mxu_pack it decides the pop of the write queue, whose head and tail select about 4,850 register bits, and in mxu_dma the stage pops and the turn between loads and stores. Each unit's synthesis times its own share against 750 ps port delays, and only the linked engine timing of ``make synth`` holds the whole path, without wires. Registering the grant would cut it, at a cycle of scratchpad latency for every requester, and was not built.

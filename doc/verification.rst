@@ -613,7 +613,7 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 99.61% (775/778)
      - 99.50% (596/599)
 
-Every unit meets the 90% line and branch target. The points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr, and four in the unpacker at the sizes of the engine: the rate cap in beat_rate of mxu_unpack_addr, the clearing of beat rows above the tile height in mxu_unpacker, which no unpacker of ROWS = 8 has, and two blocks of mxu_unpack_pkg, the slot count function and the class of the sized types, which are evaluated at elaboration only. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of an earlier CI run. The 2-core CI run of this release hit all 39.
+Every unit meets the 90% line and branch target. The points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr, and four in the unpacker at the sizes of the engine: the rate cap in beat_rate of mxu_unpack_addr, the clearing of beat rows above the tile height in mxu_unpacker, which no unpacker of ROWS = 8 has, and two blocks of mxu_unpack_pkg, the slot count function and the class of the sized types, which are evaluated at elaboration only. The class has since been replaced by typedefs in the modules that use its two structs, and coverage has not been run again on that RTL. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of an earlier CI run. The 2-core CI run of this release hit all 39.
 
 Seed probe
 ----------

@@ -4,11 +4,25 @@ module mxu_unpack_addr
   import mxu_pkg::*;
   import mxu_unpack_pkg::*;
 #(
-  parameter  int unsigned ROWS    = 8,
-  parameter  bit          UNIT_B  = 1'b0,
-  parameter  int unsigned WR_ROWS = UNPACK_WR_ROWS,
-  localparam int unsigned SLOTS   = unpack_slots(WR_ROWS),
-  localparam type         beat_t  = unpack_types#(WR_ROWS)::beat_t
+  parameter int unsigned ROWS = 8,
+  parameter bit UNIT_B = 1'b0,
+  parameter int unsigned WR_ROWS = UNPACK_WR_ROWS,
+  localparam int unsigned SLOTS = unpack_slots(WR_ROWS),
+  localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS),
+  // the beat_t of mxu_unpacker, field for field
+  localparam type beat_t = struct packed {
+    logic [SLOTS-1:0]          need;
+    logic [2:0]                slot;
+    logic [3:0]                row;
+    logic [UNPACK_WR_ROWS-1:0] rows;
+    in_fmt_e                   fmt;
+    logic                      transpose;
+    logic                      step_last;
+    logic                      release_step;
+    logic                      cmd_last;
+    logic [FP8_ROWS-1:0][1:0]  scale_slot;
+    logic [FP8_ROWS-1:0][3:0]  scale_byte;
+  }
 ) (
   input logic clk_i,
   // verilator lint_off SYNCASYNCNET
@@ -31,13 +45,24 @@ module mxu_unpack_addr
   localparam int unsigned TILE_ROWS = UNIT_B ? ROWS : KDIM;
   localparam int unsigned RATE_CAP = unpack_rate_cap(TILE_ROWS, WR_ROWS);
   localparam int unsigned OFFSET_W = UNPACK_OFFSET_W;
-  localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS);
   localparam int unsigned FP8_RATE = $clog2(FP8_ROWS);
   localparam int unsigned SCALE_OFFSETS = (FP8_ROWS > 1) ? FP8_ROWS - 1 : 1;
   localparam int unsigned SCALE_SLOT = SLOTS - FP8_ROWS;
   localparam int unsigned BANK_W = SPAD_BANK_W;
 
-  typedef unpack_types#(WR_ROWS)::walk_t walk_t;
+  // what the generator keeps of a job while walking it
+  typedef struct packed {
+    in_fmt_e                          fmt;
+    logic                             transpose;
+    logic                             release_step;
+    gaddr_t                           slot_stride;
+    gaddr_t                           step_stride;
+    logic [3:0]                       count;
+    logic [2:0]                       first_slot;
+    logic [15:0]                      k_steps;
+    unpack_offset_t                   group_stride;
+    unpack_offset_t [SCALE_OFFSETS:1] scale_offset;
+  } walk_t;
 
   // rows per beat: the largest power of two whose rows land in distinct banks; rows d
   // apart start d * stride mod 32 banks apart and each covers granules consecutive banks

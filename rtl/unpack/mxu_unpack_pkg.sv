@@ -65,42 +65,4 @@ package mxu_unpack_pkg;
     return (fmt == IN_FP8_E4M3) || (fmt == IN_FP8_E5M2);
   endfunction
 
-  // A package takes no parameters, so the types whose widths follow the write rows of an
-  // unpacker are declared in this class, which is never constructed.
-  virtual class unpack_types #(
-    parameter int unsigned WR_ROWS = UNPACK_WR_ROWS
-  );
-    localparam int unsigned SLOTS = unpack_slots(WR_ROWS);
-    localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS);
-    localparam int unsigned SCALE_OFFSETS = (FP8_ROWS > 1) ? FP8_ROWS - 1 : 1;
-
-    // what the address generator keeps of a job while walking it
-    typedef struct packed {
-      in_fmt_e                          fmt;
-      logic                             transpose;
-      logic                             release_step;
-      gaddr_t                           slot_stride;
-      gaddr_t                           step_stride;
-      logic [3:0]                       count;
-      logic [2:0]                       first_slot;
-      logic [15:0]                      k_steps;
-      unpack_offset_t                   group_stride;
-      unpack_offset_t [SCALE_OFFSETS:1] scale_offset;
-    } walk_t;
-
-    typedef struct packed {
-      logic [SLOTS-1:0]          need;
-      logic [2:0]                slot;
-      logic [3:0]                row;
-      logic [UNPACK_WR_ROWS-1:0] rows;
-      in_fmt_e                   fmt;
-      logic                      transpose;
-      logic                      step_last;
-      logic                      release_step;
-      logic                      cmd_last;
-      logic [FP8_ROWS-1:0][1:0]  scale_slot;
-      logic [FP8_ROWS-1:0][3:0]  scale_byte;
-    } beat_t;
-  endclass
-
 endpackage

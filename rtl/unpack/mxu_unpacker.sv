@@ -55,7 +55,21 @@ module mxu_unpacker
   localparam logic [PORT_W-1:0] ROW_MASK = PORT_W'(WR_ROWS - 1);
   localparam int unsigned INDEX_W = $bits(srf_wr_o[0].index);
 
-  typedef unpack_types#(WR_ROWS)::beat_t beat_t;
+  // the beat_t of mxu_unpack_addr, field for field; the two are kept alike by hand because a
+  // package type cannot follow WR_ROWS
+  typedef struct packed {
+    logic [SLOTS-1:0]          need;
+    logic [2:0]                slot;
+    logic [3:0]                row;
+    logic [UNPACK_WR_ROWS-1:0] rows;
+    in_fmt_e                   fmt;
+    logic                      transpose;
+    logic                      step_last;
+    logic                      release_step;
+    logic                      cmd_last;
+    logic [FP8_ROWS-1:0][1:0]  scale_slot;
+    logic [FP8_ROWS-1:0][3:0]  scale_byte;
+  } beat_t;
 
   // command, whose head goes to the completion record
   // verilator lint_off UNUSEDSIGNAL
