@@ -7,22 +7,10 @@ module mxu_unpack_addr
   parameter int unsigned ROWS = 8,
   parameter bit UNIT_B = 1'b0,
   parameter int unsigned WR_ROWS = UNPACK_WR_ROWS,
+  // the unpacker's beat record, whose widths follow WR_ROWS
+  parameter type beat_t = logic,
   localparam int unsigned SLOTS = unpack_slots(WR_ROWS),
-  localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS),
-  // the beat_t of mxu_unpacker, field for field
-  localparam type beat_t = struct packed {
-    logic [SLOTS-1:0]          need;
-    logic [2:0]                slot;
-    logic [3:0]                row;
-    logic [UNPACK_WR_ROWS-1:0] rows;
-    in_fmt_e                   fmt;
-    logic                      transpose;
-    logic                      step_last;
-    logic                      release_step;
-    logic                      cmd_last;
-    logic [FP8_ROWS-1:0][1:0]  scale_slot;
-    logic [FP8_ROWS-1:0][3:0]  scale_byte;
-  }
+  localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS)
 ) (
   input logic clk_i,
   // verilator lint_off SYNCASYNCNET

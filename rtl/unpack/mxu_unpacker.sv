@@ -55,8 +55,7 @@ module mxu_unpacker
   localparam logic [PORT_W-1:0] ROW_MASK = PORT_W'(WR_ROWS - 1);
   localparam int unsigned INDEX_W = $bits(srf_wr_o[0].index);
 
-  // the beat_t of mxu_unpack_addr, field for field; the two are kept alike by hand because a
-  // package type cannot follow WR_ROWS
+  // beat record, declared here because a package type cannot follow WR_ROWS
   typedef struct packed {
     logic [SLOTS-1:0]          need;
     logic [2:0]                slot;
@@ -148,7 +147,8 @@ module mxu_unpacker
   mxu_unpack_addr #(
     .ROWS   (ROWS),
     .UNIT_B (UNIT_B),
-    .WR_ROWS(WR_ROWS)
+    .WR_ROWS(WR_ROWS),
+    .beat_t (beat_t)
   ) u_addr (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
