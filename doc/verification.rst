@@ -207,6 +207,21 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_races.py, test_sticky_race
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - STICKY.dma_error (a failing load), nan_inf (an unpack of one BF16 NaN) and pack_sat (an E4M3 pack of one slot of 1000) are each cleared by a W1C set up from three cycles before to three cycles after the event that sets the bit. The event's cycle is the one before irq_o rises, because the same event sets the IRQ_STATUS bit and irq_o follows IRQ_STATUS by one cycle. The bit must read 1 after a W1C in the event's cycle or before it and 0 after a later one, and every event must fall in the cycle of its first run.
+   * - dv/tests/top/test_cmd_flow.py, every test
+     - mxu_top in mxu_tb_top
+     - A monitor samples the outputs of the command unit in every cycle (below). Every start must carry the next pushed command of its list and come while run is set. A semaphore may fall by no more than the waits of the commands that start in that cycle, and the rest of its change counts as posts, which must stay within the room below max and within the started commands and accepted host posts that still owe one. At idle every command must have started and every post must have been made. QUEUE.count read while the engines run must equal the list's commands not yet started in one of the ten cycles before the read, and a push may be refused for room only when QUEUE.room read 0 just before it. An engine busy for 30,000 cycles without a new start, or 30,000 cycles without any start while a pushed command waits and run is set, fails the test. After the program POOL and every QUEUE must read their idle values, LAST_TAG must name each list's last command, and SEM, the scratchpad, the accumulator and the AXI memory are compared with the model.
+   * - dv/tests/top/test_cmd_flow.py, test_pool_lists
+     - mxu_top in mxu_tb_top
+     - With run clear the DMA list alone must take 49 loads and refuse the next one for list room, and the four other lists must then fill their reservations until a push is refused for a full pool, with QUEUE, POOL and every reason as the pool rule gives them. A program of loads, stores, unpack and math steps and packs whose stores wait on their posts then runs under AXI stalls, in segments that favour different lists. Run is cleared six times in mid-program. Each time, once the decode registers have refilled, every QUEUE count must equal the list's commands not yet started, POOL and every room must follow from the counts by the pool rule, and the rule must then predict every push up to the first refusal.
+   * - dv/tests/top/test_cmd_flow.py, test_semaphore_values
+     - mxu_top in mxu_tb_top
+     - One command of each list waits on one semaphore when run is set, at value 1, 3 and 0. The first lists in the order DMA, unpack A, unpack B, math and pack, as many as the value, must start, all in one cycle, and each host post from 0 must then start the next list and no other. Four lists then post a semaphore at max - 1 with max 3. One post must be granted and three held, a SEM write that leaves room for one must grant the first held post in list order, each math command that waits at max must let the next held post in, and a host post from max - 1 must be accepted and the next one refused.
+   * - dv/tests/top/test_cmd_flow.py, test_math_every_cycle
+     - mxu_top in mxu_tb_top
+     - 36 one-instruction MATH commands from a valid bank are queued with run clear behind 12 DMA commands, 6 commands of each unpacker (writing the other bank without releasing it) and 6 packs. Half of them wait on and post a semaphore at value and max 15, and three post a semaphore on which DMA loads wait. When run is set the five lists must start in one cycle, the 36 instructions must issue in 36 consecutive cycles with no bank, semaphore or hazard wait and with the PERF[1] and PERF[13] counts of math starting from idle, and at least eight cycles must start commands of several lists.
+   * - dv/tests/top/test_cmd_flow.py, test_chain_full_queues, test_random_mix_0, test_random_mix_1
+     - mxu_top in mxu_tb_top
+     - Jobs load A and B into one of two scratchpad buffers, unpack them, compute with one MATH command per K step, pack and store, and every step waits on the semaphore that the step before posts. Background loads and stores at 512-byte strides share the banks of the buffers, and some loads wait on host posts. The lists are filled with run clear up to the first refused push, which the pool rule must predict, and the rest is pushed as room appears, with run cleared every 24 pushes. test_chain_full_queues keeps the semaphore maxima at the buffer depth or at 1, so that posts wait at max, under fixed AXI stalls. The random mixes draw one or two buffers, the maxima (1, 2, 3, 14 or 15), the stall probability of each AXI channel (0 to 0.8), the strides, the host posts and the pause interval from their seeds, which MXU_SEED replaces.
 
 Testbench probes
 ----------------
@@ -229,6 +244,8 @@ mxu_tb_top brings three internal signals of mxu_top out as output ports, so that
    * - probe_pack_hold
      - 1
      - A pack read request is presented and not granted in this cycle. mxu_acc holds it when math reads the same half in that cycle (any block), or when math writes the very block that pack requests (the same-row hold of DR17). The request stays presented and is granted in a later cycle.
+
+The monitor of test_cmd_flow.py reads the inputs of mxu_cover, which is bound into mxu_top, at every falling clock edge, so each sample holds the values of its own cycle. It uses eng_cmd_start_i and eng_cmd_i (each engine's start and the command it starts), eng_busy_i, run_i, sem_value_i and sem_max_i. eng_sem_wait_i (a wait that is not granted) is counted for the log only.
 
 Formal proofs
 -------------

@@ -5,7 +5,6 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import ClockCycles, FallingEdge
 
 HERE = Path(__file__).resolve().parent
@@ -51,7 +50,7 @@ AXI_CHAIN_IN = 0x140000
 AXI_OUTPUT = 0x300000
 
 
-def make_env(dut, name, backpressure=0.0, watchdog_cycles=400_000):
+def make_env(dut, name, backpressure=0.0, watchdog_cycles=300_000):
     return MxuEnv(dut, CASES[name]["seed"], name=name, rows=ROWS, backpressure=backpressure,
                   watchdog_cycles=watchdog_cycles)
 
@@ -91,9 +90,11 @@ class CommandFlow:
         self.grants = [0] * SEMAPHORES
         self.writes = [None] * SEMAPHORES
         self.together = Counter()
+        self.held_waits = [0] * ENGINES
         self.previous = None
         self.last_start = env.cycle
         self.busy_from = [None] * ENGINES
+        self.history = deque(maxlen=10)
         self.problems = 0
         self.task = cocotb.start_soon(self._run())
 
@@ -150,6 +151,9 @@ class CommandFlow:
             maxima = int(cover.sem_max_i.value)
             run = int(cover.run_i.value)
             busy = int(cover.eng_busy_i.value)
+            held = int(cover.eng_sem_wait_i.value)
+            for engine in range(ENGINES):
+                self.held_waits[engine] += held >> engine & 1
             value = [values >> 4 * s & 0xF for s in range(SEMAPHORES)]
             maximum = [maxima >> 4 * s & 0xF for s in range(SEMAPHORES)]
             if self.previous is not None:
@@ -186,6 +190,7 @@ class CommandFlow:
                     self.fail(f"{waits[s]} waits granted on SEM[{s}] at value {value[s]}")
                 self.grants[s] += waits[s]
             self.previous = (value, maximum, waits, posters)
+            self.history.append([len(commands) for commands in self.waiting])
             self._watch(cycle, run, started, busy)
 
     def _posts(self, value, maximum, waits, posters, now):
@@ -221,11 +226,11 @@ class CommandFlow:
                 self.busy_from[engine] = cycle
             if cycle - self.busy_from[engine] > self.stall_limit:
                 self.fail(f"{LISTS[engine]} busy {self.stall_limit} cycles without completing its command")
-                self.busy_from[engine] = cycle
+                raise CheckFailure(f"{LISTS[engine]} hung")
         if run and any(self.waiting) and cycle - self.last_start > self.stall_limit:
             heads = {LISTS[e]: self.waiting[e][0] for e in range(ENGINES) if self.waiting[e]}
             self.fail(f"no command started for {self.stall_limit} cycles, list heads {heads}")
-            self.last_start = cycle
+            raise CheckFailure("no command started")
 
     def finish(self):
         """After idle: every pushed command started and every post owed was made."""
@@ -236,9 +241,10 @@ class CommandFlow:
         for s in range(SEMAPHORES):
             if self.owed[s]:
                 self.env.fail(f"SEM[{s}] still owed {self.owed[s]} posts at idle")
-        self.env.log.info("starts per list %s, cycles with n lists starting %s, posts %s, waits %s",
-                          [len(starts) for starts in self.starts], dict(sorted(self.together.items())), self.posts,
-                          self.grants)
+        self.env.log.info("starts per list %s, cycles with n lists starting %s, posts %s, waits %s, cycles of "
+                          "waits not granted per list %s, pushes refused %d", [len(starts) for starts in self.starts],
+                          dict(sorted(self.together.items())), self.posts, self.grants, self.held_waits,
+                          self.env.refusals)
 
 
 async def push(env, flow, command, pool=None):
@@ -250,6 +256,12 @@ async def push(env, flow, command, pool=None):
     engine = command.engine
     queue = await env.read(reg("QUEUE", engine))
     room = queue >> 16 & 0x7F
+    # the read falls in one of the last few cycles, in each of which the count is the list's commands not yet
+    # started
+    counts = {seen[engine] for seen in flow.history}
+    if queue & 0x7F not in counts:
+        env.fail(f"QUEUE[{engine}] count {queue & 0x7F} while the list held {sorted(counts)} commands not yet "
+                 "started in the last cycles")
     if pool is not None:
         for index in range(ENGINES):
             seen = queue if index == engine else await env.read(reg("QUEUE", index))
