@@ -218,7 +218,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - One command of each list waits on one semaphore when run is set, at value 1, 3 and 0. The first lists in the order DMA, unpack A, unpack B, math and pack, as many as the value, must start, all in one cycle, and each host post from 0 must then start the next list and no other. Four lists then post a semaphore at max - 1 with max 3. One post must be granted and three held, a SEM write that leaves room for one must grant the first held post in list order, each math command that waits at max must let the next held post in, and a host post from max - 1 must be accepted and the next one refused.
    * - dv/tests/top/test_cmd_flow.py, test_math_every_cycle
      - mxu_top in mxu_tb_top
-     - 36 one-instruction MATH commands from a valid bank are queued with run clear behind 12 DMA commands, 6 commands of each unpacker (writing the other bank without releasing it) and 6 packs. Half of them wait on and post a semaphore at value and max 15, and three post a semaphore on which DMA loads wait. When run is set the five lists must start in one cycle, the 36 instructions must issue in 36 consecutive cycles with no bank, semaphore or hazard wait and with the PERF[1] and PERF[13] counts of math starting from idle, and at least eight cycles must start commands of several lists.
+     - 36 one-instruction MATH commands from a valid bank are queued with run clear behind 12 DMA commands, 6 commands of each unpacker (writing the other bank without releasing it) and 6 packs. Half of them wait on and post a semaphore at value and max 15, and three post a semaphore on which DMA loads wait. When run is set the five lists must start in one cycle, the 36 instructions must issue in 36 consecutive cycles with no bank, semaphore or hazard wait and with the PERF[1] and PERF[13] counts of math starting from idle, and at least eight cycles must start commands of several lists. A stream of 24 such commands follows whose tenth command releases the bank, while the unpacks that fill the other bank wait on the posts of the ninth and tenth. Every cycle without an issue between the first issue and the last must then be a bank wait (PERF[3]), and PERF[13] must still count only the 10 cycles of math starting from idle.
    * - dv/tests/top/test_cmd_flow.py, test_chain_full_queues, test_random_mix_0, test_random_mix_1
      - mxu_top in mxu_tb_top
      - Jobs load A and B into one of two scratchpad buffers, unpack them, compute with one MATH command per K step, pack and store, and every step waits on the semaphore that the step before posts. Background loads and stores at 512-byte strides share the banks of the buffers, and some loads wait on host posts. The lists are filled with run clear up to the first refused push, which the pool rule must predict, and the rest is pushed as room appears, with run cleared every 24 pushes. test_chain_full_queues keeps the semaphore maxima at the buffer depth or at 1, so that posts wait at max, under fixed AXI stalls. The random mixes draw one or two buffers, the maxima (1, 2, 3, 14 or 15), the stall probability of each AXI channel (0 to 0.8), the strides, the host posts and the pause interval from their seeds, which MXU_SEED replaces.
@@ -571,7 +571,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_races.py
      - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. The halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
    * - dv/tests/top/test_cmd_flow.py
-     - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage while other work loaded the machine. At ROWS = 8 they took 167 s of wall-clock and 144 s of processor time, the longest being test_chain_full_queues (50 s and 44 s), and at ROWS = 2 they took 76 s and 60 s. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The tests have not yet been part of a CI run.
+     - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage while other work loaded the machine. At ROWS = 8 they took 167 s of wall-clock and 144 s of processor time, the longest being test_chain_full_queues (50 s and 44 s), and at ROWS = 2 they took 76 s and 60 s. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The tests have not yet been part of a CI run.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 108 top-level test runs, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 8-core CI run of this release timed above:
 

@@ -769,6 +769,50 @@ async def math_every_cycle(dut):
     env.log.info("math start gaps %s, cycles with n lists starting %s", dict(gaps), dict(flow.together))
     if sum(n for k, n in flow.together.items() if k >= 2) < 8:
         env.fail(f"only {dict(flow.together)} cycles with several lists starting")
+
+    # a stream that stalls on its operand bank in the middle, until unpacks that wait on its posts refill it
+    await env.wait_idle()
+    stall_a, stall_b = 3, 6
+    stall_at, count = case["stall_at"], case["stream"]
+    await flow.sem_write(stall_a, 0, 15)
+    await flow.sem_write(stall_b, 0, 15)
+    await env.write_ok(reg("CTRL"), 0)
+    commands = []
+    for index in range(count):
+        block = rng.randrange(12)
+        release = index == stall_at
+        post = stall_a if release else stall_b if index == stall_at - 1 else None
+        # phase one left B slots 6 and 7 of the other bank unwritten
+        commands.append(one_math(0xC0 + index, block, block not in written, tile=rng.randrange(4),
+                                 slot=rng.randrange(6 if index > stall_at else 8), release=int(release), post=post))
+        written.add(block)
+    commands += [unpack_a(0xB0, tile=1, slot=1, wait=stall_a), unpack_b(0xB1, block=2, slot=2, wait=stall_b)]
+    for command in commands:
+        if await push(env, flow, command) != mm.REFUSE_NONE:
+            env.fail(f"{command} refused with the lists below the pool size")
+        tags[command.engine] = command.tag
+    await env.write_ok(reg("PERF_CLEAR"), 1)
+    trace = IssueTrace(env)
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await env.wait_idle(poll=8)
+    perf = await env.perf()
+    span = trace.cycles[-1] - trace.cycles[0] + 1 if trace.cycles else 0
+    bank = perf[env_module.PERF_STALL_BANK]
+    env.log.info("stream with a bank stall: %d instructions over %d cycles, issue gaps %s, perf %s", count, span,
+                 dict(Counter(trace.gaps())), dict(zip(env_module.PERF_NAMES, perf)))
+    if perf[env_module.PERF_ISSUED] != count or len(trace.cycles) != count:
+        env.fail(f"stall: PERF issued {perf[env_module.PERF_ISSUED]}, {len(trace.cycles)} issues, expected {count}")
+    if not bank:
+        env.fail("stall: no bank wait was counted")
+    # every cycle without an issue between the first and the last is the bank wait, before it and after it alike
+    if span != count + bank:
+        env.fail(f"stall: {count} instructions took {span} cycles with {bank} bank wait cycles")
+    for index, label in ((env_module.PERF_STALL_SEM, "semaphore wait"), (env_module.PERF_STALL_HAZARD, "hazard")):
+        if perf[index]:
+            env.fail(f"stall: PERF {label} counted {perf[index]} cycles, expected 0")
+    if perf[env_module.PERF_EMPTY] != empty or perf[env_module.PERF_MATH_ACTIVE] != count + bank + empty:
+        env.fail(f"stall: PERF empty {perf[env_module.PERF_EMPTY]} and math active "
+                 f"{perf[env_module.PERF_MATH_ACTIVE]}, expected {empty} and {count + bank + empty}")
     await check_drained(env, flow, tags, name)
     await env.check(name, final=True)
     env.finish()
