@@ -693,7 +693,7 @@ async def math_every_cycle(dut):
     await env.start()
     await preload_operands(env)
     await fill_half_one(env)
-    # bank 0 is consumed by fill_half_one, so math now reads bank 1, which stays valid
+    # fill_half_one releases an even number of steps, so load_bank fills the bank math reads next
     await load_bank(env)
     set_stalls(env, case["stalls"])
     rate_sem, chain_sem = 2, 4
