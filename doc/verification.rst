@@ -696,6 +696,6 @@ Four tests of test_top.py (test_gemm_64_bf16, test_utilization, test_utilization
 
 Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. The same-cycle rules of the halt, the semaphores and the STICKY bits are timed at the top level by test_races.py. It races the host against the post of unpacker A and the wait of the DMA only, so host requests against the waits and posts of several engines in one cycle are tested only at the ports of mxu_cmd by the cmd testbench. Of the STICKY bits only dma_error, nan_inf and pack_sat are raced with their W1C. The bits refused and illegal are set by a push, which the host cannot overlap with a W1C of its own, and scale_sat, fp8_flush, overflow and flush are not raced.
 
-test_cmd_flow.py observes each start where the command unit hands it to its engine, and it checks no latency from a start to the engine's first request, except through the issue rate of test_math_every_cycle. The cmd rows of the mutant table have not been run against it.
+test_cmd_flow.py observes each start where the command unit hands it to its engine, and it checks no latency from a start to the engine's first request, except through the issue rate of test_math_every_cycle. Four cmd rows of the mutant table were run against the whole file at ROWS = 2, with run.py and a copy of the table that named the file instead of each row's own test. M004 stopped every test on the RTL assertion top_start_needs_valid, M023 had every push refused with reason 2, and with M024 the DMA list never started, so the first wait for idle timed out. M029 changes a rule of the push check that only illegal commands reach, and all six tests passed with it. run.py reported all four rows as survived, which the test logs contradict for three of them, and the cause was not looked into. M001 reached the time limit of 900 s while its model was still being built, and M002 was not run.
 
 The INT8 rule of the Numerics chapter that every pass adds its products again has no test, because a push of an INT8 math command with passes other than 1 is refused, so no command reaches it. The error bound is checked at the math array's ports only (DR11).
