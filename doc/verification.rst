@@ -207,6 +207,21 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_races.py, test_sticky_race
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - STICKY.dma_error (a failing load), nan_inf (an unpack of one BF16 NaN) and pack_sat (an E4M3 pack of one slot of 1000) are each cleared by a W1C set up from three cycles before to three cycles after the event that sets the bit. The event's cycle is the one before irq_o rises, because the same event sets the IRQ_STATUS bit and irq_o follows IRQ_STATUS by one cycle. The bit must read 1 after a W1C in the event's cycle or before it and 0 after a later one, and every event must fall in the cycle of its first run.
+   * - dv/tests/top/test_cmd_flow.py, every test
+     - mxu_top in mxu_tb_top
+     - A monitor samples the outputs of the command unit in every cycle (below). Every start must carry the next pushed command of its list and come while run is set. A semaphore may fall by no more than the waits of the commands that start in that cycle, and the rest of its change counts as posts, which must stay within the room below max and within the started commands and accepted host posts that still owe one. At idle every command must have started and every post must have been made. QUEUE.count read while the engines run must equal the list's commands not yet started in one of the ten cycles before the read, and a push may be refused for room only when QUEUE.room read 0 just before it. An engine busy for 30,000 cycles without a new start, or 30,000 cycles without any start while a pushed command waits and run is set, fails the test. After the program POOL and every QUEUE must read their idle values, LAST_TAG must name each list's last command, and SEM, the scratchpad, the accumulator and the AXI memory are compared with the model.
+   * - dv/tests/top/test_cmd_flow.py, test_pool_lists
+     - mxu_top in mxu_tb_top
+     - With run clear the DMA list alone must take 49 loads and refuse the next one for list room, and the four other lists must then fill their reservations until a push is refused for a full pool, with QUEUE, POOL and every reason as the pool rule gives them. A program of loads, stores, unpack and math steps and packs whose stores wait on their posts then runs under AXI stalls, in segments that favour different lists. Run is cleared six times in mid-program. Each time, once the decode registers have refilled, every QUEUE count must equal the list's commands not yet started, POOL and every room must follow from the counts by the pool rule, and the rule must then predict every push up to the first refusal.
+   * - dv/tests/top/test_cmd_flow.py, test_semaphore_values
+     - mxu_top in mxu_tb_top
+     - One command of each list waits on one semaphore when run is set, at value 1, 3 and 0. The first lists in the order DMA, unpack A, unpack B, math and pack, as many as the value, must start, all in one cycle, and each host post from 0 must then start the next list and no other. Four lists then post a semaphore at max - 1 with max 3. One post must be granted and three held, a SEM write that leaves room for one must grant the first held post in list order, each math command that waits at max must let the next held post in, and a host post from max - 1 must be accepted and the next one refused.
+   * - dv/tests/top/test_cmd_flow.py, test_math_every_cycle
+     - mxu_top in mxu_tb_top
+     - 36 one-instruction MATH commands from a valid bank are queued with run clear behind 12 DMA commands, 6 commands of each unpacker (writing the other bank without releasing it) and 6 packs. Half of them wait on and post a semaphore at value and max 15, and three post a semaphore on which DMA loads wait. When run is set the five lists must start in one cycle, the 36 instructions must issue in 36 consecutive cycles with no bank, semaphore or hazard wait and with the PERF[1] and PERF[13] counts of math starting from idle, and at least eight cycles must start commands of several lists. A stream of 24 such commands follows whose tenth command releases the bank, while the unpacks that fill the other bank wait on the posts of the ninth and tenth. Every cycle without an issue between the first issue and the last must then be a bank wait (PERF[3]), and PERF[13] must still count only the 10 cycles of math starting from idle.
+   * - dv/tests/top/test_cmd_flow.py, test_chain_full_queues, test_random_mix_0, test_random_mix_1
+     - mxu_top in mxu_tb_top
+     - Jobs load A and B into one of two scratchpad buffers, unpack them, compute with one MATH command per K step, pack and store, and every step waits on the semaphore that the step before posts. Background loads and stores at 512-byte strides share the banks of the buffers, and some loads wait on host posts. The lists are filled with run clear up to the first refused push, which the pool rule must predict, and the rest is pushed as room appears, with run cleared every 24 pushes. test_chain_full_queues keeps the semaphore maxima at the buffer depth or at 1, so that posts wait at max, under fixed AXI stalls. The random mixes draw one or two buffers, the maxima (1, 2, 3, 14 or 15), the stall probability of each AXI channel (0 to 0.8), the strides, the host posts and the pause interval from their seeds, which MXU_SEED replaces.
 
 Testbench probes
 ----------------
@@ -229,6 +244,8 @@ mxu_tb_top brings three internal signals of mxu_top out as output ports, so that
    * - probe_pack_hold
      - 1
      - A pack read request is presented and not granted in this cycle. mxu_acc holds it when math reads the same half in that cycle (any block), or when math writes the very block that pack requests (the same-row hold of DR17). The request stays presented and is granted in a later cycle.
+
+The monitor of test_cmd_flow.py reads the inputs of mxu_cover, which is bound into mxu_top, at every falling clock edge, so each sample holds the values of its own cycle. It uses eng_cmd_start_i and eng_cmd_i (each engine's start and the command it starts), eng_busy_i, run_i, sem_value_i and sem_max_i. eng_sem_wait_i (a wait that is not granted) is counted for the log only.
 
 Formal proofs
 -------------
@@ -553,6 +570,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The twelve tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 74 s of wall-clock and 97 s of processor time at ROWS = 8 on a loaded machine, and they passed in the 8-core CI run of this release. Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
    * - dv/tests/top/test_races.py
      - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. The halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
+   * - dv/tests/top/test_cmd_flow.py
+     - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The tests have not yet been part of a CI run.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 108 top-level test runs, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 8-core CI run of this release timed above:
 
@@ -666,6 +685,8 @@ The probe of this release ran the tests below on the builds without coverage, tw
      - none
      - 2, 3
 
+test_random_mix_0 of test_cmd_flow.py was probed apart, with seeds 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8, and every run passed.
+
 Not run
 -------
 
@@ -674,5 +695,7 @@ CI runs every test in the coverage build only, so the build of ``make test`` wit
 Four tests of test_top.py (test_gemm_64_bf16, test_utilization, test_utilization_strict and test_unpack_a_before_b) are sized for ROWS = 8 and do not run at ROWS = 2, where their M of 32 or 64 rows needs more row blocks than the 4-bit count field of an UNPACK or MATH command holds. The model's encoder refuses the command before the simulation starts, so the tests fail at ROWS = 2 instead of passing without a check. make ci runs test_top.py at ROWS = 8 only.
 
 Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. The same-cycle rules of the halt, the semaphores and the STICKY bits are timed at the top level by test_races.py. It races the host against the post of unpacker A and the wait of the DMA only, so host requests against the waits and posts of several engines in one cycle are tested only at the ports of mxu_cmd by the cmd testbench. Of the STICKY bits only dma_error, nan_inf and pack_sat are raced with their W1C. The bits refused and illegal are set by a push, which the host cannot overlap with a W1C of its own, and scale_sat, fp8_flush, overflow and flush are not raced.
+
+test_cmd_flow.py observes each start where the command unit hands it to its engine, and it checks no latency from a start to the engine's first request, except through the issue rate of test_math_every_cycle. Four cmd rows of the mutant table were run against the whole file at ROWS = 2, with run.py and a copy of the table that named the file instead of each row's own test. M004 stopped every test on the RTL assertion top_start_needs_valid, M023 had every push refused with reason 2, and with M024 the DMA list never started, so the first wait for idle timed out. M029 changes a rule of the push check that only illegal commands reach, and all six tests passed with it. run.py reported all four rows as survived, which the test logs contradict for three of them, and the cause was not looked into. M001 reached the time limit of 900 s while its model was still being built, and M002 was not run.
 
 The INT8 rule of the Numerics chapter that every pass adds its products again has no test, because a push of an INT8 math command with passes other than 1 is refused, so no command reaches it. The error bound is checked at the math array's ports only (DR11).
