@@ -321,11 +321,11 @@ Exclusions are kept in dv/coverage_exclusions.txt, one a line: a path glob from 
      - The case lists all 26 values of csr_reg_e.
    * - rtl/pack/mxu_pack_conv.sv, the defaults of the two cases on the conversion kind
      - The cases list all four values of pack_conv_kind_e.
-   * - rtl/pack/mxu_pack.sv, the default of the case on out_fmt that sets out_log
+   * - rtl/pack/mxu_pack_ctrl.sv, the default of the case on out_fmt that sets out_log
      - Code 7 of out_fmt names no format, and mxu_cmd_check refuses a pack command that carries it.
    * - rtl/cmd/mxu_sem.sv, the two if statements that clear wait_order_kept and post_order_kept
      - These signals feed only the assertions sem_wait_priority and sem_post_priority, and the if statements are taken only when a grant breaks the priority order.
-   * - rtl/pack/mxu_pack.sv and rtl/unpack/mxu_unpacker.sv, the if statement that sets bank_clash
+   * - rtl/pack/mxu_pack_wq.sv and rtl/unpack/mxu_unpacker.sv, the if statement that sets bank_clash
      - bank_clash feeds only the assertions pack_bank_unique and unpacker_bank_unique, and is set only when two requests of one beat fall in the same bank.
 
 Verilator puts the counter of a branch that ends in a return statement after the return, so the counter never runs. A small module with the same function written both ways was run to confirm this: the branches that return counted 0 while the function was called, and the same branches assigning a variable counted. The function's own entry point still counts, so every such function is known to run.

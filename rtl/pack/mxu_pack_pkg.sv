@@ -3,6 +3,10 @@ package mxu_pack_pkg;
   import mxu_pkg::*;
 
   localparam int unsigned PACK_COUNT_W = 6;
+  localparam int unsigned PACK_BEAT_ROWS = 4;
+  localparam int unsigned PACK_LANES = PACK_BEAT_ROWS * COLS;
+  localparam int unsigned PACK_RING = 4;
+  localparam int unsigned PACK_RING_IDX_W = $clog2(PACK_RING);
 
   // conversion lane
   localparam int unsigned PACK_CONV_KEPT_W = 11;
@@ -43,6 +47,13 @@ package mxu_pack_pkg;
     logic [PACK_GRANULES-1:0] mask;
     pack_beat_t               beat;
   } pack_stage_t;
+
+  // ring entry and rows that the lanes read
+  typedef struct packed {
+    logic [PACK_RING_IDX_W-1:0] read;
+    logic                       pair;
+    logic [2:0]                 beat;
+  } pack_ring_sel_t;
 
   typedef enum logic [1:0] {
     PACK_COPY,

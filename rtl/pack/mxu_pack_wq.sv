@@ -2,8 +2,10 @@
 
 module mxu_pack_wq
   import mxu_pkg::*;
+  import mxu_pack_pkg::*;
 #(
-  parameter  int unsigned GRANULES = PACK_GRANULES,
+  localparam int unsigned GRANULES = PACK_GRANULES,
+  localparam int unsigned LANES    = PACK_LANES,
   localparam int unsigned PAIRS    = GRANULES * (GRANULES - 1) / 2
 ) (
   input logic clk_i,
@@ -12,15 +14,14 @@ module mxu_pack_wq
   input logic rst_ni,
   // verilator lint_on SYNCASYNCNET
 
-  // beat from the conversion pipeline
-  input  logic                    push_i,
-  input  logic                    push_we_i,
-  input  logic                    push_last_i,
-  input  logic     [GRANULES-1:0] push_mask_i,
-  input  gaddr_t   [GRANULES-1:0] push_addr_i,
-  input  granule_t [GRANULES-1:0] push_data_i,
-  output logic                    full_o,
-  output logic                    last_done_o,
+  // beat from the first pipeline stage and the conversion lanes
+  input  logic                          stage_valid_i,
+  input  pack_stage_t                   stage_i,
+  input  logic        [LANES-1:0][31:0] result_i,
+  input  logic        [LANES-1:0]       lane_sat_i,
+  output logic                          pipe_en_o,
+  output logic                          last_done_o,
+  output logic                          sat_o,
 
   // scratchpad port
   output logic     [GRANULES-1:0] spad_valid_o,
@@ -31,36 +32,119 @@ module mxu_pack_wq
 );
 
   localparam int unsigned BANK_W = SPAD_BANK_W;
+  localparam int unsigned BEAT_ROWS = PACK_BEAT_ROWS;
+  localparam int unsigned ROW_GRANULES = GRANULES / BEAT_ROWS;
 
-  logic     [   PAIRS-1:0] push_clash;
-  logic                    head_valid_q;
-  logic                    tail_valid_q;
-  logic                    head_we_q;
-  logic                    tail_we_q;
-  logic                    head_last_q;
-  logic                    tail_last_q;
-  gaddr_t   [GRANULES-1:0] head_addr_q;
-  gaddr_t   [GRANULES-1:0] tail_addr_q;
-  granule_t [GRANULES-1:0] head_data_q;
-  granule_t [GRANULES-1:0] tail_data_q;
-  logic     [GRANULES-1:0] head_pend_q;
-  logic     [GRANULES-1:0] tail_pend_q;
-  logic     [   PAIRS-1:0] head_clash_q;
-  logic     [   PAIRS-1:0] tail_clash_q;
-  logic                    pop;
-  logic                    head_from_input;
-  logic                    head_from_tail;
-  logic                    tail_from_input;
-  logic     [GRANULES-1:0] present;
-  logic     [GRANULES-1:0] granted;
+  // conversion pipeline
+  logic                       pipe_en;
+  logic                       p1_valid_q;
+  logic                       p2_valid_q;
+  pack_stage_t                p1_q;
+  pack_stage_t                p2_q;
+  granule_t    [GRANULES-1:0] p2_data;
+  logic                       p2_sat;
+  logic                       sat_q;
 
+  // write queue
+  logic                       push;
+  logic                       push_we;
+  logic                       push_last;
+  logic        [GRANULES-1:0] push_mask;
+  gaddr_t      [GRANULES-1:0] push_addr;
+  granule_t    [GRANULES-1:0] push_data;
+  logic                       full;
+  logic        [   PAIRS-1:0] push_clash;
+  logic                       head_valid_q;
+  logic                       tail_valid_q;
+  logic                       head_we_q;
+  logic                       tail_we_q;
+  logic                       head_last_q;
+  logic                       tail_last_q;
+  gaddr_t      [GRANULES-1:0] head_addr_q;
+  gaddr_t      [GRANULES-1:0] tail_addr_q;
+  granule_t    [GRANULES-1:0] head_data_q;
+  granule_t    [GRANULES-1:0] tail_data_q;
+  logic        [GRANULES-1:0] head_pend_q;
+  logic        [GRANULES-1:0] tail_pend_q;
+  logic        [   PAIRS-1:0] head_clash_q;
+  logic        [   PAIRS-1:0] tail_clash_q;
+  logic                       pop;
+  logic                       head_from_input;
+  logic                       head_from_tail;
+  logic                       tail_from_input;
+  logic        [GRANULES-1:0] present;
+  logic        [GRANULES-1:0] granted;
+
+  // conversion pipeline, whose stages all hold while the write queue may fill, with the hold
+  // taken from registered state so that the scratchpad grant never reaches the lanes
+  assign pipe_en   = !full;
+  assign pipe_en_o = pipe_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+    end else if (pipe_en) begin
+      p1_valid_q <= stage_valid_i;
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_en) begin
+      p1_q <= stage_i;
+      p2_q <= p1_q;
+    end
+  end
+
+  // lane results packed into output granules, four granules per block row
+  always_comb begin
+    p2_data = '0;
+    for (int unsigned br = 0; br < BEAT_ROWS; br++) begin
+      for (int unsigned j = 0; j < COLS; j++) begin
+        case (p2_q.out_fmt)
+          OUT_FP32, OUT_INT32: begin
+            p2_data[br*ROW_GRANULES+j/4][32*(j%4)+:32] = result_i[br*COLS+j];
+          end
+          OUT_BF16, OUT_FP16: begin
+            p2_data[br*ROW_GRANULES+j/8][16*(j%8)+:16] = result_i[br*COLS+j][15:0];
+          end
+          OUT_FP8_E4M3, OUT_FP8_E5M2, OUT_INT8: begin
+            p2_data[br*ROW_GRANULES][8*j+:8] = result_i[br*COLS+j][7:0];
+          end
+          default: begin
+            p2_data[br*ROW_GRANULES][8*j+:8] = result_i[br*COLS+j][7:0];
+          end
+        endcase
+      end
+    end
+  end
+
+  assign p2_sat    = |lane_sat_i;
+
+  assign push      = pipe_en && p2_valid_q;
+  assign push_we   = p2_q.beat.we;
+  assign push_last = p2_q.beat.last;
+  assign push_mask = p2_q.mask;
+  assign push_addr = p2_q.beat.addr;
+  assign push_data = p2_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q <= 1'b0;
+    end else begin
+      sat_q <= push && p2_sat;
+    end
+  end
+
+  assign sat_o = sat_q;
   // granule pairs of a beat that share a bank, found before the beat enters the queue
   always_comb begin
     int unsigned pair;
     pair = 0;
     for (int unsigned p = 0; p < GRANULES; p++) begin
       for (int unsigned q = 0; q < p; q++) begin
-        push_clash[pair] = (push_addr_i[q][BANK_W-1:0] == push_addr_i[p][BANK_W-1:0]);
+        push_clash[pair] = (push_addr[q][BANK_W-1:0] == push_addr[p][BANK_W-1:0]);
         pair++;
       end
     end
@@ -88,20 +172,20 @@ module mxu_pack_wq
   assign spad_wdata_o    = head_data_q;
   assign granted         = present & spad_gnt_i;
   assign pop             = head_valid_q && ((head_pend_q & ~granted) == '0);
-  assign full_o          = tail_valid_q;
+  assign full            = tail_valid_q;
   assign last_done_o     = pop && head_we_q && head_last_q;
 
   // a push goes to the head when it is free or leaves in this cycle, and a push only
   // happens while the tail is free
-  assign head_from_input = push_i && (!head_valid_q || pop);
+  assign head_from_input = push && (!head_valid_q || pop);
   assign head_from_tail  = pop && tail_valid_q;
-  assign tail_from_input = push_i && head_valid_q && !pop;
+  assign tail_from_input = push && head_valid_q && !pop;
 
   always_ff @(posedge clk_i) begin
     if (head_from_input) begin
-      head_last_q  <= push_last_i;
-      head_addr_q  <= push_addr_i;
-      head_data_q  <= push_data_i;
+      head_last_q  <= push_last;
+      head_addr_q  <= push_addr;
+      head_data_q  <= push_data;
       head_clash_q <= push_clash;
     end else if (head_from_tail) begin
       head_last_q  <= tail_last_q;
@@ -110,9 +194,9 @@ module mxu_pack_wq
       head_clash_q <= tail_clash_q;
     end
     if (tail_from_input) begin
-      tail_last_q  <= push_last_i;
-      tail_addr_q  <= push_addr_i;
-      tail_data_q  <= push_data_i;
+      tail_last_q  <= push_last;
+      tail_addr_q  <= push_addr;
+      tail_data_q  <= push_data;
       tail_clash_q <= push_clash;
     end
   end
@@ -129,8 +213,8 @@ module mxu_pack_wq
       head_valid_q <= head_from_input || head_from_tail || (head_valid_q && !pop);
       tail_valid_q <= tail_from_input || (tail_valid_q && !pop);
       if (head_from_input) begin
-        head_we_q   <= push_we_i;
-        head_pend_q <= push_mask_i;
+        head_we_q   <= push_we;
+        head_pend_q <= push_mask;
       end else if (head_from_tail) begin
         head_we_q   <= tail_we_q;
         head_pend_q <= tail_pend_q;
@@ -138,8 +222,8 @@ module mxu_pack_wq
         head_pend_q <= head_pend_q & ~granted;
       end
       if (tail_from_input) begin
-        tail_we_q   <= push_we_i;
-        tail_pend_q <= push_mask_i;
+        tail_we_q   <= push_we;
+        tail_pend_q <= push_mask;
       end
     end
   end
@@ -161,7 +245,7 @@ module mxu_pack_wq
   `MXU_ASSERT(pack_bank_unique, !bank_clash)
   `MXU_ASSERT(pack_write_queue_order, tail_valid_q |-> head_valid_q)
   `MXU_ASSERT(pack_write_queue_idle, !head_valid_q |-> (head_pend_q == '0))
-  `MXU_ASSERT(pack_write_queue_push, push_i |-> !tail_valid_q)
+  `MXU_ASSERT(pack_write_queue_push, push |-> !tail_valid_q)
   `MXU_ASSERT(pack_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
   `MXU_ASSERT_KNOWN(pack_write_queue_known, {head_valid_q, tail_valid_q, spad_we_o})
 
