@@ -147,7 +147,12 @@ $(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2,\
   MACRO_PLACE_HALO='3 2' CORE_MARGIN=5 \
   CTS_ARGS='-sink_clustering_enable -repair_clock_nets -dont_use_dummy_load' \
   FASTROUTE_TCL= ROUTING_LAYER_ADJUSTMENT=0.15))
-$(eval $(call pnr_build,mxu_pack_r2,mxu_pack,ROWS 2))
+# the packer in three parts (its control, its block ring with the first pipeline stage and
+# its write queue), with its 64 conversion lanes laid out once as mxu_pack_conv below, and
+# mxu_pack itself only connects them
+$(eval $(call pnr_build,mxu_pack_ctrl_r2,mxu_pack_ctrl,ROWS 2))
+$(eval $(call pnr_build,mxu_pack_ring_r2,mxu_pack_ring,ROWS 2))
+$(eval $(call pnr_build,mxu_pack_wq,mxu_pack_wq,))
 $(eval $(call pnr_build,mxu_lane,mxu_lane,))
 $(eval $(call pnr_build,mxu_combine,mxu_combine,))
 # one conversion lane of the packer, the way the lanes of the math array are laid out
@@ -205,7 +210,9 @@ GLS_OUTPUTS.mxu_dma := cmd_ready_o done_valid_o busy_o spad_valid_o spad_we_o ax
   axi_wvalid_o axi_bready_o axi_arvalid_o axi_rready_o err_o/1 axi_idle_o
 GLS_OUTPUTS.mxu_acc := pack_rd_gnt_o pack_rvalid_o
 GLS_OUTPUTS.mxu_unpack := cmd_ready_o done_valid_o busy_o spad_valid_o srf_wr_o/16 srf_step_done_o evt_o
-GLS_OUTPUTS.mxu_pack := cmd_ready_o done_valid_o busy_o acc_rd_o/1 spad_valid_o spad_we_o sat_o
+GLS_OUTPUTS.mxu_pack_ctrl := cmd_ready_o done_valid_o busy_o acc_rd_o/1 lane_valid_o stage_valid_o
+GLS_OUTPUTS.mxu_pack_ring := land_ptr_o
+GLS_OUTPUTS.mxu_pack_wq := pipe_en_o last_done_o sat_o spad_valid_o spad_we_o
 GLS_OUTPUTS.mxu_lane := valid_o
 GLS_OUTPUTS.mxu_combine := valid_o
 GLS_OUTPUTS.mxu_pack_conv := sat_o
@@ -260,7 +267,6 @@ endef
 $(eval $(call gls_part,mxu_math_array_r2,mxu_math_array,ROWS 2,$(SYN_MATH_UNITS)))
 $(eval $(call gls_part,mxu_unpack_r2_bb,mxu_unpack,ROWS 2,mxu_unpack_conv))
 $(eval $(call gls_part,mxu_unpack_conv,mxu_unpack_conv,,))
-$(eval $(call gls_part,mxu_pack_r2_bb,mxu_pack,ROWS 2,mxu_pack_conv))
 $(eval $(call gls_part,mxu_pack_conv,mxu_pack_conv,,))
 $(eval $(call gls_part,mxu_srcrf_r2_bb,mxu_srcrf,ROWS 2,mxu_srcrf_bank))
 $(eval $(call gls_part,mxu_srcrf_bank_r2,mxu_srcrf_bank,ROWS 2,))
@@ -303,7 +309,7 @@ $(eval $(call gls_unit,seq,mxu_seq_r2))
 $(eval $(call gls_unit,math_array,mxu_math_array_r2))
 $(eval $(call gls_unit,lanes,mxu_lane mxu_combine))
 $(eval $(call gls_unit,acc,mxu_acc_r2))
-$(eval $(call gls_unit,pack,mxu_pack_r2_bb mxu_pack_conv))
+$(eval $(call gls_unit,pack,mxu_pack_ctrl_r2 mxu_pack_ring_r2 mxu_pack_wq mxu_pack_conv))
 
 # a run that has not finished by then, or that needs more memory (KB), fails, and the
 # operand file's netlist alone takes about 23 minutes to build

@@ -68,3 +68,44 @@ set rst_ports [get_ports -quiet rst_ni]
 if {[llength $rst_ports] > 0 && [llength [get_cells -quiet u_rst_sync]] > 0} {
   set_false_path -from $rst_ports
 }
+
+# Ports between the parts of the packer, each laid out alone. The driving part's share
+# of a port is the input delay of the part it drives, and the rest of the period less
+# the setup uncertainty is the output delay of the driving part. make synth times the
+# paths through these ports in the engine, without wires.
+proc mxu_part_port {outputs inputs share} {
+  upvar port_clock port_clock clk_period clk_period setup_uncertainty setup_uncertainty
+  foreach name $outputs {
+    set found [get_ports -quiet $name]
+    if {[llength $found] > 0} {
+      set_output_delay -max [expr {$clk_period - $share - $setup_uncertainty}] {*}$port_clock $found
+    }
+  }
+  foreach name $inputs {
+    set found [get_ports -quiet $name]
+    if {[llength $found] > 0} {
+      set_input_delay -max $share {*}$port_clock $found
+    }
+  }
+}
+
+# The ring select comes from registers of mxu_pack_ctrl, the pair flag through the
+# command record multiplexer and a compare (about 730 ps after synthesis), and
+# mxu_pack_ring decodes it into the selects of 2,048 slot multiplexers (about 440 ps), so
+# the control takes 45% of the period.
+mxu_part_port ring_sel_o ring_sel_i [expr {$clk_period * 0.45}]
+# The pipeline enable is the inverted tail flag of mxu_pack_wq, and the stage registers of
+# mxu_pack_ctrl drive their ports directly, so the driver takes 10%.
+mxu_part_port pipe_en_o pipe_en_i [expr {$clk_period * 0.1}]
+mxu_part_port {stage_o stage_valid_o} {stage_i stage_valid_i} [expr {$clk_period * 0.1}]
+# The ring's write pointer also drives the write decode of the ring, and the control reads
+# it only in its checks, so the ring takes half of the period.
+mxu_part_port land_ptr_o land_ptr_i [expr {$clk_period * 0.5}]
+# The completion flag of the write queue follows the scratchpad grant, which arrives at
+# 30% of the period, through the pop of the queue's head, and mxu_pack_ctrl only counts
+# it, so the queue takes 60%.
+mxu_part_port last_done_o last_done_i [expr {$clk_period * 0.6}]
+# mxu_pack_conv keeps the default port delays, so a lane's inputs leave 30% of the period
+# to the parts that drive them, and its results leave 30% to the write queue.
+mxu_part_port {lane_valid_o slot_fmt_o out_fmt_o relu_o scale_o slot_o} {} [expr {$clk_period * 0.3}]
+mxu_part_port {} {result_i lane_sat_i} [expr {$clk_period - $clk_period * 0.3 - $setup_uncertainty}]
