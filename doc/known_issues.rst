@@ -20,7 +20,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Mutant runs
      - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine.
    * - Unit layouts not finished
-     - Of the thirteen builds of ``make pnr``, nine have passed sign-off: ``mxu_csr_r2``, ``mxu_seq_r2`` and ``mxu_acc_r2`` on this release's RTL, ``mxu_cmd_r2`` and ``mxu_dma`` on earlier RTL (see below), ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row``. ``make pnr`` fails, and it keeps failing while ``mxu_pack_r2`` is not laid out. That unit has 513,487 cells at ROWS = 2, most of them in its 64 conversion lanes, and it has no reduced build, because without its lanes it still has 83,977 cells, whose block ring, INT8 scales and write queue must keep their widths for every command to run. Hardening the lane as a block would leave those cells in one block, so only one lane is laid out (``mxu_pack_conv``). ``mxu_unpack_r2_w1_b2`` stopped in detailed routing twice, once killed for memory at 11.8 GB and once for time after 26 minutes in its first iteration (9,641 violations left, +591.2 ps WC setup after global routing). ``mxu_spad_b2_d256`` failed in global routing at 22% utilization with one track of overflow left on M7 after 30 extra iterations, and its second attempt, with the layers derated by 15% as for ``mxu_acc_r2``, routed globally with no overflow (19.95% usage) and was stopped for time before detailed routing. ``mxu_srcrf_r2_a1_e4`` passed pin placement and global routing at 15% utilization with its pins one track apart, and its detailed router was stopped at 9.4 GB after 6.5 minutes to keep memory for the one of ``mxu_acc_r2``. It has not been run again. The detailed routers of ``mxu_acc_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2`` and ``mxu_srcrf_r2_a1_e4`` each need about 10 GB or more, so only one of them can run at a time on the 23 GB build machine. The figures are in the Physical design chapter.
+     - Of the fifteen builds of ``make pnr``, nine have passed sign-off: ``mxu_csr_r2``, ``mxu_seq_r2`` and ``mxu_acc_r2`` on this release's RTL, ``mxu_cmd_r2`` and ``mxu_dma`` on earlier RTL (see below), ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row``. The packer is laid out by parts, ``mxu_pack_ctrl_r2``, ``mxu_pack_ring_r2`` and ``mxu_pack_wq``, each under 40,000 cells at ROWS = 2, beside one of its lanes (``mxu_pack_conv``). The three parts have not been laid out, and the wires between them are timed only by ``make synth``, without wire models. ``mxu_unpack_r2_w1_b2`` stopped in detailed routing twice, once killed for memory at 11.8 GB and once for time after 26 minutes in its first iteration (9,641 violations left, +591.2 ps WC setup after global routing). ``mxu_spad_b2_d256`` failed in global routing at 22% utilization with one track of overflow left on M7 after 30 extra iterations, and its second attempt, with the layers derated by 15% as for ``mxu_acc_r2``, routed globally with no overflow (19.95% usage) and was stopped for time before detailed routing. ``mxu_srcrf_r2_a1_e4`` passed pin placement and global routing at 15% utilization with its pins one track apart, and its detailed router was stopped at 9.4 GB after 6.5 minutes to keep memory for the one of ``mxu_acc_r2``. It has not been run again. The detailed routers of ``mxu_acc_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2`` and ``mxu_srcrf_r2_a1_e4`` each need about 10 GB or more, so only one of them can run at a time on the 23 GB build machine. The figures are in the Physical design chapter.
    * - Layouts older than their unit's RTL
      - Two signed-off layouts were made on RTL that has changed since. ``mxu_dma`` now keeps its scratchpad turn on the load or store path until that path's beat is granted, and ``mxu_cmd_r2`` has a second copy of the command RAM for math's refills (8 macros instead of 4). The current RTL of these units has been synthesized and passes the gate-level checks listed in the Physical design chapter. On it, ``mxu_dma`` passed global routing with 763.7 ps of estimated setup slack at WC, and its detailed routing was stopped for memory next to the one of ``mxu_acc_r2``, and a second start was stopped for time in its first iteration. ``mxu_cmd_r2`` passed global routing with 21.7 ps of estimated setup slack at WC, and its detailed routing has not run. ``mxu_seq_r2`` and ``mxu_csr_r2`` have passed on this release's RTL.
    * - FP8 unpack beside its scale granules

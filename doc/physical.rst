@@ -61,6 +61,27 @@ Constraints
    * - Input delay, ``ram_data_i`` and ``wr_data_i`` of ``mxu_fwd_sel``
      - max 250 ps, min 20 ps
      - These inputs are driven straight from registers, the read data register of ``mxu_acc`` and the combiner's result register, so the outside share is a clock-to-output delay and a wire, 10% of the period. Their paths through the and-or level to ``dst_o`` keep the other 250 ps of the combiner's 500 ps.
+   * - ``ring_sel_o`` of ``mxu_pack_ctrl``, ``ring_sel_i`` of ``mxu_pack_ring``
+     - max output 1,325 ps, max input 1,125 ps
+     - The ring select comes from registers of the packer's control, its pair flag through the command record multiplexer and a compare, about 730 ps after synthesis. The ring decodes it into the selects of 2,048 slot multiplexers in about 440 ps. The control takes 45% of the period and the ring the rest less the setup uncertainty.
+   * - ``pipe_en_o`` of ``mxu_pack_wq``, ``pipe_en_i`` of ``mxu_pack_ctrl`` and ``mxu_pack_ring``
+     - max output 2,200 ps, max input 250 ps
+     - The pipeline enable is the inverted tail flag of the write queue, so the queue takes 10% of the period. The same net drives ``en_i`` of the 64 lanes, whose layout keeps its 750 ps input delay.
+   * - ``stage_o`` and ``stage_valid_o`` of ``mxu_pack_ctrl``, ``stage_i`` and ``stage_valid_i`` of ``mxu_pack_wq``
+     - max output 2,200 ps, max input 250 ps
+     - Driven straight from the control's first stage registers, so the control takes 10% of the period.
+   * - ``land_ptr_o`` of ``mxu_pack_ring``, ``land_ptr_i`` of ``mxu_pack_ctrl``
+     - max output 1,200 ps, max input 1,250 ps
+     - The ring's write pointer also drives the ring's write decode, and the control reads it only in its checks, so the ring takes half of the period.
+   * - ``last_done_o`` of ``mxu_pack_wq``, ``last_done_i`` of ``mxu_pack_ctrl``
+     - max output 950 ps, max input 1,500 ps
+     - The completion flag follows the scratchpad grant, which arrives at 750 ps, through the pop of the queue's head, and the control only counts it. The queue takes 60% of the period.
+   * - ``lane_valid_o``, ``slot_fmt_o``, ``out_fmt_o``, ``relu_o`` and ``scale_o`` of ``mxu_pack_ctrl``, ``slot_o`` of ``mxu_pack_ring``
+     - max output 1,700 ps
+     - These outputs drive the inputs of the conversion lanes, whose layout (``mxu_pack_conv``) keeps the default 750 ps input delay, so the lane takes the rest of the period less the setup uncertainty.
+   * - ``result_i`` and ``lane_sat_i`` of ``mxu_pack_wq``
+     - max input 1,700 ps
+     - These inputs come from the outputs of the conversion lanes, whose layout keeps the default 750 ps output delay, so the lane takes the rest of the period less the setup uncertainty.
    * - Port delay reference
      - clock pin of one flip-flop of the build
      - Neighbouring registers sit on the same clock tree, so port delays count from the clock as it arrives at a register, not from the ideal edge. The tree's insertion delay would otherwise appear as a hold violation on every input. Before clock tree synthesis the reference has no latency. A virtual clock carrying the registers' insertion delay was considered for the write data of ``mxu_acc``, which come from the combiners' output registers. After clock tree synthesis such a clock keeps only a source latency, one figure for both corners, while the insertion delay at BC is about two thirds of that at WC (``make pnr-mxu_acc_r2``). The reference pin follows each corner, so it is kept.
@@ -69,6 +90,8 @@ Constraints
      - The block reset is asynchronous and released through the reset synchronizer. A unit laid out alone receives the synchronized reset on ``rst_ni``, which is timed as recovery and removal in its layout.
 
 No other timing exception is used.
+
+The packer is laid out in parts (Unit layouts below), and each port between two parts has the driving part's share as the input delay of the part it drives and the rest of the period, less the 50 ps setup uncertainty, as the output delay of the driving part. The two shares of such a port thus add up to 2,450 ps, and the two layouts together cover the path. The pipeline enable into the lanes is the one port whose shares add up to less, 1,950 ps, because the lane's layout assumes 750 ps where the queue takes 250 ps. The wires between the parts are timed only by ``make synth``, which links the engine without wire models, and no layout holds them.
 
 Synthesis
 ---------
@@ -417,6 +440,8 @@ Unit layouts
 
 ``make pnr`` lays the block out unit by unit with two output rows (ROWS = 2), one build per unit, through the whole flow to a routed and filled design. The lanes, the combiners, the packer's conversion lanes and the Dst select of one row of the math array are laid out once each, since every instance is the same. A unit that stays past about 40,000 cells at two rows is laid out at a reduced parameter that keeps its structure.
 
+The packer is laid out in parts, each a module that its build takes whole: ``mxu_pack_ctrl``, ``mxu_pack_ring``, ``mxu_pack_wq`` and one conversion lane (``mxu_pack_conv``). ``mxu_pack`` only connects them and holds no cell. The ports between the parts are timed with the shares of Constraints above.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 20 56
@@ -442,9 +467,15 @@ Unit layouts
    * - ``mxu_unpack_r2_w1_b2``
      - ``mxu_unpack``
      - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level run of the unit (``make gls-unit-unpack``) synthesizes it at ROWS = 2 with its engine sizes as a build of its own. The build has 7,908 ports, and at the flow's 40% utilization its die edge has room for only 4,412 pins two tracks apart, so it is laid out at 25% utilization with its pins one track apart (11,152 places).
-   * - ``mxu_pack_r2``
-     - ``mxu_pack``
-     - ROWS = 2
+   * - ``mxu_pack_ctrl_r2``
+     - ``mxu_pack_ctrl``
+     - ROWS = 2. The packer's command records, accumulator reader, ring occupancy, beat generator, INT8 scales and first pipeline stage without its slots.
+   * - ``mxu_pack_ring_r2``
+     - ``mxu_pack_ring``
+     - ROWS = 2. The packer's block ring with its write pointer, the lane select and the first slot registers.
+   * - ``mxu_pack_wq``
+     - ``mxu_pack_wq``
+     - none. The packer's second and third pipeline stages, the packing of the lane results into granules and the scratchpad write queue.
    * - ``mxu_lane``
      - ``mxu_lane``
      - none
@@ -471,7 +502,7 @@ Gate-level checks
 
 ``make gls`` runs two checks on synthesized netlists (``1_2_yosys.v`` of each build, with the macro models of ``syn/macros``).
 
-``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements. Outputs that are qualified by a valid flag and not reset, such as the overflow and flush flags of ``mxu_combine``, are data and are not checked. The write flag ``spad_we_o`` of ``mxu_pack`` is reset and checked.
+``make gls-<build>`` checks that a unit leaves reset with its control outputs known. The testbench is written for each unit by ``syn/gls/reset_tb.py`` from the netlist's ports, and runs in Icarus Verilog (``-gno-specify``) with the kit's RVT cell models. Every input but the clock and the reset is held at zero. The run fails if all checked outputs are already known before reset, which would mean the registers did not start from X. After a reset of four cycles, the outputs below are sampled on 32 falling clock edges and must have no X or Z bit. A name with /N stands for the valid flag (top bit) of each of the port's N elements. Outputs that are qualified by a valid flag and not reset, such as the overflow and flush flags of ``mxu_combine``, are data and are not checked. The write flag ``spad_we_o`` of ``mxu_pack_wq`` is reset and checked.
 
 .. list-table::
    :header-rows: 1
@@ -491,8 +522,12 @@ Gate-level checks
      - ``pack_rd_gnt_o``, ``pack_rvalid_o``
    * - ``mxu_unpack``
      - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``spad_valid_o``, ``srf_wr_o``/16, ``srf_step_done_o``, ``evt_o``
-   * - ``mxu_pack``
-     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``acc_rd_o``/1, ``spad_valid_o``, ``spad_we_o``, ``sat_o``
+   * - ``mxu_pack_ctrl``
+     - ``cmd_ready_o``, ``done_valid_o``, ``busy_o``, ``acc_rd_o``/1, ``lane_valid_o``, ``stage_valid_o``
+   * - ``mxu_pack_ring``
+     - ``land_ptr_o``, the ring's write pointer, its only reset register
+   * - ``mxu_pack_wq``
+     - ``pipe_en_o``, ``last_done_o``, ``sat_o``, ``spad_valid_o``, ``spad_we_o``
    * - ``mxu_lane``
      - ``valid_o``
    * - ``mxu_combine``
@@ -548,8 +583,8 @@ Every netlist is synthesized at the parameters that ``mxu_top`` gives its module
      - ``mxu_acc_r2``
      - none
    * - ``pack``
-     - ``mxu_pack_r2_bb``, ``mxu_pack_conv``
-     - the 64 conversions
+     - ``mxu_pack_ctrl_r2``, ``mxu_pack_ring_r2``, ``mxu_pack_wq``, ``mxu_pack_conv``
+     - none, and ``mxu_pack``, which only connects the parts and the 64 conversions, stays RTL
 
 A build name that is also a layout build shares that build's synthesis (``make gls-synth-<build>``), and the others are built by ``make gls-part-<build>`` under ``build/gls``. The RTL file of each netlist's top module is left out of the simulator build. The submodules of a netlist are named after their place in it (``mxu_csr_perf$mxu_csr.u_perf``), so they cannot collide with RTL modules.
 
@@ -675,7 +710,46 @@ In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps
 
 The build now leaves out the platform's global routing script (``FASTROUTE_TCL`` empty) and derates the routing layers by 15% (``ROUTING_LAYER_ADJUSTMENT=0.15``), without ``-allow_congestion``. In ``make pnr-mxu_acc_r2`` on this release's RTL, 1,692 endpoints failed hold after clock tree synthesis and the repair closed them with 3,672 buffers, 20 minutes from the start of the build. Global routing then ended with no overflow and 23.6% of the routing resources used, and the incremental route after the repair finished and added 3 hold buffers, 13 minutes for both. The first iteration of detailed routing took 48 minutes, peaked at 10.0 GB and left 5,823 violations, and the second took 46 minutes, peaked at 10.9 GB and left 1,053. The third left 636 and the ninth none, after 140 minutes of detailed routing. The first sign-off report failed on three bits of ``math_wr_i`` that the unit does not read, as for ``mxu_seq_r2``, and the corrected report passed the build, with 529.5 ps of setup slack at WC and 19.9 ps of hold slack at BC. The build took 2 hours 57 minutes next to one other layout.
 
-``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 513,487 cells at ROWS = 2, 430,070 of them in the lanes (``make gls-synth-mxu_pack_r2``). It has no reduced build. Without its lanes the unit has 83,977 cells (Synthesis above), 14,438 of them flip-flops and 23,981 in the write queue (``mxu_pack_wq``). Most of the flip-flops hold the block ring (4,096 bits at ROWS = 2), the INT8 scales (1,408 bits) and the two queued beats of 16 granules (4,854 bits with their addresses and flags), which every command needs at these widths. A parameter that converts fewer columns per cycle therefore still leaves the unit past 40,000 cells, and narrower beats would change how column-adjacent blocks are paired and how the INT8 scales are read, so they would not lay out the same unit.
+Before the packer was split, its build was one piece, ``mxu_pack_r2``, which was never laid out. The 64 conversion lanes do not depend on ROWS, so the unit has 513,487 cells at ROWS = 2, 430,070 of them in the lanes (``make gls-synth-mxu_pack_r2`` on the RTL before the split), and 83,977 without them. Its parts are each under 40,000 cells at ROWS = 2 without a reduced parameter. ``make synth-unit UNIT=<part> UNIT_PARAMS='ROWS 2'`` (no parameter for ``mxu_pack_wq``) gives the figures below, with the port delays of Constraints and no wires. ``make pnr-<build>`` has not been run on any of the three.
+
+.. list-table:: Parts of ``mxu_pack`` at ROWS = 2, WC setup slack, no wires
+   :header-rows: 1
+   :widths: 18 10 10 8 10 10 10 24
+
+   * - Part
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Ports
+     - Register to register
+     - Input to register
+     - Register to output
+     - Worst path
+   * - ``mxu_pack_ctrl``
+     - 17,503
+     - 2,401.3
+     - 4,042
+     - 1,202.4 ps
+     - 798.5 ps
+     - 125.8 ps
+     - a first stage register through one buffer to ``stage_o``. ``ring_sel_o`` has 394.0 ps, from the record pointer of the beat generator through the record multiplexer and the pair compare, 13 levels.
+   * - ``mxu_pack_ring``
+     - 37,530
+     - 5,066.8
+     - 3,086
+     - 1,930.9 ps
+     - 884.2 ps
+     - 649.2 ps
+     - ``ring_sel_i`` through the lane select to a slot register
+   * - ``mxu_pack_wq``
+     - 23,127
+     - 3,636.8
+     - 4,700
+     - 1,723.7 ps
+     - 516.9 ps
+     - 139.3 ps
+     - the tail flag to ``pipe_en_o``. ``spad_gnt_i`` reaches ``last_done_o`` with 393.8 ps, 8 levels.
+
+The three parts have 78,160 cells together, where the unit without its lanes had 83,977 in one synthesis. The register-to-output slack of the control is under the 350 ps wire margin at 262 ports, and that of the write queue at ``pipe_en_o``, all of them driven straight from registers against a 10% share that already counts the wire. The ring is the largest part. Its flip-flops hold the block ring (4,096 bits at ROWS = 2) and the first slot registers of the lanes (2,048 bits), and the lane select of each slot register chooses among the four ring entries and the accumulator's read data. The control and the write queue have more ports than the edges of their dies have places for at 40% utilization with pins two tracks apart (about 3,200 and 4,000, estimated from their cell area), so their builds use 30% utilization and pins one track apart, as ``mxu_unpack_r2_w1_b2`` does.
 
 The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis with 678.7 ps of setup slack at WC (estimated from placement) after 96 hold buffers. The detailed router then grew to 11.8 GB in its first iteration, with four threads, and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. The second attempt ran the router again from the same global route, with two threads. Its first iteration took 26 minutes, peaked at 12.7 GB and left 9,641 violations, about as many per cell as the first iteration of ``mxu_pack_conv``, which converged to none. It was stopped in the second iteration for lack of time, so the build has no sign-off figures. The global route of ``make pnr-mxu_unpack_r2_w1_b2`` estimated 591.2 ps of setup slack at WC with no negative slack. The build needs about 13 GB of free memory and an hour or more for detailed routing.
 
@@ -715,9 +789,15 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
    * - ``mxu_acc_r2``
      - 12,347 (32 macros)
      - Passed on this release's RTL with a 3 um x halo, a 5 um core margin and its routing layers derated by 15%, figures below.
-   * - ``mxu_pack_r2``
-     - 513,487
-     - Not laid out, past 40,000 cells with no reduced build, see above.
+   * - ``mxu_pack_ctrl_r2``
+     - 17,503
+     - Not run. Synthesized with ``make synth-unit``, see above.
+   * - ``mxu_pack_ring_r2``
+     - 37,530
+     - Not run. Synthesized with ``make synth-unit``, see above.
+   * - ``mxu_pack_wq``
+     - 23,127
+     - Not run. Synthesized with ``make synth-unit``, see above.
    * - ``mxu_pack_conv``
      - 6,826
      - Passed, figures below.

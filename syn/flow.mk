@@ -147,12 +147,16 @@ $(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2,\
   MACRO_PLACE_HALO='3 2' CORE_MARGIN=5 \
   CTS_ARGS='-sink_clustering_enable -repair_clock_nets -dont_use_dummy_load' \
   FASTROUTE_TCL= ROUTING_LAYER_ADJUSTMENT=0.15))
-# the packer in three parts (its control, its block ring with the first pipeline stage and
-# its write queue), with its 64 conversion lanes laid out once as mxu_pack_conv below, and
-# mxu_pack itself only connects them
-$(eval $(call pnr_build,mxu_pack_ctrl_r2,mxu_pack_ctrl,ROWS 2))
+# the packer by parts, each a module taken whole, since mxu_pack only connects them and its
+# 64 conversion lanes, which are laid out once as mxu_pack_conv below
+# The control has 4,042 ports and the write queue 4,700, more than the edges of their dies
+# at 40% utilization have places for two tracks apart (about 3,200 and 4,000), so their
+# dies are larger and their pins one track apart.
+$(eval $(call pnr_build,mxu_pack_ctrl_r2,mxu_pack_ctrl,ROWS 2,\
+  CORE_UTILIZATION=30 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 $(eval $(call pnr_build,mxu_pack_ring_r2,mxu_pack_ring,ROWS 2))
-$(eval $(call pnr_build,mxu_pack_wq,mxu_pack_wq,))
+$(eval $(call pnr_build,mxu_pack_wq,mxu_pack_wq,,\
+  CORE_UTILIZATION=30 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 $(eval $(call pnr_build,mxu_lane,mxu_lane,))
 $(eval $(call pnr_build,mxu_combine,mxu_combine,))
 # one conversion lane of the packer, the way the lanes of the math array are laid out
