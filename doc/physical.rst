@@ -1028,6 +1028,33 @@ Both checks ran before the last changes to the RTL, which move constants into th
 
 ``mxu_pack_r2`` is synthesized in one piece. Its synthesis peaked at 1.7 GB and its Icarus run at 5.1 GB. Its synthesis figure includes about 80 s in which the virtual machine was paused. Of the 513,487 cells, 430,070 are in the 64 conversion lanes, whose number does not depend on ROWS, and 83,417 in the rest of the unit, 23,981 of them in the write queue (``mxu_pack_wq``). An earlier run of the check, before the write flag at the head of the write queue was reset, failed on ``spad_we_o``, which was unknown on all 32 sampled edges after reset while every other listed output was known. The flag is control state, so it is now reset and ``spad_we_o`` is checked.
 
+The parts of the packer were checked after the split. Each ``make gls-<build>`` synthesized its netlist first, next to other synthesis and simulation jobs on the shared machine, and every check passed. Target is the wall time of the whole target, synthesis included.
+
+.. list-table:: ``make gls-<build>`` of the packer's parts
+   :header-rows: 1
+   :widths: 24 16 12 10 38
+
+   * - Build
+     - Cells
+     - Synthesis
+     - Target
+     - Result
+   * - ``mxu_pack_ctrl_r2``
+     - 17,503
+     - 75 s
+     - 99 s
+     - Passed, 6 outputs
+   * - ``mxu_pack_ring_r2``
+     - 37,530
+     - 102 s
+     - 136 s
+     - Passed, 1 output
+   * - ``mxu_pack_wq``
+     - 23,127
+     - 91 s
+     - 118 s
+     - Passed, 5 outputs
+
 ``make gls-units GLS_BUILD_JOBS=2`` ran as one target in the same build folder and passed. It took 6,609 s (1 h 50 min) of wall time, every synthesis included, on a machine shared with two layouts and other simulations at a load of 7 to 18 on 8 cores. For its first hour the reset checks of the reduced builds and the synthesis of ``mxu_pack_r2`` ran beside it. In every run the 4,194,304 bytes of AXI memory that the model defines, the stored result included, were equal to the model. The GEMM takes 254 cycles from the first command to the last store, and the test 424 cycles with reset and checks.
 
 Cells are those of the unit in the engine, with every instance of a black-box module counted. Synthesis is the wall time of the flow's yosys steps for the unit's netlists. Build covers the hierarchical blocks, Verilator and the C++ compiler with two jobs, and Run is the simulation, both as printed by the run. The ``cmd`` build figure, and so the wall time of the target, includes the same 80 s pause.
