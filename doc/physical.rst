@@ -588,7 +588,7 @@ Every netlist is synthesized at the parameters that ``mxu_top`` gives its module
 
 A build name that is also a layout build shares that build's synthesis (``make gls-synth-<build>``), and the others are built by ``make gls-part-<build>`` under ``build/gls``. The RTL file of each netlist's top module is left out of the simulator build. The submodules of a netlist are named after their place in it (``mxu_csr_perf$mxu_csr.u_perf``), so they cannot collide with RTL modules.
 
-A netlist has no parameters. The overrides that ``mxu_top`` puts on a unit therefore find none, and ``syn/gls/netlist.vlt`` waives Verilator's PINNOTFOUND for parameters in ``mxu_top.sv``, in the gate-level builds only. A port that is not found is still an error. Inside a netlist, yosys writes the parameter values of the synthesis on every black box, genvars included, which Verilator refuses as overrides of local parameters, so the test drops them from a copy of the netlist. Before each build ``syn/gls/param_check.py`` elaborates ``mxu_top`` at ROWS = 2 and each netlist's module alone with the parameters of its synthesis, both in slang. It fails unless every instance of the module in the engine has exactly the parameter values of the module as synthesized, and every value written on a black box equals the value of that parameter at every instance of its module in the engine. Equal parameters on the same source give ports of equal width, which the flattened ports of the netlist keep.
+A netlist has no parameters. The overrides that ``mxu_top`` puts on a unit therefore find none, and ``syn/gls/netlist.vlt`` waives Verilator's PINNOTFOUND for parameters in ``mxu_top.sv`` and in ``mxu_pack.sv``, whose parts are netlists in the ``pack`` run, in the gate-level builds only. A port that is not found is still an error. Inside a netlist, yosys writes the parameter values of the synthesis on every black box, genvars included, which Verilator refuses as overrides of local parameters, so the test drops them from a copy of the netlist. Before each build ``syn/gls/param_check.py`` elaborates ``mxu_top`` at ROWS = 2 and each netlist's module alone with the parameters of its synthesis, both in slang. It fails unless every instance of the module in the engine has exactly the parameter values of the module as synthesized, and every value written on a black box equals the value of that parameter at every instance of its module in the engine. Equal parameters on the same source give ports of equal width, which the flattened ports of the netlist keep.
 
 The library's flip-flops are replaced by ``syn/gls/mxu_asap7_seq.sv``, because Verilator cannot run their sequential primitives. Each netlist module is verilated once, as a hierarchical block (Verilator's ``--hierarchical``), and every instance in the engine shares that model. Verilator otherwise gives every instance its own copy of the logic before it orders the design, and the 96 lanes and combiners took it past 8 GB. The blocks' outputs are seen as combinational, so the path from a combiner's result back to its ``dst_i`` through the math array is reported as a loop (UNOPTFLAT), and Verilator evaluates it until it settles. The model's C++ is compiled at ``-O0``, which cut the build of the ``csr`` run from 332 s to 209 s, because the compiler takes most of the build time and the run is about 400 cycles. A run is also limited to ``GLS_UNIT_MEMORY`` KB of virtual memory (6,000,000 by default), so that it fails instead of taking the memory of the layouts beside it, and its compiler runs ``GLS_BUILD_JOBS`` jobs (2 by default).
 
@@ -1054,6 +1054,8 @@ The parts of the packer were checked after the split. Each ``make gls-<build>`` 
      - 91 s
      - 118 s
      - Passed, 5 outputs
+
+``make gls-unit-pack`` then ran the gate-level GEMM with the netlists of the three parts (17,503, 37,530 and 23,127 cells) and 64 instances of ``mxu_pack_conv`` (6,826 cells each), 515,024 cells in all, and ``mxu_pack`` as RTL. It passed, with the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator equal to the model, in 254 cycles of GEMM as before the split. The build took 375 s and the run 7 s, with the netlists already synthesized. Its first attempt stopped in Verilator on the parameter overrides of ``mxu_pack`` on its parts, which ``syn/gls/netlist.vlt`` now waives as it does those of ``mxu_top``.
 
 ``make gls-units GLS_BUILD_JOBS=2`` ran as one target in the same build folder and passed. It took 6,609 s (1 h 50 min) of wall time, every synthesis included, on a machine shared with two layouts and other simulations at a load of 7 to 18 on 8 cores. For its first hour the reset checks of the reduced builds and the synthesis of ``mxu_pack_r2`` ran beside it. In every run the 4,194,304 bytes of AXI memory that the model defines, the stored result included, were equal to the model. The GEMM takes 254 cycles from the first command to the last store, and the test 424 cycles with reset and checks.
 
