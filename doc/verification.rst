@@ -159,6 +159,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_spad_fairness.py, test_dma_fairness_with_pack
      - mxu_top in mxu_tb_top
      - The runs of the two tests above, two shifts for each direction of the short transfer, with six packs of BF16 output rows at a row stride of 512 bytes writing to banks 0 and 1 as a fourth requester.
+   * - dv/tests/top/test_spad_fairness.py, test_dma_turn_held
+     - mxu_top in mxu_tb_top
+     - The runs of test_dma_store_fairness with a long load of 256 rows in banks 0 and 1, where both unpackers hold its beats back, so that the short store's beats arrive while a load beat that the DMA presented alone waits for bank 0. mxu_cover asserts in every top-level test that a DMA granule that is not granted is presented again in the next cycle with the same address and direction. The bound allows four cycles of the load's turn per beat instead of one.
    * - dv/tests/top/test_spad_fairness.py, test_fp8_unpack_rate
      - mxu_top in mxu_tb_top
      - Unpacker A reads four E4M3 tiles per step at a row stride of 0x210 for 2 and for 10 steps, beside a BF16 block whose rows lie in banks 24 and 25. The scale addresses that meet the bank rule of the Interface chapter are derived from its addressing, which gives a scale granule a bank offset of 4 to 28 from its row. At the first of them that stays clear of the B rows (scale_addr 0x4040), the eight extra steps must take at most one busy cycle (PERF[7]) per 64 bytes. At scale_addr 0x4000, which puts each scale granule in its own row's bank, they must take at most one per 32 bytes. No scratchpad conflict may be counted, and the accumulator is compared with the model after both.
@@ -548,7 +551,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_numerics_rules.py
      - Its 15 tests passed in the 8-core CI run of this release, the six simulated ones at both sizes. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
    * - dv/tests/top/test_spad_fairness.py
-     - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000.
+     - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000. test_dma_turn_held was added after that run and has passed at ROWS = 2 (MXU_TOP_ROWS=2) only. On the DMA that gave the requester to the other path while a beat presented alone waited, it failed on the assertion of mxu_cover when the short store's first beat arrived.
    * - dv/tests/top/test_control_rules.py
      - The twelve tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 74 s of wall-clock and 97 s of processor time at ROWS = 8 on a loaded machine, and they passed in the 8-core CI run of this release. Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
    * - dv/tests/top/test_races.py

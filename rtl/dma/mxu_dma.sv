@@ -179,8 +179,9 @@ module mxu_dma
   assign rd_spad_gnt  = rd_port_sel ? spad_gnt_i : '0;
   assign wr_spad_gnt  = wr_port_sel ? spad_gnt_i : '0;
 
-  // The turn stays with a path until its beat is granted. A beat withdrawn every other cycle
-  // can stay out of step with a bank's round robin for as long as the other traffic lasts.
+  // The turn stays with a path until its beat is granted, also when the other path arrives
+  // while a beat presented alone waits. A beat withdrawn every other cycle can stay out of step
+  // with a bank's round robin for as long as the other traffic lasts.
   assign sel_served   = (spad_valid_o & ~spad_gnt_i) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,6 +189,8 @@ module mxu_dma
       rd_turn_q <= 1'b0;
     end else if (rd_port_req && wr_port_req && sel_served) begin
       rd_turn_q <= !rd_turn_q;
+    end else if (!sel_served) begin
+      rd_turn_q <= rd_port_sel;
     end
   end
 

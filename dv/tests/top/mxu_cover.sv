@@ -26,6 +26,11 @@ module mxu_cover
   input logic spad_conflict_i,
   input logic dma_page_split_i,
 
+  input logic   [DMA_GRANULES-1:0] dma_spad_valid_i,
+  input logic                      dma_spad_we_i,
+  input gaddr_t [DMA_GRANULES-1:0] dma_spad_addr_i,
+  input logic   [DMA_GRANULES-1:0] dma_spad_gnt_i,
+
   input logic      axi_rvalid_i,
   input logic      axi_rready_i,
   input axi_resp_e axi_rresp_i,
@@ -114,6 +119,18 @@ module mxu_cover
   `MXU_COVER(cov_dma_wr_slverr, axi_bvalid_i && axi_bready_i && (axi_bresp_i == AXI_RESP_SLVERR))
   `MXU_COVER(cov_dma_wr_decerr, axi_bvalid_i && axi_bready_i && (axi_bresp_i == AXI_RESP_DECERR))
 
+  // a dma beat keeps the scratchpad requester until all its granules are granted
+  logic [DMA_GRANULES-1:0]            dma_spad_waiting;
+  logic [DMA_GRANULES-1:0][GADDR_W:0] dma_spad_access;
+
+  for (genvar g = 0; g < DMA_GRANULES; g++) begin : g_dma_held
+    assign dma_spad_waiting[g] = dma_spad_valid_i[g] && !dma_spad_gnt_i[g];
+    assign dma_spad_access[g]  = {dma_spad_we_i, dma_spad_addr_i[g]};
+
+    `MXU_ASSERT(dma_spad_granule_held,
+                dma_spad_waiting[g] |=> dma_spad_valid_i[g] && $stable(dma_spad_access[g]))
+  end
+
   // resets, told apart by the state in the cycle before the reset fell; these flags must
   // live through the reset, so they start from initial values instead
   // verilator lint_off PROCASSINIT
@@ -185,6 +202,10 @@ bind mxu_top mxu_cover u_cover (
        && u_dma.u_rd_split.page_sum[mxu_dma_pkg::DMA_PAGE_W])
       || (u_dma.u_wr_split.emit && !u_dma.u_wr_split.row_end
           && u_dma.u_wr_split.page_sum[mxu_dma_pkg::DMA_PAGE_W])),
+  .dma_spad_valid_i(dma_spad_valid),
+  .dma_spad_we_i(dma_spad_we),
+  .dma_spad_addr_i(dma_spad_addr),
+  .dma_spad_gnt_i(dma_spad_gnt),
   .axi_rvalid_i(m_axi_rvalid_i),
   .axi_rready_i(m_axi_rready_o),
   .axi_rresp_i(axi_resp_e'(m_axi_rresp_i)),

@@ -134,6 +134,7 @@ class Layout:
         # sixteen INT8 rows per step on either unpacker, each one granule in bank 0
         self.b_count = min(mm.P["B_BLOCKS"], 16 // ROWS)
         self.pack_blocks = max(1, 64 // ROWS)
+        self.long_spad = setting.get("long_spad", SPAD_LONG)
 
     def short_spad(self, number):
         address = SPAD_SHORT + number * self.short_rows * BANK_PERIOD
@@ -159,7 +160,7 @@ class Layout:
 
     def long_dma(self, store, number, tag):
         axi = (AXI_LONG_OUT if store else AXI_LONG_IN) + number * AXI_RUN_SPAN
-        return mm.dma(dir_store=int(store), axi_addr=axi, spad_addr=SPAD_LONG, row_bytes=BEAT_BYTES,
+        return mm.dma(dir_store=int(store), axi_addr=axi, spad_addr=self.long_spad, row_bytes=BEAT_BYTES,
                       rows=self.long_rows, axi_stride=BEAT_BYTES, spad_stride=BANK_PERIOD, tag=tag)
 
     def short_dma(self, store, number, tag):
@@ -178,7 +179,7 @@ async def prepare(env, layout, runs):
         (SPAD_A, rng.integers(0, 256, 16 * BANK_PERIOD, dtype=np.uint8).tobytes()),
         (SPAD_B, rng.integers(0, 256, 16 * BANK_PERIOD, dtype=np.uint8).tobytes()),
         (SPAD_SHORT, rng.integers(0, 256, runs * layout.short_rows * BANK_PERIOD, dtype=np.uint8).tobytes()),
-        (SPAD_LONG, rng.integers(0, 256, layout.long_rows * BANK_PERIOD, dtype=np.uint8).tobytes()),
+        (layout.long_spad, rng.integers(0, 256, layout.long_rows * BANK_PERIOD, dtype=np.uint8).tobytes()),
     ]
     fill = None
     if layout.packs:
@@ -306,8 +307,9 @@ async def dma_fairness(dut, name):
         # cycles, and the long transfer's beat on banks 4 and 5 is granted at once, so a short beat waits at
         # most one turn of the other direction. It is then presented until granted, which takes at most four
         # cycles. The latency of the same transfer alone on idle banks covers what the Interface chapter
-        # leaves open.
-        bound = alone[0] + layout.short_rows * (DMA_TURN_CYCLES + GRANT_CYCLES)
+        # leaves open. A long transfer on bank 0 may hold the turn for four cycles instead.
+        turn = DMA_TURN_CYCLES if layout.long_spad == SPAD_LONG else GRANT_CYCLES
+        bound = alone[0] + layout.short_rows * (turn + GRANT_CYCLES)
         parities = set()
         for shift in setting["shifts"]:
             result = await fairness_run(env, trace, gate, layout, setting, number, store, shift, traffic=True)
@@ -337,6 +339,15 @@ async def dma_store_fairness(dut):
 async def dma_load_fairness(dut):
     """A short DMA load on banks 0 and 1 beside both unpackers on bank 0 and a long store on banks 4 and 5."""
     await dma_fairness(dut, "dma_load_fairness")
+
+
+@cocotb.test()
+async def dma_turn_held(dut):
+    """The short store arrives while the long load, on bank 0 beside both unpackers, waits for a grant.
+
+    The load's beat keeps the requester until it is granted, which mxu_cover asserts.
+    """
+    await dma_fairness(dut, "dma_turn_held")
 
 
 @cocotb.test()
@@ -488,6 +499,10 @@ def test_dma_store_fairness():
 
 def test_dma_load_fairness():
     run_fairness("dma_load_fairness")
+
+
+def test_dma_turn_held():
+    run_fairness("dma_turn_held")
 
 
 def test_dma_fairness_with_pack():
