@@ -441,7 +441,7 @@ Unit layouts
      - ROWS = 2
    * - ``mxu_unpack_r2_w1_b2``
      - ``mxu_unpack``
-     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level run of the unit (``make gls-unit-unpack``) synthesizes it at ROWS = 2 with its engine sizes as a build of its own. The build has 7,908 ports, and at the flow's 40% utilization its die edge has room for only 4,412 pins two tracks apart, so it is laid out at 25% utilization with its pins one track apart (11,152 places).
+     - ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine), and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it already does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are all kept, so every command runs, at a lower rate. With three buffered beats the build has 40,186 cells. The gate-level run of the unit (``make gls-unit-unpack``) synthesizes it at ROWS = 2 with its engine sizes as a build of its own. The build has 7,908 ports, and at the flow's 40% utilization its die edge has room for only 4,412 pins two tracks apart, so it is laid out at 25% utilization with its pins one track apart (11,212 places).
    * - ``mxu_pack_r2``
      - ``mxu_pack``
      - ROWS = 2
@@ -677,7 +677,17 @@ The build now leaves out the platform's global routing script (``FASTROUTE_TCL``
 
 ``mxu_pack_r2`` was not laid out. The 64 conversion lanes of the packer do not depend on ROWS, so the unit has 513,487 cells at ROWS = 2, 430,070 of them in the lanes (``make gls-synth-mxu_pack_r2``). It has no reduced build. Without its lanes the unit has 83,977 cells (Synthesis above), 14,438 of them flip-flops and 23,981 in the write queue (``mxu_pack_wq``). Most of the flip-flops hold the block ring (4,096 bits at ROWS = 2), the INT8 scales (1,408 bits) and the two queued beats of 16 granules (4,854 bits with their addresses and flags), which every command needs at these widths. A parameter that converts fewer columns per cycle therefore still leaves the unit past 40,000 cells, and narrower beats would change how column-adjacent blocks are paired and how the INT8 scales are read, so they would not lay out the same unit.
 
-The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis with 678.7 ps of setup slack at WC (estimated from placement) after 96 hold buffers. The detailed router then grew to 11.8 GB in its first iteration, with four threads, and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. The second attempt ran the router again from the same global route, with two threads. Its first iteration took 26 minutes, peaked at 12.7 GB and left 9,641 violations, about as many per cell as the first iteration of ``mxu_pack_conv``, which converged to none. It was stopped in the second iteration for lack of time, so the build has no sign-off figures. The global route of ``make pnr-mxu_unpack_r2_w1_b2`` estimated 591.2 ps of setup slack at WC with no negative slack. The build needs about 13 GB of free memory and an hour or more for detailed routing.
+The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis, but its detailed router did not finish. With four threads the router grew to 11.8 GB in its first iteration and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. Run again from the same global route with two threads, its first iteration took 26 minutes, peaked at 12.7 GB and left 9,641 violations, and it was stopped in the second iteration for lack of time.
+
+The figures below point to the router's memory and run time, not to the floorplan. The build was run again to the end of global routing, by the flow's ``grt`` target with the settings of ``make pnr-mxu_unpack_r2_w1_b2`` and two threads, in 37 minutes with no step above 1.3 GB. Global routing used 13.6% of the routing resources with no overflow on any layer (29.6% on M2, 23.3% on M3, 9.4% on M4 and 5.8% on M5) and estimated 549.8 ps of setup slack at WC. The pins fill every track of long stretches of three edges, 2,143 on 103 um of the right edge on M4 and 2,203 and 2,613 on the top and bottom on M5, and 1,313 of them have no load. No 4 um square of the placement, at the edges or inside, is denser than 0.59. The layout holds 39,372 instances: 29,959 cells of the unit's logic with their repair and hold buffers, 6,408 port buffers, 2,232 tap cells, 457 clock tree cells and 316 tie cells.
+
+The detailed router was then run by hand, with two threads and two iterations, on copies of that target's clock tree database cut down to part of the design. Cut to 20 um of the right edge with its 417 ports and their cells, it left 70 violations after the first iteration and none after the second. Cut to the quadrant that holds the densest stretches of the right and top edges (7,356 instances, 1,965 ports), it left 1,809 violations after the first iteration, 0.25 per instance as on the whole design, and 276 after the second. Most of these are end-of-line rules on M2 among the cells, and 48 lie within 3 um of the die edge. That cut peaked at 3.7 GB and took 9 minutes per iteration. The whole design should therefore converge at the rate of the other builds, with the 13 GB and the 26 minutes per iteration measured above.
+
+Two changes to the build were tried in the same way, and neither is kept. The flow's 40% utilization with the pins one track apart on M4 and M6 at the sides and on M5 and M7 at the top and bottom gives 15,496 pin places. With the port buffers also left out (``DONT_BUFFER_PORTS=1``), that build had 32,408 instances and 16% less wire and routed globally with 17.9% of the resources and no overflow (538.7 ps estimated). Its quadrant cut of 8,121 instances left 3,630 violations after the first iteration and 780 after the second, 242 of them within 3 um of the die edge and many at the cuts of V3 to V6, and it peaked at 3.7 GB. Leaving out only the port buffers gave 33,359 instances and 581 hold buffers instead of 143, and global routing used 13.1% of the resources with no overflow and estimated 354.0 ps of setup slack. Its quadrant cut, with the same 1,965 ports and 5,583 instances, left 1,795 violations after the first iteration and 326 after the second, took 22 minutes of processor time against the first cut's 20, and peaked at 3.8 GB against 3.7 GB. The router's memory did not follow the instance count in these cuts, so neither change is expected to bring the detailed routing much below 13 GB.
+
+The port count cannot be reduced by a parameter of the unit, because the port widths come from the package. Each unpacker has eight write ports of 313 bits to the operand file (5,008 ports for both) and eight scratchpad read slots of 128 bits (2,048), and the commands take 512. At one write row the eight write ports of an unpacker carry the same converted row, so 4,864 output ports repeat 608 register bits, and the four idle read slots of each unpacker have no load. The beat buffer needs two beats for its pointers, and ROWS changes neither the converters nor the buffer, so no smaller size keeps every structure of the unit.
+
+The full layout has not been run again. Its detailed routing should need about 13 GB in the first iteration and about 14 GB in the second, where the peak of ``mxu_acc_r2`` rose by a tenth, and about 1.5 to 2 hours with two threads. It needs the machine without another router of that size.
 
 The first layout of ``mxu_spad_b2_d256`` also stopped at pin placement, because its 7,273 ports needed a die edge of 698 um where 40% utilization gave 534 um. At 22% utilization (``make pnr-mxu_spad_b2_d256``) it passed placement and clock tree synthesis and failed in global routing, where one track of overflow on M7 remained after 30 extra iterations (22.9% of the routing resources used, 39,568 nets). Its global routing used 29 minutes of processor time, and its wall time is not given, because the run was paused for part of it to keep the machine within two layouts. Its usage is far below capacity, and ``mxu_acc_r2`` routed without overflow once the platform's 25% derating of every layer was replaced by 15%, so the build line now sets the same derating. With that setting the second attempt passed placement and clock tree synthesis and routed globally with no overflow after 14 extra iterations, 19.95% of the derated resources used. It was stopped for time in the repair after global routing, before detailed routing, so the build has no sign-off figures.
 
