@@ -158,7 +158,8 @@ $(eval $(call pnr_build,mxu_fwd_sel_row,mxu_fwd_sel_row,))
 # the unpack unit (one write row, two buffered beats), the operand file (one A tile, narrow
 # elements) and the scratchpad (two shallow banks), see doc/physical.rst
 # The unpack unit has 7,908 ports, and at 40% utilization its die edge has room for
-# 4,412 pins two tracks apart, so its die is larger and its pins one track apart.
+# 4,412 pins two tracks apart, so its die is larger and its pins one track apart. Its
+# detailed routing needs about 13 GB, see doc/physical.rst.
 $(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2,\
   CORE_UTILIZATION=25 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 # The operand file's 11,108 ports need about 14,000 pin slots one track apart, and the
