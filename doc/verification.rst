@@ -153,6 +153,15 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_pack_stress.py, test_pack_reset
      - mxu_top in mxu_tb_top
      - Two long packs (E4M3 and FP32 outputs, every row in the same four or eight banks) beside a DMA store, both unpackers and math on those banks, with AXI stalls. The time of the pack is measured uncut, and the same stream is then cut by rst_ni for four cycles at 35% and at 70% of that time, after a scratchpad conflict and before the pack's LAST_TAG appears. The push of a pack of the same blocks to another area starts in the first cycle after rst_ni rises and must be exact. Every granule of the cut pack must hold its old or its new value, except at most 48 (the writes of three cycles at 16 granules per cycle), both values must occur, and the rest of the scratchpad and accumulator half 0 must keep their contents. Accumulator half 1, where math was cut, and the AXI bytes of the cut store are not compared.
+   * - dv/tests/top/test_pack_random.py, test_pack_corners
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - Slots built at the edges of every pack conversion. Three ELWADD commands of TF32 parts write 512 chosen FP32 slots into each half: ties of BF16, FP16, E4M3 and E5M2 with the values one unit of the FP32 slot to either side, FP16 and FP8 subnormal results, 448 and 57344 with the FP32 and BF16 values just above them, FP16 overflow to infinity, infinities and tiny values of both signs, and INT32 values whose product with the multiplier of their INT8 column lies at 126.5, 127.5 or -128.5 units of the shift or next to them. ELWADD of FP16 inputs writes 256 FP16 slots whose FP32 reading is an infinity or a NaN with a payload, or which lie at the FP16 edges, and 8,257 K steps of one INT8 MATMUL reach both INT32 limits, the FP32 patterns of NaN and of -0. The slots are checked against the model before any pack. 136 packs, among them every slot and output pair with and without relu and packs over groups of slots that must saturate or must not, each run alone, and STICKY.pack_sat, IRQ_STATUS.numeric and done[4], irq_o and LAST_TAG[4] must follow rules computed by the test. Every pair of slot format and FP8 or INT8 output must occur with and without saturation, and NaN, infinity, -0, relu of -0, BF16 ties, subnormal outputs, INT8 ties, FP16 overflow and rounded INT32 must all be met. The same packs then run back to back in another order beside a DMA load and store in their banks. Every output datum is compared with ml-dtypes and NumPy from the Interface chapter's rules, and the scratchpad, filled with random bytes, and the accumulator with the model.
+   * - dv/tests/top/test_pack_random.py, test_pack_traffic
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - Six rounds of three to five random packs of one half pushed with run clear: every slot and output pair the Interface chapter allows, relu, M and N from 1 to 32 (one pack of 32 x 32 blocks), random acc_base and block strides, row strides that leave rows dense, move them a bank or put them in the same banks, and one pack across the end of the scratchpad. The packs wait for a first short MATH command and then run back to back beside two MATMULs, one on the other half and one on eight blocks of their own half that they do not read, so that pack reads are held (probe_pack_hold). Meanwhile the unpackers read the next step from rows in the same banks, a DMA load writes rows in the same banks and a DMA store reads the output of the round before, with AXI stalls drawn per channel. After each round STICKY.pack_sat and IRQ_STATUS.done[4] must follow rules computed by the test, every output datum must equal the reference conversion, and the scratchpad, the accumulator, the AXI bytes and STICKY are compared with the model.
+   * - dv/tests/top/test_pack_random.py, test_pack_pipeline
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - Fourteen jobs on alternating halves, each a short MATMUL, a random pack of its half that waits on it and a store of the pack's first rows that waits on the pack, which the next math of the same half waits on in turn, with AXI stalls. Each pack runs beside the math of the other half, and at least one pack must start with no idle cycle of pack before it. The whole scratchpad, the accumulator, the AXI bytes, SEM, LAST_TAG[4] and IRQ_STATUS.done[4] are compared with the model.
    * - dv/tests/top/test_spad_fairness.py, test_dma_store_fairness, test_dma_load_fairness
      - mxu_top in mxu_tb_top
      - Unpackers A and B read INT8 rows at a row stride of 512 bytes, so that both keep presenting a granule to bank 0 for 40 steps, while math consumes the steps. A long DMA transfer of 512 rows of 32 bytes at a scratchpad stride of 512 bytes moves data through banks 4 and 5, and a short transfer of the other direction, 8 such rows, moves a beat through banks 0 and 1 in each row. In test_dma_store_fairness the long transfer is a load and the short one a store, which starts when the host posts its semaphore. In test_dma_load_fairness the long transfer is a store and the short one a load, whose R beats the memory holds back until the same moment. That moment is shifted by one cycle over four runs, and the short transfer must arrive on cycles of both parities. Its time runs from its start to its last B response (store) or from its first R beat to irq_o (load). It must stay within the time of the same transfer alone on idle banks plus five cycles per beat, which allows one turn of the other direction (the DMA serves its load and its store in alternate cycles) and four cycles for bank 0 (a requester that keeps presenting a granule is granted within four cycles). The unpackers and the long transfer must still be at work when it ends. The scratchpad, the accumulator and the AXI bytes are compared with the model after every run.
