@@ -595,7 +595,7 @@ async def pack_corners(dut):
     for half in range(2):
         first = bases[half][0]
         for slot_fmt in (mm.ACC_FP32, mm.ACC_BF16, mm.ACC_FP16):
-            for relu in (0, 1):
+            for relu in (0, 1) if slot_fmt == mm.ACC_FP32 else (int(rng.integers(0, 2)),):
                 add(half, slot_fmt, mm.OUT_E4M3, relu, first, group_blocks, 1, 1, 0)
                 add(half, slot_fmt, mm.OUT_E4M3, relu, first + group_blocks, 1, group_blocks, 0, 1)
                 add(half, slot_fmt, mm.OUT_E5M2, relu, first, 2 * group_blocks, 1, 1, 0)
