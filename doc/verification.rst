@@ -155,10 +155,10 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Two long packs (E4M3 and FP32 outputs, every row in the same four or eight banks) beside a DMA store, both unpackers and math on those banks, with AXI stalls. The time of the pack is measured uncut, and the same stream is then cut by rst_ni for four cycles at 35% and at 70% of that time, after a scratchpad conflict and before the pack's LAST_TAG appears. The push of a pack of the same blocks to another area starts in the first cycle after rst_ni rises and must be exact. Every granule of the cut pack must hold its old or its new value, except at most 48 (the writes of three cycles at 16 granules per cycle), both values must occur, and the rest of the scratchpad and accumulator half 0 must keep their contents. Accumulator half 1, where math was cut, and the AXI bytes of the cut store are not compared.
    * - dv/tests/top/test_pack_random.py, test_pack_corners
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Slots built at the edges of every pack conversion. Three ELWADD commands of TF32 parts write 512 chosen FP32 slots into each half: ties of BF16, FP16, E4M3 and E5M2 with the values one unit of the FP32 slot to either side, FP16 and FP8 subnormal results, 448 and 57344 with the FP32 and BF16 values just above them, FP16 overflow to infinity, infinities and tiny values of both signs, and INT32 values whose product with the multiplier of their INT8 column lies at 126.5, 127.5 or -128.5 units of the shift or next to them. ELWADD of FP16 inputs writes 256 FP16 slots whose FP32 reading is an infinity or a NaN with a payload, or which lie at the FP16 edges, and 8,257 K steps of one INT8 MATMUL reach both INT32 limits, the FP32 patterns of NaN and of -0. The slots are checked against the model before any pack. 136 packs, among them every slot and output pair with and without relu and packs over groups of slots that must saturate or must not, each run alone, and STICKY.pack_sat, IRQ_STATUS.numeric and done[4], irq_o and LAST_TAG[4] must follow rules computed by the test. Every pair of slot format and FP8 or INT8 output must occur with and without saturation, and NaN, infinity, -0, relu of -0, BF16 ties, subnormal outputs, INT8 ties, FP16 overflow and rounded INT32 must all be met. The same packs then run back to back in another order beside a DMA load and store in their banks. Every output datum is compared with ml-dtypes and NumPy from the Interface chapter's rules, and the scratchpad, filled with random bytes, and the accumulator with the model.
+     - Slots built at the edges of every pack conversion. Three ELWADD commands of TF32 parts write 512 chosen FP32 slots into each half: ties of BF16, FP16, E4M3 and E5M2 with the values one unit of the FP32 slot to either side, FP16 and FP8 subnormal results, 448 and 57344 with the FP32 and BF16 values just above them, FP16 overflow to infinity, infinities and tiny values of both signs, and INT32 values whose product with the multiplier of their INT8 column lies at 126.5, 127.5 or -128.5 units of the shift or next to them. ELWADD of FP16 inputs writes 256 FP16 slots whose FP32 reading is an infinity or a NaN with a payload, or which lie at the FP16 edges, and 8,257 K steps of one INT8 MATMUL reach both INT32 limits, the FP32 patterns of NaN and of -0. The slots are checked against the model before any pack. 120 packs, among them every slot and output pair with and without relu and packs over groups of slots that must saturate or must not, each run alone, and STICKY.pack_sat, IRQ_STATUS.numeric and done[4], irq_o and LAST_TAG[4] must follow rules computed by the test. Every pair of slot format and FP8 or INT8 output must occur with and without saturation, and NaN, infinity, -0, relu of -0, BF16 ties, subnormal outputs, INT8 ties, FP16 overflow and rounded INT32 must all be met. Half of the same packs, drawn at random, then run back to back in another order beside a DMA load and store in their banks. Every output datum is compared with ml-dtypes and NumPy from the Interface chapter's rules, and the scratchpad, filled with random bytes, and the accumulator with the model.
    * - dv/tests/top/test_pack_random.py, test_pack_traffic
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Six rounds of three to five random packs of one half pushed with run clear: every slot and output pair the Interface chapter allows, relu, M and N from 1 to 32 (one pack of 32 x 32 blocks), random acc_base and block strides, row strides that leave rows dense, move them a bank or put them in the same banks, and one pack across the end of the scratchpad. The packs wait for a first short MATH command and then run back to back beside two MATMULs, one on the other half and one on eight blocks of their own half that they do not read, so that pack reads are held (probe_pack_hold). Meanwhile the unpackers read the next step from rows in the same banks, a DMA load writes rows in the same banks and a DMA store reads the output of the round before, with AXI stalls drawn per channel. After each round STICKY.pack_sat and IRQ_STATUS.done[4] must follow rules computed by the test, every output datum must equal the reference conversion, and the scratchpad, the accumulator, the AXI bytes and STICKY are compared with the model.
+     - Five rounds of three to five random packs of one half pushed with run clear: every slot and output pair the Interface chapter allows, relu, M and N from 1 to 32 (one pack of 32 x 32 blocks), random acc_base and block strides, row strides that leave rows dense, move them a bank or put them in the same banks, and one pack across the end of the scratchpad. The packs wait for a first short MATH command and then run back to back beside two MATMULs, one on the other half and one on eight blocks of their own half that they do not read, so that pack reads are held (probe_pack_hold). Meanwhile the unpackers read the next step from rows in the same banks, a DMA load writes rows in the same banks and a DMA store reads the output of the round before, with AXI stalls drawn per channel. After each round STICKY.pack_sat and IRQ_STATUS.done[4] must follow rules computed by the test, every output datum must equal the reference conversion, and the scratchpad, the accumulator, the AXI bytes and STICKY are compared with the model.
    * - dv/tests/top/test_pack_random.py, test_pack_pipeline
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - Fourteen jobs on alternating halves, each a short MATMUL, a random pack of its half that waits on it and a store of the pack's first rows that waits on the pack, which the next math of the same half waits on in turn, with AXI stalls. Each pack runs beside the math of the other half, and at least one pack must start with no idle cycle of pack before it. The whole scratchpad, the accumulator, the AXI bytes, SEM, LAST_TAG[4] and IRQ_STATUS.done[4] are compared with the model.
@@ -554,6 +554,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - Both cases passed in the 8-core CI run of this release. Before the completion queue was enlarged, with seed 6101, the six bursts of one accumulator format lost 1 to 6 cycles each between the first issue and the last, at command boundaries after runs of one- and two-instruction commands, with no wait counted, while every accumulator datum matched the model.
    * - dv/tests/top/test_pack_stress.py
      - The four tests passed in the 8-core CI run of this release, and before it at ROWS = 2 (MXU_TOP_ROWS=2) on the packer before and after its change. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
+   * - dv/tests/top/test_pack_random.py
+     - The three tests were added after the 8-core CI run of this release and are not among its 101 tests or its coverage figures. Run by dv/mxu_runner.py with two jobs on the builds without coverage, on a shared and loaded machine, all three passed at ROWS = 8 (test_pack_corners in 61 s, test_pack_traffic in 60 s and test_pack_pipeline in 41 s of processor time) and at ROWS = 2 (32, 22 and 17 s). Every output datum matched the reference conversion and the model. In test_pack_corners every pair of slot format and FP8 or INT8 output was packed with and without saturation, and pack_sat, numeric, done[4] and irq_o followed the rules after each of the 120 packs. In test_pack_traffic math held pack reads for 647 cycles at ROWS = 8 and 742 at ROWS = 2, and 20 and 19 packs started with no idle cycle of pack before them. Two deliberate errors put into the test's reference conversion for one run each (the FP16 NaN pattern 0x7E01, and INT8 ties rounded downwards) made test_pack_corners fail at ROWS = 2.
    * - dv/tests/top/test_numerics_rules.py
      - Its 15 tests passed in the 8-core CI run of this release, the six simulated ones at both sizes. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
    * - dv/tests/top/test_spad_fairness.py

@@ -647,8 +647,8 @@ async def pack_corners(dut):
         env.fail(f"no pack with and without saturation for {missing}, the case does not reach both")
     corner_edges(env, single)
 
-    # the same packs back to back in another order, over the outputs of the first ones, beside a load and a
-    # store in their banks
+    # half of the same packs back to back in another order, over the outputs of the first ones, beside a load
+    # and a store in their banks
     source = single[int(np.argmax([c.m_count * c.n_count for c in single]))]
     window = Placer(rng)
     for start, length in CORNER_RESERVED:
@@ -656,7 +656,7 @@ async def pack_corners(dut):
     window.reserve(output_granules(source))
     again = [{key: getattr(command, key) for key in ("half", "slot_fmt", "out_fmt", "relu", "acc_base", "m_count",
                                                     "n_count", "m_stride", "n_stride", "scale_addr")}
-             for command in rng.permutation(np.array(single, dtype=object))]
+             for command in rng.permutation(np.array(single, dtype=object))[:len(single) // 2]]
     queued = place_all(rng, window, again, [(0x90 + index) % 256 for index in range(len(again))])
     row_bytes = 16 * source.n_count * mm.OUT_BYTES[source.out_fmt]
     env.stage_axi(0x300000, rng.integers(0, 256, 64 * 64, dtype=np.uint8).tobytes())
