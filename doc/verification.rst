@@ -155,10 +155,10 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Two long packs (E4M3 and FP32 outputs, every row in the same four or eight banks) beside a DMA store, both unpackers and math on those banks, with AXI stalls. The time of the pack is measured uncut, and the same stream is then cut by rst_ni for four cycles at 35% and at 70% of that time, after a scratchpad conflict and before the pack's LAST_TAG appears. The push of a pack of the same blocks to another area starts in the first cycle after rst_ni rises and must be exact. Every granule of the cut pack must hold its old or its new value, except at most 48 (the writes of three cycles at 16 granules per cycle), both values must occur, and the rest of the scratchpad and accumulator half 0 must keep their contents. Accumulator half 1, where math was cut, and the AXI bytes of the cut store are not compared.
    * - dv/tests/top/test_pack_random.py, test_pack_corners
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Slots built at the edges of every pack conversion. Three ELWADD commands of TF32 parts write 512 chosen FP32 slots into each half: ties of BF16, FP16, E4M3 and E5M2 with the values one unit of the FP32 slot to either side, FP16 and FP8 subnormal results, 448 and 57344 with the FP32 and BF16 values just above them, FP16 overflow to infinity, infinities and tiny values of both signs, and INT32 values whose product with the multiplier of their INT8 column lies at 126.5, 127.5 or -128.5 units of the shift or next to them. ELWADD of FP16 inputs writes 256 FP16 slots whose FP32 reading is an infinity or a NaN with a payload, or which lie at the FP16 edges, and 8,257 K steps of one INT8 MATMUL reach both INT32 limits, the FP32 patterns of NaN and of -0. The slots are checked against the model before any pack. 120 packs, among them every slot and output pair with and without relu and packs over groups of slots that must saturate or must not, each run alone, and STICKY.pack_sat, IRQ_STATUS.numeric and done[4], irq_o and LAST_TAG[4] must follow rules computed by the test. Every pair of slot format and FP8 or INT8 output must occur with and without saturation, and NaN, infinity, -0, relu of -0, BF16 ties, subnormal outputs, INT8 ties, FP16 overflow and rounded INT32 must all be met. Half of the same packs, drawn at random, then run back to back in another order beside a DMA load and store in their banks. Every output datum is compared with ml-dtypes and NumPy from the Interface chapter's rules, and the scratchpad, filled with random bytes, and the accumulator with the model.
+     - Slots built at the edges of every pack conversion. Three ELWADD commands of TF32 parts write 512 FP32 slots into each half, listed values and random ones of chosen ranges, among them ties of BF16, FP16, E4M3 and E5M2 with the values one unit of the FP32 slot to either side, FP16 and FP8 subnormal results, 448 and 57344 with the FP32 and BF16 values just above them, FP16 overflow to infinity, infinities and tiny values of both signs, and INT32 values whose product with the multiplier of their INT8 column lies at 126.5, 127.5 or -128.5 units of the shift or next to them. ELWADD of FP16 inputs writes 256 FP16 slots, many of exponent 31, among them slots whose FP32 reading is an infinity or a NaN with a payload and slots at the FP16 and FP8 edges, and 8,257 K steps of INT8 MATMUL into one block reach both INT32 limits, the FP32 patterns of NaN and of -0. The slots are checked against the model before any pack. 120 packs, among them every slot and output pair with and without relu and packs over groups of slots that must saturate or must not, each run alone, and STICKY.pack_sat, IRQ_STATUS.numeric and done[4], irq_o and LAST_TAG[4] must follow rules computed by the test. Every pair of slot format and FP8 or INT8 output must occur with and without saturation, and NaN, infinity, -0, relu of -0, BF16 ties, subnormal outputs, INT8 ties, FP16 overflow and rounded INT32 must all be met. Half of the same packs, drawn at random, then run back to back in another order beside a DMA load and store in their banks. Every output datum is compared with ml-dtypes and NumPy from the Interface chapter's rules, and the scratchpad, filled with random bytes, and the accumulator with the model.
    * - dv/tests/top/test_pack_random.py, test_pack_traffic
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Five rounds of three to five random packs of one half pushed with run clear: every slot and output pair the Interface chapter allows, relu, M and N from 1 to 32 (one pack of 32 x 32 blocks), random acc_base and block strides, row strides that leave rows dense, move them a bank or put them in the same banks, and one pack across the end of the scratchpad. The packs wait for a first short MATH command and then run back to back beside two MATMULs, one on the other half and one on eight blocks of their own half that they do not read, so that pack reads are held (probe_pack_hold). Meanwhile the unpackers read the next step from rows in the same banks, a DMA load writes rows in the same banks and a DMA store reads the output of the round before, with AXI stalls drawn per channel. After each round STICKY.pack_sat and IRQ_STATUS.done[4] must follow rules computed by the test, every output datum must equal the reference conversion, and the scratchpad, the accumulator, the AXI bytes and STICKY are compared with the model.
+     - Five rounds of three to five random packs of one half pushed with run clear: random slot and output pairs of those the Interface chapter allows, relu, M and N from 1 to 32 (one pack of 32 x 32 blocks), random acc_base and block strides, row strides that leave rows dense, move them a bank or put them in the same banks, and one pack across the end of the scratchpad. The packs wait for a first short MATH command and then run back to back beside two MATMULs, one on the other half and one on eight blocks of their own half that they do not read, so that pack reads are held (probe_pack_hold). Meanwhile the unpackers read the next step from rows in the same banks, a DMA load writes rows in the same banks and a DMA store reads the output of the round before, with AXI stalls drawn per channel. After each round STICKY.pack_sat and IRQ_STATUS.done[4] must follow rules computed by the test, every output datum must equal the reference conversion, and the scratchpad, the accumulator, the AXI bytes and STICKY are compared with the model.
    * - dv/tests/top/test_pack_random.py, test_pack_pipeline
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - Fourteen jobs on alternating halves, each a short MATMUL, a random pack of its half that waits on it and a store of the pack's first rows that waits on the pack, which the next math of the same half waits on in turn, with AXI stalls. Each pack runs beside the math of the other half, and at least one pack must start with no idle cycle of pack before it. The whole scratchpad, the accumulator, the AXI bytes, SEM, LAST_TAG[4] and IRQ_STATUS.done[4] are compared with the model.
@@ -555,7 +555,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_pack_stress.py
      - The four tests passed in the 8-core CI run of this release, and before it at ROWS = 2 (MXU_TOP_ROWS=2) on the packer before and after its change. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
    * - dv/tests/top/test_pack_random.py
-     - The three tests were added after the 8-core CI run of this release and are not among its 101 tests or its coverage figures. Run by dv/mxu_runner.py with two jobs on the builds without coverage, on a shared and loaded machine, all three passed at ROWS = 8 (test_pack_corners in 61 s, test_pack_traffic in 60 s and test_pack_pipeline in 41 s of processor time) and at ROWS = 2 (32, 22 and 17 s). Every output datum matched the reference conversion and the model. In test_pack_corners every pair of slot format and FP8 or INT8 output was packed with and without saturation, and pack_sat, numeric, done[4] and irq_o followed the rules after each of the 120 packs. In test_pack_traffic math held pack reads for 647 cycles at ROWS = 8 and 742 at ROWS = 2, and 20 and 19 packs started with no idle cycle of pack before them. Two deliberate errors put into the test's reference conversion for one run each (the FP16 NaN pattern 0x7E01, and INT8 ties rounded downwards) made test_pack_corners fail at ROWS = 2.
+     - The three tests were added after the 8-core CI run of this release and are not among its 101 tests or its coverage figures. Run by dv/mxu_runner.py with two jobs on the builds without coverage, on a shared and loaded machine, all three passed at ROWS = 8 (test_pack_corners in 54 s, test_pack_traffic in 60 s and test_pack_pipeline in 42 s of processor time, 157 s together) and at ROWS = 2 (28, 29 and 23 s, 80 s together). Every output datum matched the reference conversion and the model. In test_pack_corners every pair of slot format and FP8 or INT8 output was packed with and without saturation, and pack_sat, numeric, done[4] and irq_o followed the rules after each of the 120 packs. In test_pack_traffic math held pack reads for 552 cycles at ROWS = 8 and 742 at ROWS = 2, and 17 packs started with no idle cycle of pack before them at each size. Two deliberate errors put into the test's reference conversion for one run each (the FP16 NaN pattern 0x7E01, and INT8 ties rounded downwards) made test_pack_corners fail at ROWS = 2.
    * - dv/tests/top/test_numerics_rules.py
      - Its 15 tests passed in the 8-core CI run of this release, the six simulated ones at both sizes. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
    * - dv/tests/top/test_spad_fairness.py
@@ -677,6 +677,8 @@ The probe of this release ran the tests below on the builds without coverage, tw
      - none
      - 2, 3
 
+test_pack_random.py was added after this probe. Its three tests were run with MXU_SEED set to 1 to 4 at ROWS = 2 and to 1 and 2 at ROWS = 8, on the state before the corner test's back-to-back phase was halved and the traffic test cut from six rounds to five, and all 18 runs passed. They took 15 to 32 s of processor time each at ROWS = 2 and 37 to 72 s at ROWS = 8.
+
 Not run
 -------
 
@@ -685,5 +687,7 @@ CI runs every test in the coverage build only, so the build of ``make test`` wit
 Four tests of test_top.py (test_gemm_64_bf16, test_utilization, test_utilization_strict and test_unpack_a_before_b) are sized for ROWS = 8 and do not run at ROWS = 2, where their M of 32 or 64 rows needs more row blocks than the 4-bit count field of an UNPACK or MATH command holds. The model's encoder refuses the command before the simulation starts, so the tests fail at ROWS = 2 instead of passing without a check. make ci runs test_top.py at ROWS = 8 only.
 
 Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. The same-cycle rules of the halt, the semaphores and the STICKY bits are timed at the top level by test_races.py. It races the host against the post of unpacker A and the wait of the DMA only, so host requests against the waits and posts of several engines in one cycle are tested only at the ports of mxu_cmd by the cmd testbench. Of the STICKY bits only dma_error, nan_inf and pack_sat are raced with their W1C. The bits refused and illegal are set by a push, which the host cannot overlap with a W1C of its own, and scale_sat, fp8_flush, overflow and flush are not raced.
+
+test_pack_random.py checks no pack timing beyond packs that start with no idle cycle of pack before them and packs that run beside math. The rate of two cycles per dense FP32 block is checked by test_pack_rate alone, and rows that overlap or repeat, and resets during a pack, by test_pack_stress.py. test_pack_pipeline compares its outputs with the model only, not with the reference conversion of the other two tests.
 
 The INT8 rule of the Numerics chapter that every pass adds its products again has no test, because a push of an INT8 math command with passes other than 1 is refused, so no command reaches it. The error bound is checked at the math array's ports only (DR11).
