@@ -26,7 +26,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - The clearing of OVF_COUNT and FLUSH_COUNT by a register write, with results counted in the setup cycle of that write, in the setup cycle of another register's write and after the write. The rule can only be tested at the register block, because at the top level no stimulus places a result in one chosen cycle of an APB transfer.
    * - dv/tests/unit/spad
      - mxu_spad
-     - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters and a reset in mid-traffic, each with the full 32 banks and again with the two banks of the layout build.
+     - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters that presents every ungranted granule again unchanged until it is granted, and a reset in mid-traffic, each with the full 32 banks and again with the two banks of the layout build.
    * - dv/tests/unit/srcrf
      - mxu_srcrf (ROWS = 2)
      - Both operand regions written by rows, columns and B rows, then read and refilled in turn, with the free, next-free and ready flags compared every cycle and every read operand compared with the written one. It runs at the default element width and at the layout build's (one A tile, 4-bit elements, whose upper operand bits read as zero).

@@ -322,11 +322,11 @@ class SpadBench:
         requester.we = we
         requester.slots = dict(slots)
 
-    def random_traffic(self, rows, load, withdraw=0.03):
+    def random_traffic(self, rows, load):
+        # ungranted granules stay in their slots until granted, and new ones only fill free
+        # slots, because a requester must present an ungranted granule again unchanged
         rng = self.rng
         for requester in self.requesters:
-            if requester.slots and rng.random() < withdraw:
-                requester.slots = {}
             if not requester.slots:
                 if rng.random() > load:
                     continue
