@@ -193,6 +193,31 @@ module mxu_spad
     `MXU_ASSERT(spad_read_returned_once,
                 (since_reset_q == 2'd3) |-> (rvalid[s] == $past(slot_rd[s], SPAD_RD_LATENCY)))
   end
+
+  // ungranted granules presented again
+  for (genvar u = 0; u < 2; u++) begin : g_up_held
+    for (genvar g = 0; g < UNPACK_GRANULES; g++) begin : g_granule
+      `MXU_ASSUME(
+          spad_up_granule_held,
+          (up_valid_i[u][g] && !up_gnt_o[u][g]) |=> up_valid_i[u][g] && $stable(up_addr_i[u][g]))
+    end
+  end
+
+  for (genvar g = 0; g < PACK_GRANULES; g++) begin : g_pk_held
+    `MXU_ASSUME(
+        spad_pk_granule_held,
+        (pk_valid_i[g] && !pk_gnt_o[g]) |=> pk_valid_i[g] && $stable({pk_we_i, pk_addr_i[g]}))
+    `MXU_ASSUME(spad_pk_wdata_held,
+                (pk_valid_i[g] && pk_we_i && !pk_gnt_o[g]) |=> $stable(pk_wdata_i[g]))
+  end
+
+  for (genvar g = 0; g < DMA_GRANULES; g++) begin : g_dma_held
+    `MXU_ASSUME(
+        spad_dma_granule_held,
+        (dma_valid_i[g] && !dma_gnt_o[g]) |=> dma_valid_i[g] && $stable({dma_we_i, dma_addr_i[g]}))
+    `MXU_ASSUME(spad_dma_wdata_held,
+                (dma_valid_i[g] && dma_we_i && !dma_gnt_o[g]) |=> $stable(dma_wdata_i[g]))
+  end
 `endif
 
 endmodule
