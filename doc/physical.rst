@@ -798,7 +798,9 @@ The full layout has not been run again. Its detailed routing should need about 1
 
 The first layout of ``mxu_spad_b2_d256`` also stopped at pin placement, because its 7,273 ports needed a die edge of 698 um where 40% utilization gave 534 um. At 22% utilization (``make pnr-mxu_spad_b2_d256``) it passed placement and clock tree synthesis and failed in global routing, where one track of overflow on M7 remained after 30 extra iterations (22.9% of the routing resources used, 39,568 nets). Its global routing used 29 minutes of processor time, and its wall time is not given, because the run was paused for part of it to keep the machine within two layouts. Its usage is far below capacity, and ``mxu_acc_r2`` routed without overflow once the platform's 25% derating of every layer was replaced by 15%, so the build line now sets the same derating. With that setting the second attempt passed placement and clock tree synthesis and routed globally with no overflow after 14 extra iterations, 19.95% of the derated resources used. It was stopped for time in the repair after global routing, before detailed routing, so the build has no sign-off figures.
 
-The first layout of ``mxu_srcrf_r2_a1_e4`` ran at 15% utilization with its pins one track apart, because its 11,108 ports need about 14,000 pin places. It passed pin placement and global routing, with 7.94% of the routing resources used and no overflow. Its detailed router reached 9.4 GB after 6.5 minutes beside the detailed router of ``mxu_acc_r2`` and was stopped to keep the machine's memory, so the build has no sign-off figures. It has not been run again, because its detailed routing needs the machine without another large router, and ``mxu_acc_r2``, ``mxu_dma`` and ``mxu_cmd_r2`` came first.
+The third attempt ran from synthesis on the current RTL with three flow threads, next to two other layouts. It placed 36,912 cells, added 48 hold buffers in clock tree synthesis and routed globally with no overflow, 19.95% of the derated resources used and an estimated setup slack of 91.1 ps at WC (hold 11.7 ps), 1 hour 41 minutes after the start. Its detailed router then grew to 15.8 GB in 24 minutes and was 30% into its first iteration with 3,324 violations, when less than 0.5 GB of the machine's memory was left, and it was stopped. The build needs more than 16 GB for detailed routing, and it has no sign-off figures.
+
+The first layout of ``mxu_srcrf_r2_a1_e4`` ran at 15% utilization with its pins one track apart, because its 11,108 ports need about 14,000 pin places. It passed pin placement and global routing, with 7.94% of the routing resources used and no overflow. Its detailed router reached 9.4 GB after 6.5 minutes beside the detailed router of ``mxu_acc_r2`` and was stopped to keep the machine's memory, so the build has no sign-off figures. The second attempt ran from synthesis on the current RTL with three flow threads, next to two other layouts, and placed 37,733 cells. Global routing ended with no overflow and 7.95% of the resources used, with an estimated setup slack of 691.1 ps at WC and 21.2 ps of hold slack at BC, 1 hour 55 minutes after the start. Its detailed router was stopped after 10 minutes, at the start of its first iteration, together with the one of ``mxu_spad_b2_d256``, to free the machine's memory, so the build has no sign-off figures.
 
 ``mxu_fwd_sel_row`` times the select's side of the Dst path with the port delays above, so that its layout and the one of ``mxu_combine`` together cover the path from the launching register to the accumulate register of stage A, with the setup uncertainty counted once. The worst path at WC after routing runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps of slack, the path printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps. The wires between the select, the combiners and ``mxu_acc`` inside the math array, and the math array's own control copies, are not laid out.
 
@@ -852,10 +854,10 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Not finished. Detailed routing was stopped by the out-of-memory killer at the first attempt and for lack of time at the second, see above. Synthesized with ``make synth-unit``. Without wires, the worst register-to-register slack at WC is 1,294.6 ps and the worst hold slack at BC is 5.7 ps. The top-level testbench builds the engine with an unpack unit of these sizes when ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` are set, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
    * - ``mxu_srcrf_r2_a1_e4``
      - 36,666
-     - Passed pin placement and global routing, detailed routing stopped for memory at the first attempt, see above.
+     - Passed pin placement and global routing at both attempts, detailed routing stopped for memory at both, see above.
    * - ``mxu_spad_b2_d256``
      - 30,196 (2 macros)
-     - Failed in global routing with one track of overflow at the first attempt. The second attempt routed globally with no overflow and was stopped before detailed routing, see above.
+     - Failed in global routing with one track of overflow at the first attempt. The second and third attempts routed globally with no overflow. The second was stopped before detailed routing and the third in its first iteration of detailed routing at 15.8 GB, see above.
 
 The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of ``make pnr-<build>``, are below. The rows of ``mxu_cmd_r2`` and ``mxu_dma`` come from their layouts on the RTL before this release. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
 
