@@ -743,7 +743,7 @@ In that floorplan the macros see 256 ps to 314 ps at BC and the registers 254 ps
 
 The build now leaves out the platform's global routing script (``FASTROUTE_TCL`` empty) and derates the routing layers by 15% (``ROUTING_LAYER_ADJUSTMENT=0.15``), without ``-allow_congestion``. In ``make pnr-mxu_acc_r2`` on this release's RTL, 1,692 endpoints failed hold after clock tree synthesis and the repair closed them with 3,672 buffers, 20 minutes from the start of the build. Global routing then ended with no overflow and 23.6% of the routing resources used, and the incremental route after the repair finished and added 3 hold buffers, 13 minutes for both. The first iteration of detailed routing took 48 minutes, peaked at 10.0 GB and left 5,823 violations, and the second took 46 minutes, peaked at 10.9 GB and left 1,053. The third left 636 and the ninth none, after 140 minutes of detailed routing. The first sign-off report failed on three bits of ``math_wr_i`` that the unit does not read, as for ``mxu_seq_r2``, and the corrected report passed the build, with 529.5 ps of setup slack at WC and 19.9 ps of hold slack at BC. The build took 2 hours 57 minutes next to one other layout.
 
-Before the packer was split, its build was one piece, ``mxu_pack_r2``, which was never laid out. The 64 conversion lanes do not depend on ROWS, so the unit has 513,487 cells at ROWS = 2, 430,070 of them in the lanes (``make gls-synth-mxu_pack_r2`` on the RTL before the split), and 83,977 without them. Its parts are each under 40,000 cells at ROWS = 2 without a reduced parameter. ``make synth-unit UNIT=<part> UNIT_PARAMS='ROWS 2'`` (no parameter for ``mxu_pack_wq``) gives the figures below, with the port delays of Constraints and no wires. ``make pnr-<build>`` has not been run on any of the three.
+Before the packer was split, its build was one piece, ``mxu_pack_r2``, which was never laid out. The 64 conversion lanes do not depend on ROWS, so the unit has 513,487 cells at ROWS = 2, 430,070 of them in the lanes (``make gls-synth-mxu_pack_r2`` on the RTL before the split), and 83,977 without them. Its parts are each under 40,000 cells at ROWS = 2 without a reduced parameter. ``make synth-unit UNIT=<part> UNIT_PARAMS='ROWS 2'`` (no parameter for ``mxu_pack_wq``) gives the figures below, with the port delays of Constraints and no wires. ``make pnr-<build>`` has not finished on any of the three.
 
 .. list-table:: Parts of ``mxu_pack`` at ROWS = 2, WC setup slack, no wires
    :header-rows: 1
@@ -783,6 +783,8 @@ Before the packer was split, its build was one piece, ``mxu_pack_r2``, which was
      - the tail flag to ``pipe_en_o``. ``spad_gnt_i`` reaches ``last_done_o`` with 393.8 ps, 8 levels.
 
 The three parts have 78,160 cells together, where the unit without its lanes had 83,977 in one synthesis. The register-to-output slack of the control is under the 350 ps wire margin at 262 ports, and that of the write queue at ``pipe_en_o``, all of them driven straight from registers against a 10% share that already counts the wire. The ring is the largest part. Its flip-flops hold the block ring (4,096 bits at ROWS = 2) and the first slot registers of the lanes (2,048 bits), and the lane select of each slot register chooses among the four ring entries and the accumulator's read data. The control and the write queue have more ports than the edges of their dies have places for at 40% utilization with pins two tracks apart (about 3,200 and 4,000, estimated from their cell area), so their builds use 30% utilization and pins one track apart, as ``mxu_unpack_r2_w1_b2`` does.
+
+The first layouts of the control and the write queue started from synthesis on the current RTL with two flow threads each, next to two other layouts, a synthesis and a CI run. ``mxu_pack_ctrl_r2`` placed 19,153 cells with its pins one track apart, added 10 hold buffers in clock tree synthesis and routed globally with no overflow, 13.47% of the resources used and an estimated setup slack of 53.4 ps at WC (hold 15.7 ps), 18 minutes after the start. Its detailed router held 4.4 GB after 8 minutes, 10% into its first iteration with no violation, when the machine had less than 1 GB left, and it was stopped. ``mxu_pack_wq`` was stopped in detailed placement for the same reason, 14 minutes after the start. ``mxu_pack_ring_r2`` has not been started. None of the three has sign-off figures.
 
 The first layout of ``mxu_unpack_r2_w1_b2`` stopped at pin placement, because its 7,908 ports did not fit on the die edge at 40% utilization. At 25% utilization with pins one track apart it passed clock tree synthesis, but its detailed router did not finish. With four threads the router grew to 11.8 GB in its first iteration and was stopped by the kernel's out-of-memory killer while other jobs shared the machine. Run again from the same global route with two threads, its first iteration took 26 minutes, peaked at 12.7 GB and left 9,641 violations, and it was stopped in the second iteration for lack of time.
 
@@ -836,13 +838,13 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - Passed on this release's RTL with a 3 um x halo, a 5 um core margin and its routing layers derated by 15%, figures below.
    * - ``mxu_pack_ctrl_r2``
      - 17,503
-     - Not run. Synthesized with ``make synth-unit``, see above.
+     - Routed globally with no overflow at the first attempt, detailed routing stopped for memory, see above.
    * - ``mxu_pack_ring_r2``
      - 37,530
      - Not run. Synthesized with ``make synth-unit``, see above.
    * - ``mxu_pack_wq``
      - 23,127
-     - Not run. Synthesized with ``make synth-unit``, see above.
+     - Stopped in placement for memory at the first attempt, see above.
    * - ``mxu_pack_conv``
      - 6,826
      - Passed, figures below.
