@@ -266,14 +266,14 @@ The table's ``mxu_cmd`` row is of the RTL after a later change, which takes the 
      - 321.9 ps, 5 of 90 endpoints under the margin
      - 321.3 ps, 16 levels, ``sem_req_i`` through the wait grant to ``eng_cmd_start_o``, 4 of 90 endpoints under the margin
 
-ROWS reaches only the push check, so the pool and the semaphores are the same logic at both sizes. The worst register-to-register path after the change is the one from the held counts through the room outputs and the push to the links at both sizes, and its slack differs with the synthesis of the push logic. The paths from ``sem_req_i`` through the wait grant to ``eng_cmd_start_o``, ``done_valid_o`` and ``eng_sem_wait_o`` did not change, and they are input-to-output paths held by the SDC's port delays. The spare stages add 1,280 register bits and their multiplexers, 7,391 cells and 996.5 um² at ROWS = 8. The engine has not been timed since either change, and the row from ``mxu_dma`` to ``mxu_cmd`` of the engine table below names a path that the second change removes.
+ROWS reaches only the push check, so the pool and the semaphores are the same logic at both sizes. The worst register-to-register path after the change is the one from the held counts through the room outputs and the push to the links at both sizes, and its slack differs with the synthesis of the push logic. The paths from ``sem_req_i`` through the wait grant to ``eng_cmd_start_o``, ``done_valid_o`` and ``eng_sem_wait_o`` did not change, and they are input-to-output paths held by the SDC's port delays. The spare stages add 1,280 register bits and their multiplexers, 7,391 cells and 996.5 um² at ROWS = 8. The engine timing below is of the RTL after both changes.
 
-``make synth`` has not been run on this release, so the engine figures above predate its changes to mxu_cmd, mxu_seq, mxu_csr, mxu_dma and mxu_pack. The ``mxu_pack`` row predates two changes to the unit: a block is now read from the accumulator port in the cycle it lands, and the write queue is the module ``mxu_pack_wq``, with its write flag reset. The first adds a path from the accumulator's read valid register through the select of 2,048 slot multiplexers to the first pipeline register. At ROWS = 2, ``make synth-unit UNIT=mxu_pack UNIT_PARAMS='ROWS 2' SYNTH_BLACKBOXES=mxu_pack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gave 76,727 cells without the lanes before the changes and 83,977 after them. The timing step of the same target, run by hand with the netlist of ``make synth-unit UNIT=mxu_pack_conv`` added to ``MXU_NETLISTS``, links 520,777 cells and gives a worst register-to-register slack of 533 ps at WC, from the slot format register into the first register of a lane (28 levels). Its inputs, the read valid flag included, reach their registers with at least 1,068 ps, and the worst hold slack at BC is 17 ps. At ROWS = 8 the same two steps give 151,233 cells outside the lanes and 612,078 in all, a worst register-to-register slack of 533.1 ps at WC, 1,225.1 ps between registers of the unit's own logic, and 17.1 ps of hold slack at BC.
+The ``mxu_pack`` row of the table predates two changes to the unit: a block is now read from the accumulator port in the cycle it lands, and the write queue is the module ``mxu_pack_wq``, with its write flag reset. The first adds a path from the accumulator's read valid register through the select of 2,048 slot multiplexers to the first pipeline register. At ROWS = 2, ``make synth-unit UNIT=mxu_pack UNIT_PARAMS='ROWS 2' SYNTH_BLACKBOXES=mxu_pack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gave 76,727 cells without the lanes before the changes and 83,977 after them. The timing step of the same target, run by hand with the netlist of ``make synth-unit UNIT=mxu_pack_conv`` added to ``MXU_NETLISTS``, links 520,777 cells and gives a worst register-to-register slack of 533 ps at WC, from the slot format register into the first register of a lane (28 levels). Its inputs, the read valid flag included, reach their registers with at least 1,068 ps, and the worst hold slack at BC is 17 ps. At ROWS = 8 the same two steps give 151,233 cells outside the lanes and 612,078 in all, a worst register-to-register slack of 533.1 ps at WC, 1,225.1 ps between registers of the unit's own logic, and 17.1 ps of hold slack at BC.
 
 Engine timing
 ~~~~~~~~~~~~~
 
-``make synth`` was run to its end on the RTL of this release: every unit synthesized (``mxu_cmd`` and ``mxu_spad`` in a run earlier the same day, on RTL that has not changed since), the unpack and pack conversions once each and linked as netlists, the lanes and combiners linked as timing models. The linked engine has 5,247,079 cells (each model counted at the cells of its netlist). Every register-to-register path of the engine meets the clock with the 350 ps margin kept for wires, except 13 endpoints inside each combiner, the accumulate loop of stage A, which are 4.4 ps under it.
+``make synth`` was run to its end on the current RTL. Every unit of ``mxu_top`` was synthesized alone at the parameters of ROWS = 8, the unpack and pack conversions once each and linked as netlists, and the lanes and combiners linked as timing models. ``mxu_csr``, ``mxu_seq``, ``mxu_spad``, ``mxu_srcrf`` and ``mxu_acc`` kept the netlists of a run of the same target started 75 minutes earlier, because their sources had not changed, and the other units, the engine link and the timing took 43 minutes on a machine shared with two layouts and a CI run. The sources changed later only in assertions, which synthesis does not read, in tests and in documents. The linked engine has 5,271,020 cells (each model counted at the cells of its netlist). Every register-to-register path of the engine meets the clock with the 350 ps margin kept for wires, except 13 endpoints inside each combiner, the accumulate loop of stage A, which are 4.4 ps under it. The path from an engine's ready through the command unit's start rule and refill arbiter to its free list, 483 ps from ``mxu_dma`` in the run before, no longer exists, and the worst path from ``mxu_dma`` into ``mxu_cmd`` has 1,000.9 ps.
 
 .. list-table:: Engine timing after synthesis (``make synth``), WC setup, lanes and combiners as timing models
    :header-rows: 1
@@ -284,86 +284,79 @@ Engine timing
      - TNS
      - Endpoints failing, under margin, timed
    * - Register to register
-     - 369 ps
+     - 368.8 ps
      - 0
-     - 0, 0, 299,736
+     - 0, 0, 301,493
    * - Input to register
-     - 858 ps
+     - 882.8 ps
      - 0
-     - 0, 0, 3,224
+     - 0, 0, 3,256
    * - Register to output
-     - 1,502 ps
+     - 1,488.0 ps
      - 0
      - 0, 0, 425
    * - Inside one lane, register to register
-     - 983 ps
+     - 982.9 ps
      - 0
      - 0, 0, 608
    * - Inside one combiner, register to register
-     - 346 ps
+     - 345.6 ps
      - 0
      - 0, 13, 323
 
-The worst path between registers of the engine outside the combiners runs from the Dst select registers of the math array into the combiners' ``dst_i`` and on to their accumulate registers (369 ps, 3 levels outside the combiner model). Inside the combiner, stage A from its accumulate register back to it has 346 ps of slack, 44 levels, which is 2,104 ps of logic. Hold at BC is -2.5 ps (TNS -43,267 ps) on an address pin of a scratchpad macro, before clock tree synthesis and hold repair, and 38 ps inside a lane and 21 ps inside a combiner.
+The worst path between registers of the engine outside the combiners runs from the Dst select registers of the math array into the combiners' ``dst_i`` and on to their accumulate registers (368.8 ps, 3 levels outside the combiner model). Inside the combiner, stage A from its accumulate register back to it has 345.6 ps of slack, 44 levels, which is 2,104 ps of logic. Hold at BC is -2.5 ps (TNS -43,111 ps) on an address pin of a scratchpad macro, before clock tree synthesis and hold repair, and 38.0 ps inside a lane and 20.8 ps inside a combiner.
 
-The report also gives the worst setup path for each pair of units, by the unit of its start and end point.
+The report also gives the worst setup path for each pair of units, by the unit of its start and end point, with its slack and depth. The pairs below are the ten worst and four more that the earlier run named.
 
 .. list-table:: Worst setup slack at WC between units in the engine timing (``make synth``)
    :header-rows: 1
-   :widths: 50 16 10 24
+   :widths: 60 20 20
 
    * - Start unit to end unit
      - Slack
      - Levels
-     - Path
    * - ``mxu_math_array`` to ``mxu_math_array``
-     - 369 ps
+     - 368.8 ps
      - 3
-     - Dst select registers into the combiners' ``dst_i``
-   * - ``mxu_pack`` to ``mxu_pack``
-     - 466 ps
-     - 13
-     - write queue tail flag through the pipeline hold to the first conversion register
    * - ``mxu_cmd`` to ``mxu_cmd``
-     - 475 ps
-     - 36
-     - held count to free count in the command pool
-   * - ``mxu_dma`` to ``mxu_cmd``
-     - 483 ps
-     - 41
-     - DMA command tracker through ``eng_cmd_ready``, the start rule and the refill arbiter to the free list head
-   * - ``mxu_unpack`` to ``mxu_unpack``
-     - 786 ps
+     - 411.0 ps
+     - 33
+   * - ``mxu_pack`` to ``mxu_pack``
+     - 532.1 ps
      - 28
-     - beat buffer read pointer through the conversion to the operand row register
+   * - ``mxu_unpack`` to ``mxu_unpack``
+     - 576.7 ps
+     - 36
+   * - ``mxu_dma`` to ``mxu_unpack``
+     - 662.4 ps
+     - 40
    * - ``mxu_math_array`` to ``mxu_csr``
-     - 845 ps
+     - 830.3 ps
      - 30
-     - combiner flags to the status of ``mxu_csr``
    * - top-level inputs to ``mxu_csr``
-     - 858 ps
-     - 18
-     - APB address to the DMA error log
-   * - ``mxu_unpack`` to ``mxu_pack``
-     - 1,001 ps
-     - 30
-     - unpacker scratchpad requests to the packer's through the bank arbitration
-   * - ``mxu_srcrf`` to ``mxu_math_array``
-     - 1,196 ps
-     - 1
-     - operand read registers into the lanes
-   * - ``mxu_seq`` to ``mxu_math_array``
-     - 1,531 ps
+     - 882.8 ps
      - 17
-     - issue port to the per-row lane control copies
+   * - ``mxu_dma`` to ``mxu_cmd``
+     - 1,000.9 ps
+     - 29
+   * - ``mxu_unpack`` to ``mxu_pack``
+     - 1,002.4 ps
+     - 31
+   * - ``mxu_unpack`` to ``mxu_csr``
+     - 1,007.5 ps
+     - 26
+   * - ``mxu_srcrf`` to ``mxu_math_array``
+     - 1,195.6 ps
+     - 1
+   * - ``mxu_seq`` to ``mxu_math_array``
+     - 1,534.2 ps
+     - 17
    * - ``mxu_math_array`` to ``mxu_acc``
-     - 1,821 ps
+     - 1,821.1 ps
      - 10
-     - accumulator requests to the per-row request registers of ``mxu_acc``
    * - ``mxu_math_array`` to ``mxu_seq``
-     - 2,163 ps
+     - 2,162.5 ps
      - 3
-     - write request to the hazard counters' register in ``mxu_seq``
 
 Three groups of paths missed the clock in the earlier run below, each the fanout of one register of the math array on one unbuffered net: the accumulator write request into the macro enables of ``mxu_acc`` (-2,528 ps) and into the hazard counters of ``mxu_seq`` (-747 ps), and the phase register into all 256 lanes (-500 ps). The accumulator requests are now registered in ``mxu_acc``, one copy per RAM row, and in ``mxu_seq``, the Dst selects have a copy per slot, and the lane and combiner controls a copy per row. No control unit needed a change.
 
@@ -442,7 +435,7 @@ The Dst select of the math array has one selector per output row. Its select reg
      - 248 ps
      - 171 ps
 
-The ``mxu_acc`` and ``mxu_seq`` figures come from ``make synth-unit``. The math array was synthesized with ``make synth-unit UNIT=mxu_math_array SYNTH_BLACKBOXES='mxu_lane mxu_combine' SYNTH_MINIMUM_KEEP_SIZE=``, whose report stops at the black boxes, so its paths were timed with OpenSTA on that netlist. Every combiner input carries the largest pin load of that port in the combiner's own netlist (3.4 fF on ``dst_i``, 1.5 fF on ``dst_fwd_i``), and the black-box pins are taken as path ends. With the combiner's 1.84 ns from ``dst_i`` to its accumulate register, the Dst path has about 2.09 ns of logic, within the 2.1 ns aim. The engine has not been timed again with the linked netlists since these changes.
+The ``mxu_acc`` and ``mxu_seq`` figures come from ``make synth-unit``. The math array was synthesized with ``make synth-unit UNIT=mxu_math_array SYNTH_BLACKBOXES='mxu_lane mxu_combine' SYNTH_MINIMUM_KEEP_SIZE=``, whose report stops at the black boxes, so its paths were timed with OpenSTA on that netlist. Every combiner input carries the largest pin load of that port in the combiner's own netlist (3.4 fF on ``dst_i``, 1.5 fF on ``dst_fwd_i``), and the black-box pins are taken as path ends. With the combiner's 1.84 ns from ``dst_i`` to its accumulate register, the Dst path has about 2.09 ns of logic, within the 2.1 ns aim. The engine timing below links these netlists.
 
 Hold at BC before clock tree synthesis and hold repair is between -13 and -80 ps in every unit, on inputs with the 20 ps hold share and on macro pins.
 
