@@ -435,7 +435,7 @@ The Dst select of the math array has one selector per output row. Its select reg
      - 248 ps
      - 171 ps
 
-The ``mxu_acc`` and ``mxu_seq`` figures come from ``make synth-unit``. The math array was synthesized with ``make synth-unit UNIT=mxu_math_array SYNTH_BLACKBOXES='mxu_lane mxu_combine' SYNTH_MINIMUM_KEEP_SIZE=``, whose report stops at the black boxes, so its paths were timed with OpenSTA on that netlist. Every combiner input carries the largest pin load of that port in the combiner's own netlist (3.4 fF on ``dst_i``, 1.5 fF on ``dst_fwd_i``), and the black-box pins are taken as path ends. With the combiner's 1.84 ns from ``dst_i`` to its accumulate register, the Dst path has about 2.09 ns of logic, within the 2.1 ns aim. The engine timing below links these netlists.
+The ``mxu_acc`` and ``mxu_seq`` figures come from ``make synth-unit``. The math array was synthesized with ``make synth-unit UNIT=mxu_math_array SYNTH_BLACKBOXES='mxu_lane mxu_combine' SYNTH_MINIMUM_KEEP_SIZE=``, whose report stops at the black boxes, so its paths were timed with OpenSTA on that netlist. Every combiner input carries the largest pin load of that port in the combiner's own netlist (3.4 fF on ``dst_i``, 1.5 fF on ``dst_fwd_i``), and the black-box pins are taken as path ends. With the combiner's 1.84 ns from ``dst_i`` to its accumulate register, the Dst path has about 2.09 ns of logic, within the 2.1 ns aim. The engine timing below links the netlists of ``make synth`` of the same RTL.
 
 Hold at BC before clock tree synthesis and hold repair is between -13 and -80 ps in every unit, on inputs with the 20 ps hold share and on macro pins.
 
