@@ -991,7 +991,7 @@ The reset checks below ran on netlists synthesized in a clean build folder, on a
 
 Both checks ran before the last changes to the RTL, which move constants into the packages, rename local signals and change assertions. The netlists of ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and ``mxu_math_array_r2`` were synthesized again after those changes and are identical to those of the runs apart from their source line attributes, so the runs were not repeated. The sources of the other netlists changed only by the new package constants, and they were not synthesized again. Later renames of local signals leave the netlists of ``make synth-unit UNIT=mxu_dma`` and ``UNIT=mxu_combine`` (ASAP7, default parameters) unchanged, with the same cells per type and the same connections once the old names are mapped to the new ones. The netlists of ``make synth-unit UNIT=mxu_unpack`` at the sizes of ``mxu_unpack_r2_w1_b2`` and of ``mxu_unpack_r2_bb`` (conversions as black boxes) are identical before and after the later renames in the unpacker and the move of its beat and walk types out of a class, apart from source line attributes and the renamed registers.
 
-The registered refill decision of ``mxu_cmd`` came after both runs. On its RTL, ``make gls-mxu_cmd_r2`` passed with a netlist of 28,622 cells (8 macros), all 12 listed outputs known after reset, and ``make gls-unit-cmd`` passed the gate-level GEMM with that netlist (483 s to build, 7 s to run). The tables below keep the figures of the earlier runs.
+The registered refill decision of ``mxu_cmd`` came after both runs. On its RTL, ``make gls-mxu_cmd_r2`` passed with a netlist of 28,622 cells (8 macros), all 12 listed outputs known after reset, and ``make gls-unit-cmd`` passed the gate-level GEMM with that netlist (483 s to build, 7 s to run). The DMA unit's scratchpad turn was changed after both runs as well, so that the turn follows a beat that is presented alone and waits when the other path arrives. On that RTL ``make gls-mxu_dma`` passed with a netlist of 40,867 cells, all 12 listed outputs known after reset (67 s with synthesis), and ``make gls-unit-dma`` passed the gate-level GEMM (185 s to build, 4 s to run). The packer's parts were checked after its split, as given below. The tables below keep the figures of the earlier runs.
 
 .. list-table:: ``make gls-<build>``
    :header-rows: 1

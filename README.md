@@ -48,7 +48,7 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, scratchpad fairness, pack stress, whole-engine soaks | 101 of 101 tests pass, seven of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
+| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, scratchpad fairness, pack stress and random packs, command lists and semaphores under back-pressure, whole-engine soaks | 111 of 111 tests pass, seven of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
 | one-instruction MATH commands, operands resident, alone and beside DMA command starts | one instruction per cycle across command boundaries (48 in 48 cycles) | `make test`, test_rates.py::test_math_short_commands, test_math_short_commands_beside_dma, test_math_stream.py |
 | dense FP32 pack, 64 columns | 2.00 busy cycles per block for every output format (specified: two) | `make test`, test_rates.py::test_pack_rate |
 | back-to-back accumulation into one block, M = N = 1 over many K steps and passes | one instruction per cycle, hazard stall counter 0 | `make test`, test_corners.py::test_single_block_rate |
@@ -56,12 +56,12 @@ Each figure names the make target or test that produced it on this repository's 
 | strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%), checked in CI | `make test`, test_utilization_strict |
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
 | formal proofs (semaphores, operand banks, forwarding of the accumulator operand) | all pass by k-induction | `make formal` |
-| line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.6% line and 99.6% branch over the RTL, every unit at 96% or more (target 90%) | `make coverage` |
-| test plan cover points | 39 of 39 hit | `make coverage` |
+| line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.6% branch over the RTL, every unit at 96% or more (target 90%) | `make coverage` |
+| test plan cover points | 40 of 40 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
-| engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models, on the RTL before this release's changes to cmd, seq, csr, dma and pack (not rerun; those units were synthesized alone since, see `doc/physical.rst`) | register to register WNS +369 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +346 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
-| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all thirteen builds, the one-piece `mxu_pack_r2` (513,487 cells) included | `make gls-<build>` |
-| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, in one run of the target (1 h 50 min with every synthesis, two compile jobs) | `make gls-units` |
+| engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +368.8 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +345.6 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
+| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all fifteen builds, `mxu_cmd_r2`, `mxu_dma` and the three packer parts on the current RTL, the others on earlier RTL whose netlists are unchanged or whose sources changed only by package constants (`doc/physical.rst`) | `make gls-<build>` |
+| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `cmd`, `dma` and `pack` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs) on netlists unchanged since | `make gls-units` |
 
 Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for nine builds of fifteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_seq_r2`, `mxu_csr_r2` and `mxu_acc_r2` were laid out on this release's RTL, while the rows of `mxu_cmd_r2` and `mxu_dma` come from the RTL before this release's changes to those units, and their new layouts are not finished. `mxu_acc_r2` routes without overflow since its routing layers are derated by 15% instead of the platform's 25%. The packer is laid out by parts, its control (`mxu_pack_ctrl_r2`), its block ring (`mxu_pack_ring_r2`) and its write queue (`mxu_pack_wq`), each under 40,000 cells, and one of its 64 lanes (`mxu_pack_conv`). The three parts have not been laid out yet, and the wires between them are timed only by `make synth`, without wire models. `mxu_unpack_r2_w1_b2`, `mxu_srcrf_r2_a1_e4` and `mxu_spad_b2_d256` did not finish (detailed routing stopped for memory or time, global routing overflow). The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
