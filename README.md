@@ -60,8 +60,8 @@ Each figure names the make target or test that produced it on this repository's 
 | test plan cover points | 40 of 40 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +368.8 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +345.6 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
-| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all fifteen builds, `mxu_cmd_r2`, `mxu_dma` and the three packer parts on the current RTL, the others on earlier RTL whose netlists are unchanged or whose sources changed only by package constants (`doc/physical.rst`) | `make gls-<build>` |
-| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `cmd`, `dma` and `pack` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs) on netlists unchanged since | `make gls-units` |
+| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all fifteen builds, `mxu_cmd_r2`, `mxu_dma` and the three packer parts on the current RTL, the others on earlier RTL whose sources changed since only by renames that leave their netlists unchanged and by package constants of the same values (`doc/physical.rst`) | `make gls-<build>` |
+| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `cmd`, `dma` and `pack` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames that leave their netlists unchanged and by package constants of the same values | `make gls-units` |
 
 Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for nine builds of fifteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_seq_r2`, `mxu_csr_r2` and `mxu_acc_r2` were laid out on this release's RTL, while the rows of `mxu_cmd_r2` and `mxu_dma` come from the RTL before this release's changes to those units, and their new layouts are not finished. `mxu_acc_r2` routes without overflow since its routing layers are derated by 15% instead of the platform's 25%. The packer is laid out by parts, its control (`mxu_pack_ctrl_r2`), its block ring (`mxu_pack_ring_r2`) and its write queue (`mxu_pack_wq`), each under 40,000 cells, and one of its 64 lanes (`mxu_pack_conv`). The three parts have not been laid out yet, and the wires between them are timed only by `make synth`, without wire models. `mxu_unpack_r2_w1_b2`, `mxu_srcrf_r2_a1_e4` and `mxu_spad_b2_d256` did not finish (detailed routing stopped for memory or time, global routing overflow). The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
