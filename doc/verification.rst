@@ -515,31 +515,38 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 42 42
+   :widths: 16 28 28 28
 
    * - Stage
+     - 8 cores, this release (commit c5e9054)
      - 8 cores, this release (commit d815a5e)
      - 2 cores, previous release (commit 3f7330c)
    * - lint
+     - 648 s (113 s)
      - 245 s (129 s)
      - 158 s (83 s)
    * - elab
+     - 909 s (142 s)
      - 470 s (215 s)
      - 337 s (116 s)
    * - formal
+     - 2039 s (272 s)
      - 1421 s (409 s)
      - 1454 s (243 s)
    * - tests
+     - 1864 s (3677 s), coverage report passed
      - 1278 s (5018 s), coverage report passed
      - 1387 s (2204 s), coverage report passed
    * - mutants
+     - 2493 s (3069 s)
      - 1946 s (3795 s)
      - 2663 s (2547 s)
    * - .ci/run
+     - 2784 s, passed
      - 1969 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The 8-core run shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 101 top-level tests, seven of them also at ROWS = 2. Commits after the 8-core run change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 101 top-level tests, seven of them also at ROWS = 2. Commits after the 8-core run change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------
