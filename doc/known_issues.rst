@@ -20,9 +20,9 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Mutant runs
      - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine.
    * - Unit layouts not finished
-     - Of the fifteen builds of ``make pnr``, nine have passed sign-off: ``mxu_csr_r2``, ``mxu_seq_r2`` and ``mxu_acc_r2`` on this release's RTL, ``mxu_cmd_r2`` and ``mxu_dma`` on earlier RTL (see below), ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row``. The packer is laid out by parts, ``mxu_pack_ctrl_r2``, ``mxu_pack_ring_r2`` and ``mxu_pack_wq``, each under 40,000 cells at ROWS = 2, beside one of its lanes (``mxu_pack_conv``), and the wires between the parts are timed only by ``make synth``, without wire models. The first layout of ``mxu_pack_ctrl_r2`` routed globally with no overflow (+53.4 ps estimated WC setup) and its detailed routing was stopped for memory at 4.4 GB. ``mxu_pack_wq`` was stopped in placement for memory, and ``mxu_pack_ring_r2`` has not been started. ``mxu_unpack_r2_w1_b2`` stopped in detailed routing twice, once killed for memory at 11.8 GB and once for time after 26 minutes in its first iteration (9,641 violations left, +591.2 ps WC setup after global routing). Its global route and cut-down routing runs show no floorplan fault, and its detailed routing needs about 13 GB. ``mxu_spad_b2_d256`` failed in global routing at the first attempt, was stopped for time before detailed routing at the second, and at the third, on the current RTL, its detailed router reached 15.8 GB 30% into its first iteration (3,324 violations, +91.1 ps WC setup after global routing) and was stopped for memory. ``mxu_srcrf_r2_a1_e4`` routed globally with no overflow at both attempts (+691.1 ps WC setup after global routing at the second), and both detailed routers were stopped for memory, at 9.4 GB after 6.5 minutes and after 10 minutes. After two attempts each, ``mxu_unpack_r2_w1_b2``, ``mxu_spad_b2_d256`` and ``mxu_srcrf_r2_a1_e4`` are recorded as misses with these figures. Their detailed routers need 10 GB to more than 16 GB each, so each needs the 23 GB build machine alone for one to three hours. The figures are in the Physical design chapter.
+     - Of the fifteen builds of ``make pnr``, nine have passed sign-off: ``mxu_cmd_r2`` on the current RTL, ``mxu_csr_r2``, ``mxu_seq_r2`` and ``mxu_acc_r2`` on this release's RTL, ``mxu_dma`` on earlier RTL (see below), ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row``. The packer is laid out by parts, ``mxu_pack_ctrl_r2``, ``mxu_pack_ring_r2`` and ``mxu_pack_wq``, each under 40,000 cells at ROWS = 2, beside one of its lanes (``mxu_pack_conv``), and the wires between the parts are timed only by ``make synth``, without wire models. The first layout of ``mxu_pack_ctrl_r2`` routed globally with no overflow (+53.4 ps estimated WC setup) and its detailed routing was stopped for memory at 4.4 GB. ``mxu_pack_wq`` was stopped in placement for memory, and ``mxu_pack_ring_r2`` has not been started. ``mxu_unpack_r2_w1_b2`` stopped in detailed routing twice, once killed for memory at 11.8 GB and once for time after 26 minutes in its first iteration (9,641 violations left, +591.2 ps WC setup after global routing). Its global route and cut-down routing runs show no floorplan fault, and its detailed routing needs about 13 GB. ``mxu_spad_b2_d256`` failed in global routing at the first attempt, was stopped for time before detailed routing at the second, and at the third, on the current RTL, its detailed router reached 15.8 GB 30% into its first iteration (3,324 violations, +91.1 ps WC setup after global routing) and was stopped for memory. ``mxu_srcrf_r2_a1_e4`` routed globally with no overflow at both attempts (+691.1 ps WC setup after global routing at the second), and both detailed routers were stopped for memory, at 9.4 GB after 6.5 minutes and after 10 minutes. After two attempts each, ``mxu_unpack_r2_w1_b2``, ``mxu_spad_b2_d256`` and ``mxu_srcrf_r2_a1_e4`` are recorded as misses with these figures. Their detailed routers need 10 GB to more than 16 GB each, so each needs the 23 GB build machine alone for one to three hours. The figures are in the Physical design chapter.
    * - Layouts older than their unit's RTL
-     - Two signed-off layouts were made on RTL that has changed since. ``mxu_dma`` now keeps its scratchpad turn on the load or store path until that path's beat is granted, and the turn follows a beat that is presented alone and still waits when the other path arrives. ``mxu_cmd`` has a second copy of the command RAM for math's refills (8 macros instead of 4) and a spare stage per list, with its refill decision taken from registered state (28,622 cells at ROWS = 2). The current RTL of both units has been synthesized and passes its reset check and gate-level GEMM (``make gls-mxu_dma``, ``make gls-unit-dma``, ``make gls-mxu_cmd_r2``, ``make gls-unit-cmd``). On earlier RTL of this release, ``mxu_dma`` passed global routing with 763.7 ps of estimated setup slack at WC, and its detailed routing was stopped for memory and, at a second start, for time. The layout of mxu_cmd_r2 on the current RTL is running. ``mxu_seq_r2``, ``mxu_csr_r2`` and ``mxu_acc_r2`` have passed on this release's RTL.
+     - One signed-off layout, that of ``mxu_dma``, was made on RTL that has changed since. The unit now keeps its scratchpad turn on the load or store path until that path's beat is granted, and the turn follows a beat that is presented alone and still waits when the other path arrives. Its current RTL has been synthesized and passes its reset check and gate-level GEMM (``make gls-mxu_dma``, ``make gls-unit-dma``). On earlier RTL of this release the build passed global routing with 763.7 ps of estimated setup slack at WC, and its detailed routing was stopped for memory and, at a second start, for time. It was not started on the current RTL, because its detailed routing needs about 10 GB for two hours or more. ``mxu_cmd_r2`` has passed on the current RTL, and ``mxu_seq_r2``, ``mxu_csr_r2`` and ``mxu_acc_r2`` on this release's RTL.
    * - FP8 unpack beside its scale granules
      - An unpacker reads a row's E8M0 scale granule in the same cycle as the row and does not schedule it apart, so a scale granule in the bank of a row read with it costs a cycle. The Interface chapter states this as part of the bank rule. With a row stride of 0x210 and scale_addr 0x4000, E4M3 unpacks at 32 bytes per cycle instead of 64 (test_fp8_unpack_rate of dv/tests/top/test_spad_fairness.py).
    * - Wide enables not yet placed at full size

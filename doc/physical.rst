@@ -625,7 +625,7 @@ The first attempt at ``mxu_csr_r2`` and ``mxu_seq_r2`` stopped in clock tree syn
 
 ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_dma`` and ``mxu_cmd_r2`` passed before this release changed their RTL and were laid out again on it. The first sign-off of ``mxu_seq_r2`` on this release failed on 182 input port bits that the unit does not read (command fields and two bits of ``acc_wr_i``). Their nets have no load and therefore no wire to extract. The report no longer counts a driver whose net has no load, and run again on the same routed design it passed. Cutting the extracted wires of one net with a load out of that design's parasitics still failed it.
 
-The layout of ``mxu_dma`` on this release's RTL passed clock tree synthesis (17 hold buffers) and global routing with no overflow, 13.9% of the routing resources used and an estimated setup slack of 763.7 ps at WC. Its detailed router grew to 9.6 GB within 8 minutes, 30% into its first iteration with 1,886 violations, while the one of ``mxu_acc_r2`` held 10.6 GB. It was stopped when less than 1 GB of the machine's memory was left, 56 minutes after the build started. Its detailed routing needs about 10 GB or more and must not overlap another router of that size, so it was started again from its global route after ``mxu_acc_r2`` ended. That run was stopped for time after 20 minutes, 10% into the first iteration with no violation found so far, and the build has no sign-off on this release's RTL. ``mxu_cmd_r2`` has been placed and routed globally on this release's RTL (21,243 cells and 8 macros), with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC. Its detailed routing has not run. The unit's RTL has changed since, by the spare stages of the registered refill decision (see Synthesis).
+The layout of ``mxu_dma`` on this release's RTL passed clock tree synthesis (17 hold buffers) and global routing with no overflow, 13.9% of the routing resources used and an estimated setup slack of 763.7 ps at WC. Its detailed router grew to 9.6 GB within 8 minutes, 30% into its first iteration with 1,886 violations, while the one of ``mxu_acc_r2`` held 10.6 GB. It was stopped when less than 1 GB of the machine's memory was left, 56 minutes after the build started. Its detailed routing needs about 10 GB or more and must not overlap another router of that size, so it was started again from its global route after ``mxu_acc_r2`` ended. That run was stopped for time after 20 minutes, 10% into the first iteration with no violation found so far, and the build has no sign-off on this release's RTL. An earlier RTL of ``mxu_cmd_r2`` on this release (21,243 cells and 8 macros) was placed and routed globally, with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC, and its detailed routing did not run. On the current RTL, with the spare stages of the registered refill decision (see Synthesis), ``make pnr-mxu_cmd_r2`` passed. It ran with three flow threads next to other layouts, a synthesis and a CI run. Clock tree synthesis added 375 hold buffers, global routing used 17.76% of the routing resources with no overflow, 70 minutes after the start, and detailed routing left 7,463, 942, 573, 9 and then no violations in 64 minutes, with a peak of 10.8 GB. The build took 2 hours 17 minutes. It signs off with 85.7 ps of setup slack at WC and 5.1 ps of hold slack at BC.
 
 The first layout of ``mxu_combine`` failed setup at WC by 156.8 ps (TNS -4,760.7 ps) on paths from ``dst_i`` and ``dst_fwd_i`` into the accumulate loop of stage A, with the general input budget of 30% of the period. Its register-to-register paths had +69.3 ps. In the engine these ports are driven by the Dst select of ``mxu_fwd_sel`` (see the port delays above), and with their 20% budget the second layout passed.
 
@@ -815,8 +815,8 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - 5,051
      - Passed on this release's RTL, figures below.
    * - ``mxu_cmd_r2``
-     - 19,734 (4 macros)
-     - Passed, figures below. The layout predates the second command RAM of this release's mxu_cmd, so it has 4 macros instead of 8. Its layout on this release's RTL is not finished, see above.
+     - 28,622 (8 macros)
+     - Passed on the current RTL, figures below.
    * - ``mxu_dma``
      - 40,390
      - Passed, figures below. The layout predates the scratchpad turn of this release's mxu_dma, which now passes only once the selected path's beat is granted (40,878 cells in ``make gls-mxu_dma``). Its layout on this release's RTL was stopped in detailed routing, see above.
@@ -854,7 +854,7 @@ The builds ran three or four at a time on a shared 6-core machine next to simula
      - 30,196 (2 macros)
      - Failed in global routing with one track of overflow at the first attempt. The second and third attempts routed globally with no overflow. The second was stopped before detailed routing and the third in its first iteration of detailed routing at 15.8 GB, see above.
 
-The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of ``make pnr-<build>``, are below. The rows of ``mxu_cmd_r2`` and ``mxu_dma`` come from their layouts on the RTL before this release. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
+The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of ``make pnr-<build>``, are below. The row of ``mxu_dma`` comes from its layout on the RTL before this release. Cells exclude fill, tap and decap cells. Area is that of the cells and macros. Slack and TNS are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -881,13 +881,13 @@ The sign-off figures of the passed builds, from ``build/pnr/<build>.summary`` of
      - 0
      - 0
    * - ``mxu_cmd_r2``
-     - 22,591 (4 macros)
-     - 3,924.2
-     - 9,492.8
-     - 15.8 / 0
-     - 30.0 / 0
-     - 562.4 / 0
-     - 5.9 / 0
+     - 30,841 (8 macros)
+     - 5,978.9
+     - 14,709.3
+     - 85.7 / 0
+     - 29.3 / 0
+     - 563.2 / 0
+     - 5.1 / 0
      - 0
      - 0
    * - ``mxu_dma``
@@ -983,6 +983,10 @@ The wall time below is that of ``make pnr-<build>``, and the peak memory is the 
      - 2 h 57 min
      - 2 h 20 min
      - 10.9 GB
+   * - ``mxu_cmd_r2``
+     - 2 h 17 min
+     - 1 h 4 min
+     - 10.8 GB
 
 Gate-level results
 ------------------

@@ -63,11 +63,11 @@ Each figure names the make target or test that produced it on this repository's 
 | reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all fifteen builds, `mxu_cmd_r2`, `mxu_dma` and the three packer parts on the current RTL, the others on earlier RTL whose sources changed since only by renames that leave their netlists unchanged and by package constants of the same values (`doc/physical.rst`) | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `cmd`, `dma` and `pack` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames that leave their netlists unchanged and by package constants of the same values | `make gls-units` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for nine builds of fifteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics. `mxu_seq_r2`, `mxu_csr_r2` and `mxu_acc_r2` were laid out on this release's RTL, while the rows of `mxu_cmd_r2` and `mxu_dma` come from the RTL before this release's changes to those units, and their new layouts are not finished. `mxu_acc_r2` routes without overflow since its routing layers are derated by 15% instead of the platform's 25%. The packer is laid out by parts, its control (`mxu_pack_ctrl_r2`), its block ring (`mxu_pack_ring_r2`) and its write queue (`mxu_pack_wq`), each under 40,000 cells, and one of its 64 lanes (`mxu_pack_conv`). The three parts have not been laid out yet, and the wires between them are timed only by `make synth`, without wire models. `mxu_unpack_r2_w1_b2`, `mxu_srcrf_r2_a1_e4` and `mxu_spad_b2_d256` did not finish (detailed routing stopped for memory or time, global routing overflow). The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for nine builds of fifteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics, and `make pnr` fails. `mxu_seq_r2`, `mxu_csr_r2` and `mxu_acc_r2` were laid out on this release's RTL. `mxu_cmd_r2` passed on the current RTL, with the registered refill decision of the command unit, while the row of `mxu_dma` comes from the RTL before this release's changes to that unit. `mxu_acc_r2` routes without overflow since its routing layers are derated by 15% instead of the platform's 25%. The packer is laid out by parts, its control (`mxu_pack_ctrl_r2`), its block ring (`mxu_pack_ring_r2`) and its write queue (`mxu_pack_wq`), each under 40,000 cells at ROWS = 2 without a reduced parameter, and one of its 64 lanes (`mxu_pack_conv`). The wires between the parts are timed only by `make synth`, without wire models. The three parts have no sign-off: the first layouts of the control and the write queue were stopped for memory, and the ring has not been started. `mxu_unpack_r2_w1_b2`, `mxu_srcrf_r2_a1_e4` and `mxu_spad_b2_d256` routed globally without overflow, and their detailed routers, which need 10 GB to more than 16 GB, were stopped for memory or time at each of two or more attempts. The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
-| mxu_cmd_r2 (earlier RTL) | 22,591 + 4 macros | 3,924 um² | +16 / +562 ps | +30 / +6 ps | 0 | 0 | all nets | `make pnr-mxu_cmd_r2` |
+| mxu_cmd_r2 | 30,841 + 8 macros | 5,979 um² | +86 / +563 ps | +29 / +5 ps | 0 | 0 | all nets | `make pnr-mxu_cmd_r2` |
 | mxu_dma (earlier RTL) | 40,772 | 5,803 um² | +694 / +827 ps | +32 / +15 ps | 0 | 0 | all nets | `make pnr-mxu_dma` |
 | mxu_seq_r2 | 5,966 | 804 um² | +683 / +822 ps | +9 / +8 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
 | mxu_acc_r2 | 22,017 + 32 macros | 9,882 um² | +530 / +747 ps | +35 / +20 ps | 0 | 0 | all nets | `make pnr-mxu_acc_r2` |
