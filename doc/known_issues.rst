@@ -26,6 +26,6 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - FP8 unpack beside its scale granules
      - An unpacker reads a row's E8M0 scale granule in the same cycle as the row and does not schedule it apart, so a scale granule in the bank of a row read with it costs a cycle. The Interface chapter states this as part of the bank rule. With a row stride of 0x210 and scale_addr 0x4000, E4M3 unpacks at 32 bytes per cycle instead of 64 (test_fp8_unpack_rate of dv/tests/top/test_spad_fairness.py).
    * - Wide enables not yet placed at full size
-     - Two paths found by reading the RTL have enough logic after synthesis but a fan-out that only a layout at ROWS = 8 would time. The issue signal of mxu_seq, combinational from its hazard lookup and the bank-ready check (about 1.16 ns of logic before wires), enables 9,728 read registers of mxu_srcrf, whose tile and block selects drive 9,728 and 4,864 loads from the loop registers. The packer's ``pipe_en`` enables its pipeline and all 64 lanes, about 12,000 registers, with 466 ps of slack before placement. No layout build holds these fan-outs at ROWS = 8. Registered copies of the enables per group of registers would cut them and were not built. The scratchpad grant is a third such path. It is combinational from a requester's registers through the bank arbiters of mxu_spad and back into the requester, where in mxu_pack it decides the pop of the write queue, whose head and tail select about 4,850 register bits, and in mxu_dma the stage pops and the turn between loads and stores. Each unit's synthesis times its own share against 750 ps port delays, and only the linked engine timing of ``make synth`` holds the whole path, without wires. Registering the grant would cut it, at a cycle of scratchpad latency for every requester, and was not built. The path from an engine's ready through the wait grant, start and refill arbiter of mxu_cmd to the free-list head, which was 47.5 ps inside the 350 ps wire margin, no longer exists, because the refill decision is now taken from registered state (``make synth-unit-path``, see the Physical design chapter). An engine's start still enables the 768 bits of its list's decode register and two stages, and the worst path from ``eng_cmd_ready_i`` to a register of mxu_cmd has 578.3 ps of slack before wires at ROWS = 8. ROWS does not change that logic, so the layout of ``mxu_cmd_r2`` times it at full size, and that layout has not been run on this RTL.
+     - Two paths found by reading the RTL have enough logic after synthesis but a fan-out that only a layout at ROWS = 8 would time. The issue signal of mxu_seq, combinational from its hazard lookup and the bank-ready check (about 1.16 ns of logic before wires), enables 9,728 read registers of mxu_srcrf, whose tile and block selects drive 9,728 and 4,864 loads from the loop registers. The packer's ``pipe_en`` enables its pipeline and all 64 lanes, about 12,000 registers, with 466 ps of slack before placement. No layout build holds these fan-outs at ROWS = 8. Registered copies of the enables per group of registers would cut them and were not built. The scratchpad grant is a third such path. It is combinational from a requester's registers through the bank arbiters of mxu_spad and back into the requester, where in mxu_pack it decides the pop of the write queue, whose head and tail select about 4,850 register bits, and in mxu_dma the stage pops and the turn between loads and stores. Each unit's synthesis times its own share against 750 ps port delays, and only the linked engine timing of ``make synth`` holds the whole path, without wires. Registering the grant would cut it, at a cycle of scratchpad latency for every requester, and was not built. The path from an engine's ready through the wait grant, start and refill arbiter of mxu_cmd to the free-list head, which was 47.5 ps inside the 350 ps wire margin, no longer exists, because the refill decision is now taken from registered state (``make synth-unit-path``, see the Physical design chapter). An engine's start still enables the 768 bits of its list's decode register and two stages, and the worst path from ``eng_cmd_ready_i`` to a register of mxu_cmd has 578.3 ps of slack before wires at ROWS = 8. ROWS does not change that logic, so the layout of ``mxu_cmd_r2`` times it at full size, and it passes with 85.7 ps of setup slack at WC (``make pnr-mxu_cmd_r2``).
    * - Review findings left open
      - A review of mxu_spad, mxu_srcrf, mxu_acc, mxu_seq and mxu_top found no functional fault there, and these weaknesses are left. Several assertions hold by construction and check nothing beyond the logic they sit beside: ``spad_read_returned_once``, ``spad_gnt_needs_valid`` and ``spad_conflict_matches`` of the scratchpad, the one-hot, request and work-conserving checks of ``mxu_spad_arb``, the copy checks and ``acc_one_reader_per_half`` of ``mxu_acc``, ``seq_perf_partition``, ``seq_read_ready``, ``seq_release_on_issue`` and ``seq_done_busy`` of ``mxu_seq``, and ``srcrf_read_tile_range`` at four A tiles. The partition of PERF[1] into issue, bank, hazard and empty cycles is therefore not compared with an independent count. Abbreviated names remain in the scratchpad ports (``up_*``, ``pk_*``), ``mxu_spad_rdret``, the arbiter's ``prio_*`` and the element-wise flags (``elw``), and mxu_top writes the operand read select widths as literals. The assertions of mxu_top are disabled by the raw ``rst_ni`` instead of the synchronized reset, which is harmless because every unit is held in reset in those two cycles. ``perf_o.issue`` of mxu_seq feeds a 32-bit counter adder of mxu_csr combinationally, and ``make synth`` gives the worst path from mxu_seq into mxu_csr 1,296.0 ps of slack.

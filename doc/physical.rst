@@ -993,7 +993,7 @@ Gate-level results
 
 The reset checks below ran on netlists synthesized in a clean build folder, on a machine shared with two layouts and other simulations. Every build passed, ``mxu_pack_r2`` included with ``spad_we_o`` in its list. A reset check passed when every listed output was unknown before reset and known on all 32 sampled edges after it. Cells are those of the synthesized netlist, macros included. Synthesis is the wall time of the flow's two yosys steps, as their logs give it. Check is the wall time of ``make gls-<build>`` with its netlist already synthesized. The netlists that the gate-level GEMM also uses were synthesized once, by ``make gls-units``, and the reset checks ran on the same files.
 
-Both checks ran before the last changes to the RTL, which move constants into the packages, rename local signals and change assertions. The netlists of ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and ``mxu_math_array_r2`` were synthesized again after those changes and are identical to those of the runs apart from their source line attributes, so the runs were not repeated. The sources of the other netlists changed only by the new package constants, and they were not synthesized again. Later renames of local signals leave the netlists of ``make synth-unit UNIT=mxu_dma`` and ``UNIT=mxu_combine`` (ASAP7, default parameters) unchanged, with the same cells per type and the same connections once the old names are mapped to the new ones. The netlists of ``make synth-unit UNIT=mxu_unpack`` at the sizes of ``mxu_unpack_r2_w1_b2`` and of ``mxu_unpack_r2_bb`` (conversions as black boxes) are identical before and after the later renames in the unpacker and the move of its beat and walk types out of a class, apart from source line attributes and the renamed registers.
+Both checks ran before the last changes to the RTL, which move constants into the packages, rename local signals and change assertions. The netlists of ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and ``mxu_math_array_r2`` were synthesized again after those changes and are identical to those of the runs apart from their source line attributes, so the runs were not repeated. The sources of the other netlists changed only by the new package constants, and they were not synthesized again. Later renames of local signals leave the netlists of ``make synth-unit UNIT=mxu_dma`` and ``UNIT=mxu_combine`` (ASAP7, default parameters) unchanged, with the same cells per type and the same connections once the old names are mapped to the new ones. The netlists of ``make synth-unit UNIT=mxu_unpack`` at the sizes of ``mxu_unpack_r2_w1_b2`` and of ``mxu_unpack_r2_bb`` (conversions as black boxes) are identical before and after the later renames in the unpacker and the move of its beat and walk types out of a class, with the beat record now passed to the address generator as a type parameter, apart from source line attributes and the renamed registers. The netlists of ``make synth-unit UNIT=mxu_csr UNIT_PARAMS='ROWS 2'`` and of ``UNIT=mxu_seq`` at the same size are identical, apart from source line attributes, before and after the package gained its named tag width and the granule address width derived from the granule size.
 
 The registered refill decision of ``mxu_cmd`` came after both runs. On its RTL, ``make gls-mxu_cmd_r2`` passed with a netlist of 28,622 cells (8 macros), all 12 listed outputs known after reset, and ``make gls-unit-cmd`` passed the gate-level GEMM with that netlist (483 s to build, 7 s to run). The DMA unit's scratchpad turn was changed after both runs as well, so that the turn follows a beat that is presented alone and waits when the other path arrives. On that RTL ``make gls-mxu_dma`` passed with a netlist of 40,867 cells, all 12 listed outputs known after reset (67 s with synthesis), and ``make gls-unit-dma`` passed the gate-level GEMM (185 s to build, 4 s to run). The packer's parts were checked after its split, as given below. The tables below keep the figures of the earlier runs.
 
