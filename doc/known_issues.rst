@@ -14,7 +14,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Reset recovery is not timed in the engine
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - CI run time
-     - On this release, ``.ci/run`` on the 8-core machine (clean clone, empty HOME) passed in 2,784 s, past the thirty-minute aim, with lint (648 s), elab (909 s), tests (1,864 s), formal (2,039 s) and mutants (2,493 s) each past the ten-minute aim. Two layouts, the engine synthesis and other simulations shared the machine at a load average of 20 to 35, so the figures are upper bounds. The run was of the state before the scratchpad's requester assumptions and their unit test changes, which were run alone. An earlier run of this release on the same machine with one layout beside it passed in 1,969 s, and a run pinned to two cores of an earlier state, before the numerics rule, control rule and race tests were added, passed in 3,308 s, well inside the 120-minute limit. The current state has not been run on two cores. The Verification chapter gives the stages.
+     - On this release's final state, ``.ci/run`` on the 8-core machine (clean clone, empty HOME, nothing else running) passed in 885 s, inside the thirty-minute aim, with lint (97 s), elab (170 s), tests (544 s) and formal (569 s) inside the ten-minute aim and mutants (870 s) past it. The same state has not been run on two cores. A run pinned to two cores of an earlier state of this release, before the numerics rule, control rule, race, command flow and random pack tests were added, passed in 3,308 s, well inside the 120-minute limit. The Verification chapter gives the stages.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs

@@ -515,38 +515,45 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 16 21 21 21 21
 
    * - Stage
+     - 8 cores, this release (commit 4bd0c9b)
      - 8 cores, this release (commit c5e9054)
      - 8 cores, this release (commit d815a5e)
      - 2 cores, previous release (commit 3f7330c)
    * - lint
+     - 97 s (102 s)
      - 648 s (113 s)
      - 245 s (129 s)
      - 158 s (83 s)
    * - elab
+     - 170 s (136 s)
      - 909 s (142 s)
      - 470 s (215 s)
      - 337 s (116 s)
    * - formal
+     - 569 s (258 s)
      - 2039 s (272 s)
      - 1421 s (409 s)
      - 1454 s (243 s)
    * - tests
+     - 544 s (3430 s), coverage report passed
      - 1864 s (3677 s), coverage report passed
      - 1278 s (5018 s), coverage report passed
      - 1387 s (2204 s), coverage report passed
    * - mutants
+     - 870 s (2786 s)
      - 2493 s (3069 s)
      - 1946 s (3795 s)
      - 2663 s (2547 s)
    * - .ci/run
+     - 885 s, passed
      - 2784 s, passed
      - 1969 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 101 top-level tests, seven of them also at ROWS = 2. Commits after the 8-core run change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The run of commit 4bd0c9b had the machine to itself. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 101 top-level tests, seven of them also at ROWS = 2. Commits after the 8-core run change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------
@@ -572,7 +579,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/math
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - In the 8-core CI run of this release the 108 top-level test runs (101 tests, with test_math_stream and six tests of test_numerics_rules also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
+     - In the 8-core CI run of this release's final state (commit 4bd0c9b) the 118 top-level test runs (111 tests, with test_math_stream and six tests of test_numerics_rules also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
    * - dv/tests/top/test_spec.py
      - All 22 tests passed in the 8-core CI run of this release. In their first run, in an earlier release, test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
    * - dv/tests/top/test_rates.py
@@ -582,17 +589,17 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_pack_stress.py
      - The four tests passed in the 8-core CI run of this release, and before it at ROWS = 2 (MXU_TOP_ROWS=2) on the packer before and after its change. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
    * - dv/tests/top/test_pack_random.py
-     - The three tests were added after the 8-core CI run of this release and are not among its 101 tests or its coverage figures. Run by dv/mxu_runner.py with two jobs on the builds without coverage, on a shared and loaded machine, all three passed at ROWS = 8 (test_pack_corners in 54 s, test_pack_traffic in 60 s and test_pack_pipeline in 42 s of processor time, 157 s together) and at ROWS = 2 (28, 29 and 23 s, 80 s together). Every output datum matched the reference conversion and the model. In test_pack_corners every pair of slot format and FP8 or INT8 output was packed with and without saturation, and pack_sat, numeric, done[4] and irq_o followed the rules after each of the 120 packs. In test_pack_traffic math held pack reads for 552 cycles at ROWS = 8 and 742 at ROWS = 2, and 17 packs started with no idle cycle of pack before them at each size. Two deliberate errors put into the test's reference conversion for one run each (the FP16 NaN pattern 0x7E01, and INT8 ties rounded downwards) made test_pack_corners fail at ROWS = 2.
+     - The three tests passed in the CI run of commit 4bd0c9b. Before it, run by dv/mxu_runner.py with two jobs on the builds without coverage, on a shared and loaded machine, all three passed at ROWS = 8 (test_pack_corners in 54 s, test_pack_traffic in 60 s and test_pack_pipeline in 42 s of processor time, 157 s together) and at ROWS = 2 (28, 29 and 23 s, 80 s together). Every output datum matched the reference conversion and the model. In test_pack_corners every pair of slot format and FP8 or INT8 output was packed with and without saturation, and pack_sat, numeric, done[4] and irq_o followed the rules after each of the 120 packs. In test_pack_traffic math held pack reads for 552 cycles at ROWS = 8 and 742 at ROWS = 2, and 17 packs started with no idle cycle of pack before them at each size. Two deliberate errors put into the test's reference conversion for one run each (the FP16 NaN pattern 0x7E01, and INT8 ties rounded downwards) made test_pack_corners fail at ROWS = 2.
    * - dv/tests/top/test_numerics_rules.py
      - Its 15 tests passed in the 8-core CI run of this release, the six simulated ones at both sizes. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
    * - dv/tests/top/test_spad_fairness.py
-     - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000. test_dma_turn_held was added after that run and has passed at ROWS = 2 (MXU_TOP_ROWS=2) only. On the DMA that gave the requester to the other path while a beat presented alone waited, it failed on the assertion of mxu_cover when the short store's first beat arrived.
+     - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000. test_dma_turn_held was added later and passed at ROWS = 2 (MXU_TOP_ROWS=2) and in the CI run of commit 4bd0c9b at ROWS = 8. On the DMA that gave the requester to the other path while a beat presented alone waited, it failed on the assertion of mxu_cover when the short store's first beat arrived.
    * - dv/tests/top/test_control_rules.py
      - The twelve tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 74 s of wall-clock and 97 s of processor time at ROWS = 8 on a loaded machine, and they passed in the 8-core CI run of this release. Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
    * - dv/tests/top/test_races.py
      - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. The halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
    * - dv/tests/top/test_cmd_flow.py
-     - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The tests have not yet been part of a CI run.
+     - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The six tests passed in the CI run of commit 4bd0c9b.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 108 top-level test runs, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 8-core CI run of this release timed above:
 
