@@ -884,11 +884,9 @@ async def fill_random_accumulator(env, area):
     await env.run_stream(commands)
 
 
-@cocotb.test()
-async def pack_traffic(dut):
-    """Rounds of random packs of one half back to back, beside math on both halves, unpack reads and DMA loads and
-    stores in the banks of the packs, with AXI stalls."""
-    name = "pack_traffic"
+async def start_with_sources(dut, name):
+    """The environment of a case started with pack interrupts on, a random scratchpad holding the unpack sources
+    and a random accumulator."""
     setting = case(name)
     env = make_env(dut, name, backpressure=0)
     rng = env.np_rng
@@ -898,6 +896,15 @@ async def pack_traffic(dut):
     loads, a_bytes = source_sets(rng)
     await env.preload(loads)
     await fill_random_accumulator(env, 0x60000)
+    return setting, env, rng, a_bytes
+
+
+@cocotb.test()
+async def pack_traffic(dut):
+    """Rounds of random packs of one half back to back, beside math on both halves, unpack reads and DMA loads and
+    stores in the banks of the packs, with AXI stalls."""
+    name = "pack_traffic"
+    setting, env, rng, a_bytes = await start_with_sources(dut, name)
 
     reserved = Placer(rng)
     reserved.reserve_bytes(SOURCE_AREA, LOAD_AREA + 65 * BANK_PERIOD - SOURCE_AREA)
@@ -1014,15 +1021,7 @@ async def pack_pipeline(dut):
     of that half on the store, so that each pack runs beside the math of the other half and behind the pack
     before it."""
     name = "pack_pipeline"
-    setting = case(name)
-    env = make_env(dut, name, backpressure=0)
-    rng = env.np_rng
-    await env.start()
-    await env.write_ok(reg("IRQ_ENABLE"), IRQ_PACK_DONE)
-    await fill_window(env, 0, mm.SPAD_BYTES)
-    loads, a_bytes = source_sets(rng)
-    await env.preload(loads)
-    await fill_random_accumulator(env, 0x60000)
+    setting, env, rng, a_bytes = await start_with_sources(dut, name)
 
     placer = Placer(rng)
     placer.reserve_bytes(SOURCE_AREA, LOAD_AREA + 9 * BANK_PERIOD - SOURCE_AREA)
