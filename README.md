@@ -63,16 +63,16 @@ Each figure names the make target or test that produced it on this repository's 
 | reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all fifteen builds, `mxu_cmd_r2`, `mxu_dma` and the three packer parts on the current RTL, the others on earlier RTL whose sources changed since only by renames that leave their netlists unchanged and by package constants of the same values (`doc/physical.rst`) | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `cmd`, `dma` and `pack` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames that leave their netlists unchanged and by package constants of the same values | `make gls-units` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for nine builds of fifteen, with every net routed, no DRC violation and the slack below from the routed design's extracted parasitics, and `make pnr` fails. `mxu_seq_r2`, `mxu_csr_r2` and `mxu_acc_r2` were laid out on this release's RTL. `mxu_cmd_r2` passed on the current RTL, with the registered refill decision of the command unit, while the row of `mxu_dma` comes from the RTL before this release's changes to that unit. `mxu_acc_r2` routes without overflow since its routing layers are derated by 15% instead of the platform's 25%. The packer is laid out by parts, its control (`mxu_pack_ctrl_r2`), its block ring (`mxu_pack_ring_r2`) and its write queue (`mxu_pack_wq`), each under 40,000 cells at ROWS = 2 without a reduced parameter, and one of its 64 lanes (`mxu_pack_conv`). The wires between the parts are timed only by `make synth`, without wire models. The three parts have no sign-off: the first layouts of the control and the write queue were stopped for memory, and the ring has not been started. `mxu_unpack_r2_w1_b2`, `mxu_srcrf_r2_a1_e4` and `mxu_spad_b2_d256` routed globally without overflow, and their detailed routers, which need 10 GB to more than 16 GB, were stopped for memory or time at each of two or more attempts. The Dst select of one row of the math array (`mxu_fwd_sel_row`) meets the share of the Dst path that the combiner's layout leaves it. What exists is in `doc/physical.rst` and `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for nine builds of fifteen, so `make pnr` fails. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. `mxu_cmd_r2` was laid out on the current RTL, `mxu_seq_r2`, `mxu_csr_r2` and `mxu_acc_r2` on this release's RTL, and `mxu_dma` on the RTL before this release's changes to that unit. No attempt at the packer's three parts or at the reduced builds of the unpack unit, the operand file and the scratchpad has reached sign-off. The builds, their attempts and their figures are in the Physical design chapter (`doc/physical.rst`) and in `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
-| mxu_cmd_r2 | 30,841 + 8 macros | 5,979 um² | +86 / +563 ps | +29 / +5 ps | 0 | 0 | all nets | `make pnr-mxu_cmd_r2` |
+| mxu_cmd_r2 | 30,841 + 8 macros | 5,978.9 um² | +85.7 / +563.2 ps | +29.3 / +5.1 ps | 0 | 0 | all nets | `make pnr-mxu_cmd_r2` |
 | mxu_dma (earlier RTL) | 40,772 | 5,803 um² | +694 / +827 ps | +32 / +15 ps | 0 | 0 | all nets | `make pnr-mxu_dma` |
-| mxu_seq_r2 | 5,966 | 804 um² | +683 / +822 ps | +9 / +8 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
-| mxu_acc_r2 | 22,017 + 32 macros | 9,882 um² | +530 / +747 ps | +35 / +20 ps | 0 | 0 | all nets | `make pnr-mxu_acc_r2` |
-| mxu_lane | 8,871 | 1,132 um² | +294 / +1,030 ps | +18 / +10 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
-| mxu_combine | 8,662 | 1,022 um² | +50 / +1,071 ps | +59 / +21 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
-| mxu_csr_r2 | 11,229 | 1,391 um² | +348 / +1,047 ps | +22 / +12 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
-| mxu_pack_conv | 6,538 | 744 um² | +105 / +914 ps | +35 / +17 ps | 0 | 0 | all nets | `make pnr-mxu_pack_conv` |
-| mxu_fwd_sel_row | 7,270 | 979 um² | +79 / +168 ps | +38 / +17 ps | 0 | 0 | all nets | `make pnr-mxu_fwd_sel_row` |
+| mxu_seq_r2 | 5,966 | 804.4 um² | +682.7 / +821.8 ps | +9.2 / +7.8 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
+| mxu_acc_r2 | 22,017 + 32 macros | 9,881.8 um² | +529.5 / +746.9 ps | +35.0 / +19.9 ps | 0 | 0 | all nets | `make pnr-mxu_acc_r2` |
+| mxu_lane | 8,871 | 1,132.3 um² | +293.6 / +1,030.4 ps | +18.2 / +9.7 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
+| mxu_combine | 8,662 | 1,021.9 um² | +49.7 / +1,070.5 ps | +58.6 / +20.6 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
+| mxu_csr_r2 | 11,229 | 1,391.4 um² | +348.2 / +1,046.9 ps | +21.5 / +12.0 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
+| mxu_pack_conv | 6,538 | 743.6 um² | +104.5 / +914.1 ps | +34.7 / +17.4 ps | 0 | 0 | all nets | `make pnr-mxu_pack_conv` |
+| mxu_fwd_sel_row | 7,270 | 979.1 um² | +78.8 / +168.0 ps | +37.6 / +17.3 ps | 0 | 0 | all nets | `make pnr-mxu_fwd_sel_row` |
