@@ -234,6 +234,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_cmd_flow.py, test_chain_full_queues, test_random_mix_0, test_random_mix_1
      - mxu_top in mxu_tb_top
      - Jobs load A and B into one of two scratchpad buffers, unpack them, compute with one MATH command per K step, pack and store, and every step waits on the semaphore that the step before posts. Background loads and stores at 512-byte strides share the banks of the buffers, and some loads wait on host posts. The lists are filled with run clear up to the first refused push, which the pool rule must predict, and the rest is pushed as room appears, with run cleared every 24 pushes. test_chain_full_queues keeps the semaphore maxima at the buffer depth or at 1, so that posts wait at max, under fixed AXI stalls. The random mixes draw one or two buffers, the maxima (1, 2, 3, 14 or 15), the stall probability of each AXI channel (0 to 0.8), the strides, the host posts and the pause interval from their seeds, which MXU_SEED replaces.
+   * - dv/tests/top/test_perf_split.py
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - Each part of PERF[1] is predicted from the command stream and the Interface chapter alone, compared exactly or within bounds, and PERF[1] must equal PERF[2] + PERF[3] + PERF[5] + PERF[13]. test_perf_hazard runs MATH commands from a resident operand bank that accumulate into one block in alternating acc_fmt, read a block 1 to 10 instructions after a write of another acc_fmt, clear over such a write, read behind an older write of another format and a newer one of their own, change operand style or passes, use the other half, or wait inside a command. A read is due 10 cycles after the newest write of another acc_fmt to its block, so every issue cycle and the hazard count follow, and the same streams in FP32 alone must count no hazard. test_perf_bank_wait holds the R beats of the load that feeds unpacker A for 48, 49, 96 and 240 cycles after run is set, while math waits for that bank at its first K step, at its second and at the start of the next command. The chapter gives neither the delay from run to a start nor the one from the last R beat to the issue, so PERF[3] must equal the delay of math's irq_o against a run whose bank is already valid, must move cycle for cycle with the last R beat, and must lie within bounds taken from the last R beat and irq_o. test_perf_empty expects 10 empty cycles for one instruction, for one command and for twelve commands back to back, 30 for three commands with math idle between them and 20 when math waits on its own post. test_perf_mix_0 and test_perf_mix_1 fill eight banks through loads under AXI stalls of 0.3 and 0.6 for random MATH commands of every format pair. PERF[2] must equal the model's instruction count and PERF[13] must be 10. Every instruction inside a K step must issue in the cycle that the acc_fmt rule gives, seen through the issue count of mxu_cover, which makes its hazard cycles exact, and PERF[3] and PERF[5] must lie within the bounds that the issue cycles leave after each release.
 
 Testbench probes
 ----------------
