@@ -223,7 +223,8 @@ GLS_OUTPUTS.mxu_combine := valid_o
 GLS_OUTPUTS.mxu_pack_conv := sat_o
 GLS_OUTPUTS.mxu_fwd_sel_row := ram_rd_o self_o dist_o
 GLS_OUTPUTS.mxu_srcrf := a_free_o b_free_o rd_ready_o
-GLS_OUTPUTS.mxu_spad := up_gnt_o up_rvalid_o pk_gnt_o pk_rvalid_o dma_gnt_o dma_rvalid_o conflict_o
+GLS_OUTPUTS.mxu_spad := unpack_gnt_o unpack_rvalid_o pack_gnt_o pack_rvalid_o dma_gnt_o dma_rvalid_o \
+  conflict_o
 
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -275,9 +276,9 @@ $(eval $(call gls_part,mxu_unpack_conv,mxu_unpack_conv,,))
 $(eval $(call gls_part,mxu_pack_conv,mxu_pack_conv,,))
 $(eval $(call gls_part,mxu_srcrf_r2_bb,mxu_srcrf,ROWS 2,mxu_srcrf_bank))
 $(eval $(call gls_part,mxu_srcrf_bank_r2,mxu_srcrf_bank,ROWS 2,))
-$(eval $(call gls_part,mxu_spad_bb,mxu_spad,,mxu_spad_bank mxu_spad_rdret))
+$(eval $(call gls_part,mxu_spad_bb,mxu_spad,,mxu_spad_bank mxu_spad_read_return))
 $(eval $(call gls_part,mxu_spad_bank,mxu_spad_bank,,))
-$(eval $(call gls_part,mxu_spad_rdret,mxu_spad_rdret,,))
+$(eval $(call gls_part,mxu_spad_read_return,mxu_spad_read_return,,))
 
 gls-part-%:
 	$(FLOW_CHECK)
@@ -307,7 +308,7 @@ endef
 $(eval $(call gls_unit,csr,mxu_csr_r2))
 $(eval $(call gls_unit,cmd,mxu_cmd_r2))
 $(eval $(call gls_unit,dma,mxu_dma))
-$(eval $(call gls_unit,spad,mxu_spad_bb mxu_spad_bank mxu_spad_rdret))
+$(eval $(call gls_unit,spad,mxu_spad_bb mxu_spad_bank mxu_spad_read_return))
 $(eval $(call gls_unit,unpack,mxu_unpack_r2_bb mxu_unpack_conv))
 $(eval $(call gls_unit,srcrf,mxu_srcrf_r2_bb mxu_srcrf_bank_r2))
 $(eval $(call gls_unit,seq,mxu_seq_r2))

@@ -11,20 +11,20 @@ module mxu_spad
   input logic rst_ni,
 
   // unpackers, read only
-  input  logic     [1:0][UNPACK_GRANULES-1:0] up_valid_i,
-  input  gaddr_t   [1:0][UNPACK_GRANULES-1:0] up_addr_i,
-  output logic     [1:0][UNPACK_GRANULES-1:0] up_gnt_o,
-  output logic     [1:0][UNPACK_GRANULES-1:0] up_rvalid_o,
-  output granule_t [1:0][UNPACK_GRANULES-1:0] up_rdata_o,
+  input  logic     [1:0][UNPACK_GRANULES-1:0] unpack_valid_i,
+  input  gaddr_t   [1:0][UNPACK_GRANULES-1:0] unpack_addr_i,
+  output logic     [1:0][UNPACK_GRANULES-1:0] unpack_gnt_o,
+  output logic     [1:0][UNPACK_GRANULES-1:0] unpack_rvalid_o,
+  output granule_t [1:0][UNPACK_GRANULES-1:0] unpack_rdata_o,
 
   // pack
-  input  logic     [PACK_GRANULES-1:0] pk_valid_i,
-  input  logic                         pk_we_i,
-  input  gaddr_t   [PACK_GRANULES-1:0] pk_addr_i,
-  input  granule_t [PACK_GRANULES-1:0] pk_wdata_i,
-  output logic     [PACK_GRANULES-1:0] pk_gnt_o,
-  output logic     [PACK_GRANULES-1:0] pk_rvalid_o,
-  output granule_t [PACK_GRANULES-1:0] pk_rdata_o,
+  input  logic     [PACK_GRANULES-1:0] pack_valid_i,
+  input  logic                         pack_we_i,
+  input  gaddr_t   [PACK_GRANULES-1:0] pack_addr_i,
+  input  granule_t [PACK_GRANULES-1:0] pack_wdata_i,
+  output logic     [PACK_GRANULES-1:0] pack_gnt_o,
+  output logic     [PACK_GRANULES-1:0] pack_rvalid_o,
+  output granule_t [PACK_GRANULES-1:0] pack_rdata_o,
 
   // dma
   input  logic     [DMA_GRANULES-1:0] dma_valid_i,
@@ -65,15 +65,15 @@ module mxu_spad
 
   always_comb begin
     for (int unsigned g = 0; g < UNPACK_GRANULES; g++) begin
-      slot_valid[SPAD_SLOT_UNPACK_A+g] = up_valid_i[0][g];
-      slot_addr[SPAD_SLOT_UNPACK_A+g]  = up_addr_i[0][g];
-      slot_valid[SPAD_SLOT_UNPACK_B+g] = up_valid_i[1][g];
-      slot_addr[SPAD_SLOT_UNPACK_B+g]  = up_addr_i[1][g];
+      slot_valid[SPAD_SLOT_UNPACK_A+g] = unpack_valid_i[0][g];
+      slot_addr[SPAD_SLOT_UNPACK_A+g]  = unpack_addr_i[0][g];
+      slot_valid[SPAD_SLOT_UNPACK_B+g] = unpack_valid_i[1][g];
+      slot_addr[SPAD_SLOT_UNPACK_B+g]  = unpack_addr_i[1][g];
     end
     for (int unsigned g = 0; g < PACK_GRANULES; g++) begin
-      slot_valid[SPAD_SLOT_PACK+g] = pk_valid_i[g];
-      slot_addr[SPAD_SLOT_PACK+g]  = pk_addr_i[g];
-      slot_wdata[g]                = pk_wdata_i[g];
+      slot_valid[SPAD_SLOT_PACK+g] = pack_valid_i[g];
+      slot_addr[SPAD_SLOT_PACK+g]  = pack_addr_i[g];
+      slot_wdata[g]                = pack_wdata_i[g];
     end
     for (int unsigned g = 0; g < DMA_GRANULES; g++) begin
       slot_valid[SPAD_SLOT_DMA+g] = dma_valid_i[g];
@@ -84,7 +84,7 @@ module mxu_spad
 
   always_comb begin
     req_we                = '0;
-    req_we[SPAD_REQ_PACK] = pk_we_i;
+    req_we[SPAD_REQ_PACK] = pack_we_i;
     req_we[SPAD_REQ_DMA]  = dma_we_i;
   end
 
@@ -139,10 +139,10 @@ module mxu_spad
     end
   end
 
-  for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_rdret
-    mxu_spad_rdret #(
+  for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_read_return
+    mxu_spad_read_return #(
       .BANKS(BANKS)
-    ) u_rdret (
+    ) u_read_return (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .rd_i        (slot_rd[s]),
@@ -156,17 +156,17 @@ module mxu_spad
   // back to the requester ports
   always_comb begin
     for (int unsigned g = 0; g < UNPACK_GRANULES; g++) begin
-      up_gnt_o[0][g]    = slot_gnt[SPAD_SLOT_UNPACK_A+g];
-      up_rvalid_o[0][g] = rvalid[SPAD_SLOT_UNPACK_A+g];
-      up_rdata_o[0][g]  = rdata[SPAD_SLOT_UNPACK_A+g];
-      up_gnt_o[1][g]    = slot_gnt[SPAD_SLOT_UNPACK_B+g];
-      up_rvalid_o[1][g] = rvalid[SPAD_SLOT_UNPACK_B+g];
-      up_rdata_o[1][g]  = rdata[SPAD_SLOT_UNPACK_B+g];
+      unpack_gnt_o[0][g]    = slot_gnt[SPAD_SLOT_UNPACK_A+g];
+      unpack_rvalid_o[0][g] = rvalid[SPAD_SLOT_UNPACK_A+g];
+      unpack_rdata_o[0][g]  = rdata[SPAD_SLOT_UNPACK_A+g];
+      unpack_gnt_o[1][g]    = slot_gnt[SPAD_SLOT_UNPACK_B+g];
+      unpack_rvalid_o[1][g] = rvalid[SPAD_SLOT_UNPACK_B+g];
+      unpack_rdata_o[1][g]  = rdata[SPAD_SLOT_UNPACK_B+g];
     end
     for (int unsigned g = 0; g < PACK_GRANULES; g++) begin
-      pk_gnt_o[g]    = slot_gnt[SPAD_SLOT_PACK+g];
-      pk_rvalid_o[g] = rvalid[SPAD_SLOT_PACK+g];
-      pk_rdata_o[g]  = rdata[SPAD_SLOT_PACK+g];
+      pack_gnt_o[g]    = slot_gnt[SPAD_SLOT_PACK+g];
+      pack_rvalid_o[g] = rvalid[SPAD_SLOT_PACK+g];
+      pack_rdata_o[g]  = rdata[SPAD_SLOT_PACK+g];
     end
     for (int unsigned g = 0; g < DMA_GRANULES; g++) begin
       dma_gnt_o[g]    = slot_gnt[SPAD_SLOT_DMA+g];
@@ -175,7 +175,7 @@ module mxu_spad
     end
   end
 
-  `MXU_ASSERT_KNOWN(spad_we_known, {pk_we_i, dma_we_i})
+  `MXU_ASSERT_KNOWN(spad_we_known, {pack_we_i, dma_we_i})
 
 `ifndef SYNTHESIS
   // cycles since reset, so that $past never looks into the reset
@@ -195,20 +195,22 @@ module mxu_spad
   end
 
   // ungranted granules presented again
-  for (genvar u = 0; u < 2; u++) begin : g_up_held
+  for (genvar u = 0; u < 2; u++) begin : g_unpack_held
     for (genvar g = 0; g < UNPACK_GRANULES; g++) begin : g_granule
-      `MXU_ASSUME(
-          spad_up_granule_held,
-          (up_valid_i[u][g] && !up_gnt_o[u][g]) |=> up_valid_i[u][g] && $stable(up_addr_i[u][g]))
+      `MXU_ASSUME(spad_unpack_granule_held,
+                  (unpack_valid_i[u][g] && !unpack_gnt_o[u][g]) |=> unpack_valid_i[u][g] && $stable(
+                      unpack_addr_i[u][g]
+                  ))
     end
   end
 
-  for (genvar g = 0; g < PACK_GRANULES; g++) begin : g_pk_held
-    `MXU_ASSUME(
-        spad_pk_granule_held,
-        (pk_valid_i[g] && !pk_gnt_o[g]) |=> pk_valid_i[g] && $stable({pk_we_i, pk_addr_i[g]}))
-    `MXU_ASSUME(spad_pk_wdata_held,
-                (pk_valid_i[g] && pk_we_i && !pk_gnt_o[g]) |=> $stable(pk_wdata_i[g]))
+  for (genvar g = 0; g < PACK_GRANULES; g++) begin : g_pack_held
+    `MXU_ASSUME(spad_pack_granule_held,
+                (pack_valid_i[g] && !pack_gnt_o[g]) |=> pack_valid_i[g] && $stable(
+                    {pack_we_i, pack_addr_i[g]}
+                ))
+    `MXU_ASSUME(spad_pack_wdata_held,
+                (pack_valid_i[g] && pack_we_i && !pack_gnt_o[g]) |=> $stable(pack_wdata_i[g]))
   end
 
   for (genvar g = 0; g < DMA_GRANULES; g++) begin : g_dma_held

@@ -11,18 +11,18 @@ module mxu_spad_arb
 
   localparam int unsigned REQ_IDX_W = $clog2(SPAD_REQUESTERS);
 
-  logic [REQ_IDX_W-1:0] prio_d, prio_q;
+  logic [REQ_IDX_W-1:0] priority_d, priority_q;
   logic [REQ_IDX_W-1:0] winner;
   logic                 found;
 
   // first requester at or after the priority pointer
   always_comb begin
     gnt_o  = '0;
-    winner = prio_q;
+    winner = priority_q;
     found  = 1'b0;
     for (int unsigned k = 0; k < SPAD_REQUESTERS; k++) begin
       logic [REQ_IDX_W-1:0] idx;
-      idx = prio_q + REQ_IDX_W'(k);
+      idx = priority_q + REQ_IDX_W'(k);
       if (!found && req_i[idx]) begin
         found      = 1'b1;
         winner     = idx;
@@ -31,13 +31,13 @@ module mxu_spad_arb
     end
   end
 
-  assign prio_d = found ? winner + REQ_IDX_W'(1'b1) : prio_q;
+  assign priority_d = found ? winner + REQ_IDX_W'(1'b1) : priority_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prio_q <= '0;
+      priority_q <= '0;
     end else begin
-      prio_q <= prio_d;
+      priority_q <= priority_d;
     end
   end
 

@@ -106,19 +106,19 @@ module mxu_top
   done_t         [       ENGINES-1:0]                      done;
 
   // scratchpad requesters
-  logic          [               1:0][UNPACK_GRANULES-1:0] up_spad_valid;
-  gaddr_t        [               1:0][UNPACK_GRANULES-1:0] up_spad_addr;
-  logic          [               1:0][UNPACK_GRANULES-1:0] up_spad_gnt;
-  logic          [               1:0][UNPACK_GRANULES-1:0] up_spad_rvalid;
-  granule_t      [               1:0][UNPACK_GRANULES-1:0] up_spad_rdata;
+  logic          [               1:0][UNPACK_GRANULES-1:0] unpack_spad_valid;
+  gaddr_t        [               1:0][UNPACK_GRANULES-1:0] unpack_spad_addr;
+  logic          [               1:0][UNPACK_GRANULES-1:0] unpack_spad_gnt;
+  logic          [               1:0][UNPACK_GRANULES-1:0] unpack_spad_rvalid;
+  granule_t      [               1:0][UNPACK_GRANULES-1:0] unpack_spad_rdata;
 
-  logic          [ PACK_GRANULES-1:0]                      pk_spad_valid;
-  logic                                                    pk_spad_we;
-  gaddr_t        [ PACK_GRANULES-1:0]                      pk_spad_addr;
-  granule_t      [ PACK_GRANULES-1:0]                      pk_spad_wdata;
-  logic          [ PACK_GRANULES-1:0]                      pk_spad_gnt;
-  logic          [ PACK_GRANULES-1:0]                      pk_spad_rvalid;
-  granule_t      [ PACK_GRANULES-1:0]                      pk_spad_rdata;
+  logic          [ PACK_GRANULES-1:0]                      pack_spad_valid;
+  logic                                                    pack_spad_we;
+  gaddr_t        [ PACK_GRANULES-1:0]                      pack_spad_addr;
+  granule_t      [ PACK_GRANULES-1:0]                      pack_spad_wdata;
+  logic          [ PACK_GRANULES-1:0]                      pack_spad_gnt;
+  logic          [ PACK_GRANULES-1:0]                      pack_spad_rvalid;
+  granule_t      [ PACK_GRANULES-1:0]                      pack_spad_rdata;
 
   logic          [  DMA_GRANULES-1:0]                      dma_spad_valid;
   logic                                                    dma_spad_we;
@@ -311,28 +311,28 @@ module mxu_top
   mxu_spad #(
     .ROWS_PER_BANK(SPAD_ROWS)
   ) u_spad (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .up_valid_i  (up_spad_valid),
-    .up_addr_i   (up_spad_addr),
-    .up_gnt_o    (up_spad_gnt),
-    .up_rvalid_o (up_spad_rvalid),
-    .up_rdata_o  (up_spad_rdata),
-    .pk_valid_i  (pk_spad_valid),
-    .pk_we_i     (pk_spad_we),
-    .pk_addr_i   (pk_spad_addr),
-    .pk_wdata_i  (pk_spad_wdata),
-    .pk_gnt_o    (pk_spad_gnt),
-    .pk_rvalid_o (pk_spad_rvalid),
-    .pk_rdata_o  (pk_spad_rdata),
-    .dma_valid_i (dma_spad_valid),
-    .dma_we_i    (dma_spad_we),
-    .dma_addr_i  (dma_spad_addr),
-    .dma_wdata_i (dma_spad_wdata),
-    .dma_gnt_o   (dma_spad_gnt),
-    .dma_rvalid_o(dma_spad_rvalid),
-    .dma_rdata_o (dma_spad_rdata),
-    .conflict_o  (spad_conflict)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .unpack_valid_i (unpack_spad_valid),
+    .unpack_addr_i  (unpack_spad_addr),
+    .unpack_gnt_o   (unpack_spad_gnt),
+    .unpack_rvalid_o(unpack_spad_rvalid),
+    .unpack_rdata_o (unpack_spad_rdata),
+    .pack_valid_i   (pack_spad_valid),
+    .pack_we_i      (pack_spad_we),
+    .pack_addr_i    (pack_spad_addr),
+    .pack_wdata_i   (pack_spad_wdata),
+    .pack_gnt_o     (pack_spad_gnt),
+    .pack_rvalid_o  (pack_spad_rvalid),
+    .pack_rdata_o   (pack_spad_rdata),
+    .dma_valid_i    (dma_spad_valid),
+    .dma_we_i       (dma_spad_we),
+    .dma_addr_i     (dma_spad_addr),
+    .dma_wdata_i    (dma_spad_wdata),
+    .dma_gnt_o      (dma_spad_gnt),
+    .dma_rvalid_o   (dma_spad_rvalid),
+    .dma_rdata_o    (dma_spad_rdata),
+    .conflict_o     (spad_conflict)
   );
 
   mxu_unpack #(
@@ -347,11 +347,11 @@ module mxu_top
     .done_o         (eng_done[ENG_UNPACK_B:ENG_UNPACK_A]),
     .done_ready_i   (eng_done_ready[ENG_UNPACK_B:ENG_UNPACK_A]),
     .busy_o         (eng_busy[ENG_UNPACK_B:ENG_UNPACK_A]),
-    .spad_valid_o   (up_spad_valid),
-    .spad_addr_o    (up_spad_addr),
-    .spad_gnt_i     (up_spad_gnt),
-    .spad_rvalid_i  (up_spad_rvalid),
-    .spad_rdata_i   (up_spad_rdata),
+    .spad_valid_o   (unpack_spad_valid),
+    .spad_addr_o    (unpack_spad_addr),
+    .spad_gnt_i     (unpack_spad_gnt),
+    .spad_rvalid_i  (unpack_spad_rvalid),
+    .spad_rdata_i   (unpack_spad_rdata),
     .srf_wr_o       (srf_wr),
     .srf_step_done_o(srf_step_done),
     .srf_free_i     (srf_free),
@@ -454,13 +454,13 @@ module mxu_top
     .acc_gnt_i    (pack_acc_gnt),
     .acc_rvalid_i (pack_acc_rvalid),
     .acc_rd_data_i(pack_acc_rd_data),
-    .spad_valid_o (pk_spad_valid),
-    .spad_we_o    (pk_spad_we),
-    .spad_addr_o  (pk_spad_addr),
-    .spad_wdata_o (pk_spad_wdata),
-    .spad_gnt_i   (pk_spad_gnt),
-    .spad_rvalid_i(pk_spad_rvalid),
-    .spad_rdata_i (pk_spad_rdata),
+    .spad_valid_o (pack_spad_valid),
+    .spad_we_o    (pack_spad_we),
+    .spad_addr_o  (pack_spad_addr),
+    .spad_wdata_o (pack_spad_wdata),
+    .spad_gnt_i   (pack_spad_gnt),
+    .spad_rvalid_i(pack_spad_rvalid),
+    .spad_rdata_i (pack_spad_rdata),
     .sat_o        (pack_sat)
   );
 

@@ -143,8 +143,8 @@ class SpadBench:
 
     def drive_idle(self):
         dut = self.dut
-        for name in ("up_valid_i", "up_addr_i", "pk_valid_i", "pk_we_i", "pk_addr_i",
-                     "pk_wdata_i", "dma_valid_i", "dma_we_i", "dma_addr_i", "dma_wdata_i"):
+        for name in ("unpack_valid_i", "unpack_addr_i", "pack_valid_i", "pack_we_i", "pack_addr_i",
+                     "pack_wdata_i", "dma_valid_i", "dma_we_i", "dma_addr_i", "dma_wdata_i"):
             getattr(dut, name).value = 0
 
     def drive(self):
@@ -159,12 +159,12 @@ class SpadBench:
             wdata.append([requester.slots[p][1] if p in requester.slots else 0
                           for p in range(requester.width)])
 
-        dut.up_valid_i.value = pack_fields(valid[0] + valid[1], 1)
-        dut.up_addr_i.value = pack_fields(addr[0] + addr[1], GADDR_W)
-        dut.pk_valid_i.value = pack_fields(valid[2], 1)
-        dut.pk_we_i.value = self.pack.we if self.pack.slots else 0
-        dut.pk_addr_i.value = pack_fields(addr[2], GADDR_W)
-        dut.pk_wdata_i.value = pack_fields(wdata[2], GRANULE_W)
+        dut.unpack_valid_i.value = pack_fields(valid[0] + valid[1], 1)
+        dut.unpack_addr_i.value = pack_fields(addr[0] + addr[1], GADDR_W)
+        dut.pack_valid_i.value = pack_fields(valid[2], 1)
+        dut.pack_we_i.value = self.pack.we if self.pack.slots else 0
+        dut.pack_addr_i.value = pack_fields(addr[2], GADDR_W)
+        dut.pack_wdata_i.value = pack_fields(wdata[2], GRANULE_W)
         dut.dma_valid_i.value = pack_fields(valid[3], 1)
         dut.dma_we_i.value = self.dma.we if self.dma.slots else 0
         dut.dma_addr_i.value = pack_fields(addr[3], GADDR_W)
@@ -172,17 +172,17 @@ class SpadBench:
 
     def sample(self):
         dut = self.dut
-        up_gnt = unpack_fields(dut.up_gnt_o.value.to_unsigned(), 16, 1)
-        up_rvalid = unpack_fields(dut.up_rvalid_o.value.to_unsigned(), 16, 1)
-        up_rdata = unpack_fields(dut.up_rdata_o.value.to_unsigned(), 16, GRANULE_W)
-        gnt = [up_gnt[:8], up_gnt[8:],
-               unpack_fields(dut.pk_gnt_o.value.to_unsigned(), 16, 1),
+        unpack_gnt = unpack_fields(dut.unpack_gnt_o.value.to_unsigned(), 16, 1)
+        unpack_rvalid = unpack_fields(dut.unpack_rvalid_o.value.to_unsigned(), 16, 1)
+        unpack_rdata = unpack_fields(dut.unpack_rdata_o.value.to_unsigned(), 16, GRANULE_W)
+        gnt = [unpack_gnt[:8], unpack_gnt[8:],
+               unpack_fields(dut.pack_gnt_o.value.to_unsigned(), 16, 1),
                unpack_fields(dut.dma_gnt_o.value.to_unsigned(), 2, 1)]
-        rvalid = [up_rvalid[:8], up_rvalid[8:],
-                  unpack_fields(dut.pk_rvalid_o.value.to_unsigned(), 16, 1),
+        rvalid = [unpack_rvalid[:8], unpack_rvalid[8:],
+                  unpack_fields(dut.pack_rvalid_o.value.to_unsigned(), 16, 1),
                   unpack_fields(dut.dma_rvalid_o.value.to_unsigned(), 2, 1)]
-        rdata = [up_rdata[:8], up_rdata[8:],
-                 unpack_fields(dut.pk_rdata_o.value.to_unsigned(), 16, GRANULE_W),
+        rdata = [unpack_rdata[:8], unpack_rdata[8:],
+                 unpack_fields(dut.pack_rdata_o.value.to_unsigned(), 16, GRANULE_W),
                  unpack_fields(dut.dma_rdata_o.value.to_unsigned(), 2, GRANULE_W)]
         conflict = int(dut.conflict_o.value)
         return gnt, rvalid, rdata, conflict

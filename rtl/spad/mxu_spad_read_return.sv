@@ -1,6 +1,6 @@
 `include "mxu_assert.svh"
 
-module mxu_spad_rdret
+module mxu_spad_read_return
   import mxu_pkg::*;
 #(
   parameter  int unsigned BANKS  = SPAD_BANKS,
@@ -50,7 +50,7 @@ module mxu_spad_rdret
   assign rvalid_o = rvalid_q;
   assign rdata_o  = rdata_q;
 
-  `MXU_ASSERT_KNOWN(spad_rdret_rd_known, rd_i)
-  `MXU_ASSERT(spad_rdret_bank_known, rd_i |-> !$isunknown(bank_i))
+  `MXU_ASSERT_KNOWN(spad_read_return_rd_known, rd_i)
+  `MXU_ASSERT(spad_read_return_bank_known, rd_i |-> !$isunknown(bank_i))
 
 endmodule
