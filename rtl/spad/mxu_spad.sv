@@ -178,20 +178,77 @@ module mxu_spad
   `MXU_ASSERT_KNOWN(spad_we_known, {pack_we_i, dma_we_i})
 
 `ifndef SYNTHESIS
+  // requester ports in one vector each, unpackers first
+  localparam int unsigned PORT_GRANULES = 2 * UNPACK_GRANULES + PACK_GRANULES + DMA_GRANULES;
+  localparam int unsigned LATENCY_W = $clog2(SPAD_RD_LATENCY + 1);
+  localparam int unsigned WAIT_W = $clog2(SPAD_REQUESTERS);
+
+  logic [        PORT_GRANULES-1:0]                    port_valid;
+  logic [        PORT_GRANULES-1:0]                    port_write;
+  logic [PORT_GRANULES*GADDR_W-1:0]                    port_addr;
+  logic [        PORT_GRANULES-1:0]                    port_gnt;
+  logic [        PORT_GRANULES-1:0]                    port_rvalid;
+  logic [        PORT_GRANULES-1:0]                    port_read;
+  logic [                BANKS-1:0][PORT_GRANULES-1:0] port_in_bank;
+
+  assign port_valid = {dma_valid_i, pack_valid_i, unpack_valid_i};
+  assign port_write = {
+    {DMA_GRANULES{dma_we_i}}, {PACK_GRANULES{pack_we_i}}, {(2 * UNPACK_GRANULES) {1'b0}}
+  };
+  assign port_addr = {dma_addr_i, pack_addr_i, unpack_addr_i};
+  assign port_gnt = {dma_gnt_o, pack_gnt_o, unpack_gnt_o};
+  assign port_rvalid = {dma_rvalid_o, pack_rvalid_o, unpack_rvalid_o};
+  assign port_read = port_gnt & ~port_write;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned k = 0; k < PORT_GRANULES; k++) begin
+        port_in_bank[b][k] = (port_addr[k*GADDR_W+:BANK_W] == BANK_W'(b));
+      end
+    end
+  end
+
   // cycles since reset, so that $past never looks into the reset
-  logic [1:0] since_reset_q;
+  logic [LATENCY_W-1:0] since_reset_q;
+  logic                 past_known;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_reset_q <= '0;
-    end else if (since_reset_q != 2'd3) begin
-      since_reset_q <= since_reset_q + 2'd1;
+    end else if (since_reset_q != LATENCY_W'(SPAD_RD_LATENCY)) begin
+      since_reset_q <= since_reset_q + LATENCY_W'(1'b1);
     end
   end
 
-  for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_slot_chk
-    `MXU_ASSERT(spad_read_returned_once,
-                (since_reset_q == 2'd3) |-> (rvalid[s] == $past(slot_rd[s], SPAD_RD_LATENCY)))
+  assign past_known = (since_reset_q == LATENCY_W'(SPAD_RD_LATENCY));
+
+  // consecutive cycles each granule has waited
+  logic [PORT_GRANULES-1:0][WAIT_W-1:0] waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < PORT_GRANULES; k++) begin
+        waited_q[k] <= (port_valid[k] && !port_gnt[k]) ? waited_q[k] + WAIT_W'(1'b1) : '0;
+      end
+    end
+  end
+
+  `MXU_ASSERT(spad_grant_needs_request, (port_gnt & ~port_valid) == '0)
+  `MXU_ASSERT(spad_conflict_when_refused, conflict_o == |(port_valid & ~port_gnt))
+  `MXU_ASSERT(spad_read_returned, past_known |-> (port_rvalid == $past(port_read, SPAD_RD_LATENCY)))
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
+    `MXU_ASSERT(spad_bank_granted_once, $onehot0(port_gnt & port_in_bank[b]))
+    `MXU_ASSERT(spad_asked_bank_granted,
+                |(port_valid & port_in_bank[b]) |-> |(port_gnt & port_in_bank[b]))
+  end
+
+  // round robin over the requesters, so a held granule waits at most one cycle per other requester
+  for (genvar k = 0; k < PORT_GRANULES; k++) begin : g_granule_chk
+    `MXU_ASSERT(spad_granted_within_bound,
+                (port_valid[k] && (waited_q[k] == WAIT_W'(SPAD_REQUESTERS - 1))) |-> port_gnt[k])
   end
 
   // ungranted granules presented again

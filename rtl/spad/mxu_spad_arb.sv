@@ -41,10 +41,6 @@ module mxu_spad_arb
     end
   end
 
-  `MXU_ASSERT(spad_arb_onehot, $onehot0(gnt_o))
-  `MXU_ASSERT(spad_arb_gnt_has_req, (gnt_o & ~req_i) == '0)
-  `MXU_ASSERT(spad_arb_work_conserving, (req_i != '0) |-> (gnt_o != '0))
-
 `ifndef SYNTHESIS
   // consecutive cycles each requester has waited, for the fairness bound
   logic [SPAD_REQUESTERS-1:0][1:0] wait_q;
@@ -65,6 +61,30 @@ module mxu_spad_arb
 
   for (genvar r = 0; r < SPAD_REQUESTERS; r++) begin : g_fair
     `MXU_ASSERT(spad_arb_fair, (req_i[r] && (wait_q[r] == 2'd3)) |-> gnt_o[r])
+  end
+
+  // requester w refused in every cycle since requester r was last granted
+  logic [SPAD_REQUESTERS-1:0][SPAD_REQUESTERS-1:0] passed_over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_over_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < SPAD_REQUESTERS; r++) begin
+        for (int unsigned w = 0; w < SPAD_REQUESTERS; w++) begin
+          passed_over_q[r][w] <= req_i[w] && !gnt_o[w] && (gnt_o[r] || passed_over_q[r][w]);
+        end
+      end
+    end
+  end
+
+  // no second grant to r while w still asks
+  for (genvar r = 0; r < SPAD_REQUESTERS; r++) begin : g_order
+    for (genvar w = 0; w < SPAD_REQUESTERS; w++) begin : g_other
+      if (w != r) begin : g_check
+        `MXU_ASSERT(spad_arb_round_robin, (passed_over_q[r][w] && req_i[w]) |-> !gnt_o[r])
+      end
+    end
   end
 `endif
 

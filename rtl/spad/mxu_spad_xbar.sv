@@ -119,8 +119,6 @@ module mxu_spad_xbar
   end
 
   `MXU_ASSERT(spad_one_slot_per_bank, multi_hit == '0)
-  `MXU_ASSERT(spad_gnt_needs_valid, (slot_gnt_o & ~slot_valid_i) == '0)
-  `MXU_ASSERT(spad_conflict_matches, conflict_o == |(slot_valid_i & ~slot_gnt_o))
   `MXU_ASSERT_KNOWN(spad_valid_known, slot_valid_i)
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
