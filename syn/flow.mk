@@ -164,8 +164,8 @@ $(eval $(call pnr_build,mxu_pack_conv,mxu_pack_conv,))
 # the Dst select of one row of the math array, in a wrapper that gives it the array's row
 # type, because the flow cannot set a type parameter
 $(eval $(call pnr_build,mxu_fwd_sel_row,mxu_fwd_sel_row,))
-# the unpack unit (one write row, two buffered beats), the operand file (one A tile, narrow
-# elements) and the scratchpad (two shallow banks), see doc/physical.rst
+# the unpack unit (one write row, two buffered beats) and the operand file (one A tile,
+# narrow elements), see doc/physical.rst
 # The unpack unit has 7,908 ports, and at 40% utilization its die edge has room for
 # 4,412 pins two tracks apart, so its die is larger and its pins one track apart. Its
 # detailed routing needs about 13 GB, see doc/physical.rst.
@@ -175,12 +175,20 @@ $(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEAT
 # edge of a die at 15% utilization gives that.
 $(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4,\
   CORE_UTILIZATION=15 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
-# The scratchpad's 34 requester slots of 128 bits give 7,273 pins, more than the edge of
-# a die at 40% utilization has places for. With the platform's 25% layer derating, one
-# track on M7 stayed over capacity after 30 extra global routing iterations, so the
-# derating is 15% as for the accumulator.
-$(eval $(call pnr_build,mxu_spad_b2_d256,mxu_spad,BANKS 2 ROWS_PER_BANK 256,\
-  CORE_UTILIZATION=22 FASTROUTE_TCL= ROUTING_LAYER_ADJUSTMENT=0.15))
+# the scratchpad by parts, each a module taken whole, since mxu_spad only connects them
+# Two banks are the fewest that mxu_spad allows, and they keep the bank decode, an arbiter
+# and request multiplexer per bank and the bank select of every read return, and 256 rows
+# are one macro per bank. Every port keeps its full width. The 3,145 ports of
+# mxu_spad_access fit the edge of its die at 40% utilization (about 3,900 places two
+# tracks apart). The read returns are split into the unpacker slots and the pack and dma
+# slots (FIRST_SLOT and SLOTS in the slot order of mxu_spad_pkg). Their 2,358 and 2,620
+# ports would fill about 90% of the 2,700 and 2,900 places two tracks apart, so their pins
+# are one track apart.
+$(eval $(call pnr_build,mxu_spad_access_b2_d256,mxu_spad_access,BANKS 2 ROWS_PER_BANK 256))
+$(eval $(call pnr_build,mxu_spad_return_b2_unpack,mxu_spad_return,BANKS 2 FIRST_SLOT 0 SLOTS 16,\
+  PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
+$(eval $(call pnr_build,mxu_spad_return_b2_write,mxu_spad_return,BANKS 2 FIRST_SLOT 16 SLOTS 18,\
+  PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 
 pnr:
 	@mkdir -p $(PNR_WORK); status=0; \
@@ -205,8 +213,9 @@ pnr-%:
 	@grep -q "result pass" $(PNR_WORK)/$*.summary
 
 # gate-level checks: every laid-out unit leaves reset with its control outputs known
-# (port/N checks the valid flag, the top bit, of each of N elements), and the netlist of
-# each unit of mxu_top at two rows runs one GEMM in place of its RTL
+# (port/N checks the valid flag, the top bit, of each of N elements, and input=value holds
+# an input at that value instead of zero), and the netlist of each unit of mxu_top at two
+# rows runs one GEMM in place of its RTL
 GLS_OUTPUTS.mxu_csr := pready_o pslverr_o run_o push_valid_o sem_req_valid_o irq_o
 GLS_OUTPUTS.mxu_cmd := push_ack_o push_refused_o sem_ack_o sem_refused_o queues_empty_o \
   pool_free_o queue_count_o eng_cmd_valid_o eng_cmd_start_o eng_sem_wait_o eng_done_ready_o done_valid_o
@@ -223,8 +232,10 @@ GLS_OUTPUTS.mxu_combine := valid_o
 GLS_OUTPUTS.mxu_pack_conv := sat_o
 GLS_OUTPUTS.mxu_fwd_sel_row := ram_rd_o self_o dist_o
 GLS_OUTPUTS.mxu_srcrf := a_free_o b_free_o rd_ready_o
-GLS_OUTPUTS.mxu_spad := unpack_gnt_o unpack_rvalid_o pack_gnt_o pack_rvalid_o dma_gnt_o dma_rvalid_o \
-  conflict_o
+# mxu_spad_access keeps its state only in the arbiters' pointers, so slots 0 and 8 (the first
+# of each unpacker) are held valid on bank 0, where the grant follows the pointer.
+GLS_OUTPUTS.mxu_spad_access := slot_valid_i=0x101 slot_gnt_o conflict_o
+GLS_OUTPUTS.mxu_spad_return := rvalid_o
 
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v

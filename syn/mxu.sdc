@@ -109,3 +109,14 @@ mxu_part_port last_done_o last_done_i [expr {$clk_period * 0.6}]
 # to the parts that drive them, and its results leave 30% to the write queue.
 mxu_part_port {lane_valid_o slot_fmt_o out_fmt_o relu_o scale_o slot_o} {} [expr {$clk_period * 0.3}]
 mxu_part_port {} {result_i lane_sat_i} [expr {$clk_period - $clk_period * 0.3 - $setup_uncertainty}]
+
+# Ports between the parts of the scratchpad, with the same rule. The grants also leave
+# mxu_spad for the requesters, which keep 30% of the period, and a read return only
+# gates them into its first register, so mxu_spad_access takes the rest less the setup
+# uncertainty.
+mxu_part_port slot_gnt_o slot_gnt_i [expr {$clk_period - $clk_period * 0.3 - $setup_uncertainty}]
+# The read data leaves a macro 218 ps after the clock and, at full depth, passes the
+# select of the bank's four macros and the buffers to the registers of 34 slots, so
+# mxu_spad_access takes 40%, and the read returns keep the rest for their bank select,
+# 32 inputs wide at full size.
+mxu_part_port bank_rdata_o bank_rdata_i [expr {$clk_period * 0.4}]

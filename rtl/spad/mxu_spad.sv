@@ -56,12 +56,14 @@ module mxu_spad
   end
 
   // flattened slots
-  logic     [      SPAD_SLOTS-1:0] slot_valid;
-  gaddr_t   [      SPAD_SLOTS-1:0] slot_addr;
-  granule_t [SPAD_WRITE_SLOTS-1:0] slot_wdata;
-  logic     [ SPAD_REQUESTERS-1:0] req_we;
-  logic     [      SPAD_SLOTS-1:0] slot_gnt;
-  logic     [      SPAD_SLOTS-1:0] slot_rd;
+  logic     [      SPAD_SLOTS-1:0]             slot_valid;
+  gaddr_t   [      SPAD_SLOTS-1:0]             slot_addr;
+  logic     [      SPAD_SLOTS-1:0][BANK_W-1:0] slot_bank;
+  granule_t [SPAD_WRITE_SLOTS-1:0]             slot_wdata;
+  logic     [ SPAD_REQUESTERS-1:0]             req_we;
+  logic     [      SPAD_SLOTS-1:0]             slot_gnt;
+  logic     [      SPAD_SLOTS-1:0]             rvalid;
+  granule_t [      SPAD_SLOTS-1:0]             rdata;
 
   always_comb begin
     for (int unsigned g = 0; g < UNPACK_GRANULES; g++) begin
@@ -80,6 +82,9 @@ module mxu_spad
       slot_addr[SPAD_SLOT_DMA+g]  = dma_addr_i[g];
       slot_wdata[PACK_GRANULES+g] = dma_wdata_i[g];
     end
+    for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
+      slot_bank[s] = slot_addr[s][BANK_W-1:0];
+    end
   end
 
   always_comb begin
@@ -88,17 +93,13 @@ module mxu_spad
     req_we[SPAD_REQ_DMA]  = dma_we_i;
   end
 
-  // arbitration and request mux
-  logic     [BANKS-1:0]            bank_req;
-  logic     [BANKS-1:0]            bank_we;
-  logic     [BANKS-1:0][ROW_W-1:0] bank_row;
-  granule_t [BANKS-1:0]            bank_wdata;
-  granule_t [BANKS-1:0]            bank_rdata;
+  // arbitration, access registers and macros
+  granule_t [BANKS-1:0] bank_rdata;
 
-  mxu_spad_xbar #(
-    .BANKS(BANKS),
-    .ROW_W(ROW_W)
-  ) u_xbar (
+  mxu_spad_access #(
+    .BANKS        (BANKS),
+    .ROWS_PER_BANK(ROWS_PER_BANK)
+  ) u_access (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .slot_valid_i(slot_valid),
@@ -106,52 +107,40 @@ module mxu_spad
     .slot_wdata_i(slot_wdata),
     .req_we_i    (req_we),
     .slot_gnt_o  (slot_gnt),
-    .bank_req_o  (bank_req),
-    .bank_we_o   (bank_we),
-    .bank_row_o  (bank_row),
-    .bank_wdata_o(bank_wdata),
-    .conflict_o  (conflict_o)
+    .conflict_o  (conflict_o),
+    .bank_rdata_o(bank_rdata)
   );
 
+  // read return, unpacker slots apart from pack and dma slots
+  mxu_spad_return #(
+    .BANKS     (BANKS),
+    .FIRST_SLOT(SPAD_SLOT_UNPACK_A),
+    .SLOTS     (SPAD_SLOT_PACK)
+  ) u_unpack_return (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .slot_gnt_i  (slot_gnt[SPAD_SLOT_PACK-1:0]),
+    .req_we_i    (req_we),
+    .slot_bank_i (slot_bank[SPAD_SLOT_PACK-1:0]),
+    .bank_rdata_i(bank_rdata),
+    .rvalid_o    (rvalid[SPAD_SLOT_PACK-1:0]),
+    .rdata_o     (rdata[SPAD_SLOT_PACK-1:0])
+  );
 
-  // banks
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    mxu_spad_bank #(
-      .ROWS_PER_BANK(ROWS_PER_BANK)
-    ) u_bank (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (bank_req[b]),
-      .we_i   (bank_we[b]),
-      .row_i  (bank_row[b]),
-      .wdata_i(bank_wdata[b]),
-      .rdata_o(bank_rdata[b])
-    );
-  end
-
-  // read return
-  logic     [SPAD_SLOTS-1:0] rvalid;
-  granule_t [SPAD_SLOTS-1:0] rdata;
-
-  always_comb begin
-    for (int unsigned s = 0; s < SPAD_SLOTS; s++) begin
-      slot_rd[s] = slot_gnt[s] && !req_we[spad_slot_owner(s)];
-    end
-  end
-
-  for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_read_return
-    mxu_spad_read_return #(
-      .BANKS(BANKS)
-    ) u_read_return (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .rd_i        (slot_rd[s]),
-      .bank_i      (slot_addr[s][BANK_W-1:0]),
-      .bank_rdata_i(bank_rdata),
-      .rvalid_o    (rvalid[s]),
-      .rdata_o     (rdata[s])
-    );
-  end
+  mxu_spad_return #(
+    .BANKS     (BANKS),
+    .FIRST_SLOT(SPAD_SLOT_PACK),
+    .SLOTS     (SPAD_WRITE_SLOTS)
+  ) u_write_return (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .slot_gnt_i  (slot_gnt[SPAD_SLOTS-1:SPAD_SLOT_PACK]),
+    .req_we_i    (req_we),
+    .slot_bank_i (slot_bank[SPAD_SLOTS-1:SPAD_SLOT_PACK]),
+    .bank_rdata_i(bank_rdata),
+    .rvalid_o    (rvalid[SPAD_SLOTS-1:SPAD_SLOT_PACK]),
+    .rdata_o     (rdata[SPAD_SLOTS-1:SPAD_SLOT_PACK])
+  );
 
   // back to the requester ports
   always_comb begin

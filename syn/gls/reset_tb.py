@@ -1,6 +1,7 @@
-"""Prints the gate-level reset testbench of one unit: reset_tb.py NETLIST UNIT OUTPUT...
+"""Prints the gate-level reset testbench of one unit: reset_tb.py NETLIST UNIT CHECK...
 
 An output is checked whole, or as port/N, the top bit (valid flag) of each of N elements.
+A check input=VALUE holds that input at VALUE, and every other input is held at zero.
 """
 
 import re
@@ -31,7 +32,14 @@ def main():
 
     # control bits, each as an expression over the output nets
     controls = []
+    held = {}
     for check in checks:
+        name, equals, value = check.partition("=")
+        if equals:
+            if found.get(name, ("", 0))[0] != "input":
+                sys.exit(f"{unit} has no input {name}")
+            held[name] = int(value, 0)
+            continue
         name, _, count = check.partition("/")
         if found.get(name, ("", 0))[0] != "output":
             sys.exit(f"{unit} has no output {name}")
@@ -48,8 +56,12 @@ def main():
     lines = ["`timescale 1ns / 1ps", "", f"module {unit}_gls_tb;", ""]
     lines += ["  logic clk = 1'b0;", "  logic rst_n = 1'b1;", "  int unsigned errors = 0;", ""]
     for name, (direction, width) in found.items():
-        if name not in ("clk_i", "rst_ni"):
-            lines.append(f"  logic [{width - 1}:0] {name}" + (" = '0;" if direction == "input" else ";"))
+        if name in ("clk_i", "rst_ni"):
+            continue
+        if direction == "input":
+            lines.append(f"  logic [{width - 1}:0] {name} = {width}'h{held.get(name, 0):x};")
+        else:
+            lines.append(f"  logic [{width - 1}:0] {name};")
     connections = [f"    .{name}({ {'clk_i': 'clk', 'rst_ni': 'rst_n'}.get(name, name)})" for name in found]
     lines += ["", f"  {unit} u_dut (", ",\n".join(connections), "  );", ""]
     lines += ["  always #1.25 clk = !clk;", ""]
