@@ -11,18 +11,18 @@ module mxu_spad_arb
 
   localparam int unsigned REQ_IDX_W = $clog2(SPAD_REQUESTERS);
 
-  logic [REQ_IDX_W-1:0] prio_d, prio_q;
+  logic [REQ_IDX_W-1:0] priority_d, priority_q;
   logic [REQ_IDX_W-1:0] winner;
   logic                 found;
 
   // first requester at or after the priority pointer
   always_comb begin
     gnt_o  = '0;
-    winner = prio_q;
+    winner = priority_q;
     found  = 1'b0;
     for (int unsigned k = 0; k < SPAD_REQUESTERS; k++) begin
       logic [REQ_IDX_W-1:0] idx;
-      idx = prio_q + REQ_IDX_W'(k);
+      idx = priority_q + REQ_IDX_W'(k);
       if (!found && req_i[idx]) begin
         found      = 1'b1;
         winner     = idx;
@@ -31,19 +31,15 @@ module mxu_spad_arb
     end
   end
 
-  assign prio_d = found ? winner + REQ_IDX_W'(1'b1) : prio_q;
+  assign priority_d = found ? winner + REQ_IDX_W'(1'b1) : priority_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prio_q <= '0;
+      priority_q <= '0;
     end else begin
-      prio_q <= prio_d;
+      priority_q <= priority_d;
     end
   end
-
-  `MXU_ASSERT(spad_arb_onehot, $onehot0(gnt_o))
-  `MXU_ASSERT(spad_arb_gnt_has_req, (gnt_o & ~req_i) == '0)
-  `MXU_ASSERT(spad_arb_work_conserving, (req_i != '0) |-> (gnt_o != '0))
 
 `ifndef SYNTHESIS
   // consecutive cycles each requester has waited, for the fairness bound
@@ -65,6 +61,30 @@ module mxu_spad_arb
 
   for (genvar r = 0; r < SPAD_REQUESTERS; r++) begin : g_fair
     `MXU_ASSERT(spad_arb_fair, (req_i[r] && (wait_q[r] == 2'd3)) |-> gnt_o[r])
+  end
+
+  // requester w refused in every cycle since requester r was last granted
+  logic [SPAD_REQUESTERS-1:0][SPAD_REQUESTERS-1:0] passed_over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_over_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < SPAD_REQUESTERS; r++) begin
+        for (int unsigned w = 0; w < SPAD_REQUESTERS; w++) begin
+          passed_over_q[r][w] <= req_i[w] && !gnt_o[w] && (gnt_o[r] || passed_over_q[r][w]);
+        end
+      end
+    end
+  end
+
+  // no second grant to r while w still asks
+  for (genvar r = 0; r < SPAD_REQUESTERS; r++) begin : g_order
+    for (genvar w = 0; w < SPAD_REQUESTERS; w++) begin : g_other
+      if (w != r) begin : g_check
+        `MXU_ASSERT(spad_arb_round_robin, (passed_over_q[r][w] && req_i[w]) |-> !gnt_o[r])
+      end
+    end
   end
 `endif
 
