@@ -438,14 +438,11 @@ module mxu_pack_ctrl
   `MXU_ASSERT(pack_done_stable, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
   `MXU_ASSERT(pack_rd_held, acc_rd_o.valid && !acc_gnt_i |=> acc_rd_o.valid && $stable(acc_rd_o))
   `MXU_ASSERT(pack_done_bound, done_count_q <= job_count_q)
-  `MXU_ASSERT(pack_job_ptrs, JOB_CNT_W'(job_wr_ptr_q - done_ptr_q) == job_count_q)
-  `MXU_ASSERT(pack_reader_ahead,
-              JOB_PTR_W'(job_wr_ptr_q - reader_ptr_q) <= JOB_PTR_W'(job_wr_ptr_q - beat_ptr_q))
-  `MXU_ASSERT(pack_beats_ahead,
-              JOB_PTR_W'(job_wr_ptr_q - beat_ptr_q) <= JOB_PTR_W'(job_wr_ptr_q - done_ptr_q))
+  `MXU_ASSERT(pack_job_ptrs, (job_wr_ptr_q - done_ptr_q) == job_count_q)
+  `MXU_ASSERT(pack_reader_ahead, (job_wr_ptr_q - reader_ptr_q) <= (job_wr_ptr_q - beat_ptr_q))
+  `MXU_ASSERT(pack_beats_ahead, (job_wr_ptr_q - beat_ptr_q) <= (job_wr_ptr_q - done_ptr_q))
   `MXU_ASSERT(pack_ring_bound, ring_alloc_q <= RING_CNT_W'(RING) && ring_landed_q <= ring_alloc_q)
-  `MXU_ASSERT(pack_ring_landed,
-              RING_IDX_W'(land_ptr_i - ring_read_ptr_q) == RING_IDX_W'(ring_landed_q))
+  `MXU_ASSERT(pack_ring_landed, (land_ptr_i - ring_read_ptr_q) == RING_IDX_W'(ring_landed_q))
   `MXU_ASSERT(pack_rvalid_allocated, acc_rvalid_i |-> (ring_alloc_q > ring_landed_q))
   `MXU_ASSERT(
       pack_landing_first_beat,
