@@ -135,9 +135,9 @@ module mxu_top
   logic          [               1:0]                      srf_free;
   logic          [               1:0]                      srf_free_next;
   logic                                                    srf_rd_en;
-  logic          [               1:0]                      srf_rd_a_tile;
-  logic          [               2:0]                      srf_rd_b_block;
-  logic          [               3:0]                      srf_rd_a_row;
+  logic          [      A_TILE_W-1:0]                      srf_rd_a_tile;
+  logic          [     B_BLOCK_W-1:0]                      srf_rd_b_block;
+  logic          [       A_ROW_W-1:0]                      srf_rd_a_row;
   logic                                                    srf_rd_ready;
   logic                                                    srf_release;
   operand_t      [          KDIM-1:0][           COLS-1:0] srf_a_tile;
