@@ -14,11 +14,18 @@
   name: cover property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop));
 `define MXU_ASSERT_KNOWN(name, sig) \
   `MXU_ASSERT(name, !$isunknown(sig))
+
+// the same check off while a named reset is low, for a module whose checks must follow
+// a reset other than rst_ni
+`define MXU_ASSERT_RST(name, reset_n, prop) \
+  name: assert property (@(posedge clk_i) disable iff (!(reset_n) || $time == 0) (prop)) \
+    else $error("%m: %s failed", `"name`");
 `else
 `define MXU_ASSERT(name, prop)
 `define MXU_ASSUME(name, prop)
 `define MXU_COVER(name, prop)
 `define MXU_ASSERT_KNOWN(name, sig)
+`define MXU_ASSERT_RST(name, reset_n, prop)
 `endif
 
 `endif

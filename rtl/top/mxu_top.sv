@@ -465,7 +465,7 @@ module mxu_top
   );
 
   // every engine's command handshake
-  `MXU_ASSERT(top_start_needs_valid, (eng_cmd_start & ~eng_cmd_valid) == '0)
-  `MXU_ASSERT(top_start_needs_ready, (eng_cmd_start & ~eng_cmd_ready) == '0)
+  `MXU_ASSERT_RST(top_start_needs_valid, rst_n, (eng_cmd_start & ~eng_cmd_valid) == '0)
+  `MXU_ASSERT_RST(top_start_needs_ready, rst_n, (eng_cmd_start & ~eng_cmd_ready) == '0)
 
 endmodule
