@@ -42,15 +42,19 @@ lint-slang-%:
 	@echo "slang ROWS=$*"
 	@slang -q -f $(FILELIST) --top $(TOP) -G ROWS=$* -Weverything -Wno-unused-but-set-variable
 
-# the unpack unit at the sizes of its layout build, which mxu_top never builds;
-# alone it leaves most of the package unused
+# the unpack unit at the sizes of its layout build, which mxu_top never builds, with its
+# one write port per unpacker and with the eight that the engine testbench gives it at
+# these sizes; alone it leaves most of the package unused
 UNPACK_LINT_FILES = +incdir+rtl/common rtl/pkg/mxu_pkg.sv -f rtl/unpack/unpack.f
 lint-unpack-layout:
-	@echo "verilator -Wall and slang mxu_unpack ROWS=2 WR_ROWS=1 BUF_BEATS=2"
-	@verilator --lint-only -Wall rtl/lint/waivers.vlt rtl/lint/unit.vlt $(UNPACK_LINT_FILES) \
-	  --top-module mxu_unpack -GROWS=2 -GWR_ROWS=1 -GBUF_BEATS=2
-	@slang -q $(UNPACK_LINT_FILES) --top mxu_unpack -G ROWS=2 -G WR_ROWS=1 -G BUF_BEATS=2 -Weverything \
-	  -Wno-unused-but-set-variable -Wno-unused-package-parameter -Wno-unused-package-typedef
+	@for ports in 1 8; do \
+	  echo "verilator -Wall and slang mxu_unpack ROWS=2 WR_ROWS=1 WR_PORTS=$$ports BUF_BEATS=2"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt rtl/lint/unit.vlt $(UNPACK_LINT_FILES) \
+	    --top-module mxu_unpack -GROWS=2 -GWR_ROWS=1 -GWR_PORTS=$$ports -GBUF_BEATS=2 || exit 1; \
+	  slang -q $(UNPACK_LINT_FILES) --top mxu_unpack -G ROWS=2 -G WR_ROWS=1 -G WR_PORTS=$$ports \
+	    -G BUF_BEATS=2 -Weverything -Wno-unused-but-set-variable -Wno-unused-package-parameter \
+	    -Wno-unused-package-typedef || exit 1; \
+	done
 
 # the Dst select in the wrapper of its layout build
 FWD_SEL_LINT_FILES = +incdir+rtl/common rtl/pkg/mxu_pkg.sv rtl/math/mxu_math_pkg.sv \

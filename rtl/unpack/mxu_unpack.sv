@@ -5,6 +5,9 @@ module mxu_unpack
 #(
   parameter int unsigned ROWS      = 8,
   parameter int unsigned WR_ROWS   = UNPACK_WR_ROWS,
+  // more ports than rows only where the unit drives an operand file of more ports, as in
+  // the engine testbench at the sizes of the layout build
+  parameter int unsigned WR_PORTS  = WR_ROWS,
   parameter int unsigned BUF_BEATS = 6
 ) (
   input logic clk_i,
@@ -30,10 +33,10 @@ module mxu_unpack
   input  granule_t [1:0][UNPACK_GRANULES-1:0] spad_rdata_i,
 
   // operand file
-  output srf_wr_t [1:0][UNPACK_WR_ROWS-1:0] srf_wr_o,
-  output logic    [1:0]                     srf_step_done_o,
-  input  logic    [1:0]                     srf_free_i,
-  input  logic    [1:0]                     srf_free_next_i,
+  output srf_wr_t [1:0][WR_PORTS-1:0] srf_wr_o,
+  output logic    [1:0]               srf_step_done_o,
+  input  logic    [1:0]               srf_free_i,
+  input  logic    [1:0]               srf_free_next_i,
 
   output unpack_evt_t [1:0] evt_o
 );
@@ -43,6 +46,7 @@ module mxu_unpack
       .ROWS     (ROWS),
       .UNIT_B   (u == 1),
       .WR_ROWS  (WR_ROWS),
+      .WR_PORTS (WR_PORTS),
       .BUF_BEATS(BUF_BEATS)
     ) u_unpacker (
       .clk_i          (clk_i),

@@ -7,6 +7,7 @@ module mxu_unpacker
   parameter int unsigned ROWS      = 8,
   parameter bit          UNIT_B    = 1'b0,
   parameter int unsigned WR_ROWS   = UNPACK_WR_ROWS,
+  parameter int unsigned WR_PORTS  = WR_ROWS,
   parameter int unsigned BUF_BEATS = 6
 ) (
   input logic clk_i,
@@ -32,10 +33,10 @@ module mxu_unpacker
   input  granule_t [UNPACK_GRANULES-1:0] spad_rdata_i,
 
   // operand file
-  output srf_wr_t [UNPACK_WR_ROWS-1:0] srf_wr_o,
-  output logic                         srf_step_done_o,
-  input  logic                         srf_free_i,
-  input  logic                         srf_free_next_i,
+  output srf_wr_t [WR_PORTS-1:0] srf_wr_o,
+  output logic                   srf_step_done_o,
+  input  logic                   srf_free_i,
+  input  logic                   srf_free_next_i,
 
   output unpack_evt_t evt_o
 );
@@ -53,7 +54,9 @@ module mxu_unpacker
   localparam int unsigned BANK_W = SPAD_BANK_W;
   localparam int unsigned PORT_W = $clog2(UNPACK_WR_ROWS);
   localparam logic [PORT_W-1:0] ROW_MASK = PORT_W'(WR_ROWS - 1);
+  localparam int unsigned PORT_NUMBER_W = $clog2(WR_PORTS);
   localparam int unsigned INDEX_W = $bits(srf_wr_o[0].index);
+  localparam int unsigned UPPER_W = INDEX_W - PORT_NUMBER_W;
 
   // beat record, declared here because a package type cannot follow WR_ROWS
   typedef struct packed {
@@ -115,11 +118,11 @@ module mxu_unpacker
   logic                                              can_write;
   logic                                              pop;
   logic                                              step_end;
-  logic        [UNPACK_WR_ROWS-1:0]                  wr_valid_d;
-  logic        [UNPACK_WR_ROWS-1:0]                  wr_valid_q;
+  logic        [      WR_PORTS-1:0]                  wr_valid_d;
+  logic        [      WR_PORTS-1:0]                  wr_valid_q;
   logic                                              wr_column_q;
   logic        [               2:0]                  wr_slot_q;
-  logic        [INDEX_W-PORT_W-1:0]                  wr_upper_q;
+  logic        [       UPPER_W-1:0]                  wr_upper_q;
   logic        [        PORT_W-1:0]                  wr_mask_q;
   logic        [        PORT_W-1:0]                  head_mask;
   logic                                              step_done_q;
@@ -281,15 +284,23 @@ module mxu_unpacker
   assign step_end         = pop && head.step_last && head.release_step;
 
   // write ports; a beat of 2^n rows starts at a multiple of 2^n, and its operand row i
-  // leaves on port i mod 8, so the operand file decodes each row from one port only
-  always_comb begin
-    for (int unsigned b = 0; b < PORT_W; b++) begin
-      head_mask[b] = head.rows[1<<b];
+  // leaves on port i mod WR_PORTS, so the operand file decodes each row from one port only
+  if (WR_PORTS > 1) begin : g_head_mask
+    always_comb begin
+      for (int unsigned b = 0; b < PORT_NUMBER_W; b++) begin
+        head_mask[b] = head.rows[1<<b];
+      end
+      // row bits above the port number select no port
+      for (int unsigned b = PORT_NUMBER_W; b < PORT_W; b++) begin
+        head_mask[b] = 1'b1;
+      end
     end
+  end else begin : g_head_mask
+    assign head_mask = '1;
   end
 
   always_comb begin
-    for (int unsigned q = 0; q < UNPACK_WR_ROWS; q++) begin
+    for (int unsigned q = 0; q < WR_PORTS; q++) begin
       wr_valid_d[q] = pop && (((PORT_W'(q) ^ head.row[PORT_W-1:0]) & ~head_mask) == '0);
     end
   end
@@ -312,7 +323,7 @@ module mxu_unpacker
     if (pop) begin
       wr_column_q <= head.transpose;
       wr_slot_q   <= head.slot;
-      wr_upper_q  <= head.row[INDEX_W-1:PORT_W];
+      wr_upper_q  <= head.row[INDEX_W-1:PORT_NUMBER_W];
       wr_mask_q   <= head_mask;
     end
   end
@@ -365,14 +376,18 @@ module mxu_unpacker
     end
   end
 
-  for (genvar q = 0; q < UNPACK_WR_ROWS; q++) begin : g_port
+  for (genvar q = 0; q < WR_PORTS; q++) begin : g_port
     localparam logic [PORT_W-1:0] PORT = PORT_W'(q);
 
     assign srf_wr_o[q].valid  = wr_valid_q[q];
     assign srf_wr_o[q].column = wr_column_q;
     assign srf_wr_o[q].slot   = wr_slot_q;
-    assign srf_wr_o[q].index  = {wr_upper_q, PORT};
-    assign srf_wr_o[q].data   = row_operand[PORT&wr_mask_q&ROW_MASK];
+    if (WR_PORTS > 1) begin : g_index
+      assign srf_wr_o[q].index = {wr_upper_q, PORT[PORT_NUMBER_W-1:0]};
+    end else begin : g_index
+      assign srf_wr_o[q].index = wr_upper_q;
+    end
+    assign srf_wr_o[q].data = row_operand[PORT&wr_mask_q&ROW_MASK];
   end
 
   always_comb begin
@@ -423,6 +438,11 @@ module mxu_unpacker
   // checks
   if (WR_ROWS == 0 || (WR_ROWS & (WR_ROWS - 1)) != 0 || WR_ROWS > UNPACK_WR_ROWS) begin : g_wr_rows_check
     $error("WR_ROWS must be a power of two no larger than %0d", UNPACK_WR_ROWS);
+  end
+
+  if ((WR_PORTS & (WR_PORTS - 1)) != 0 || WR_PORTS < WR_ROWS || WR_PORTS > UNPACK_WR_ROWS)
+  begin : g_wr_ports_check
+    $error("WR_PORTS must be a power of two from WR_ROWS to %0d", UNPACK_WR_ROWS);
   end
 
   if (BUF_BEATS < 2) begin : g_buf_beats_check

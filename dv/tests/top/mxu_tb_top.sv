@@ -124,10 +124,12 @@ module mxu_tb_top
     .irq_o          (irq)
   );
 
-  // the sizes of the unpack unit's layout build, which mxu_top does not pass down
+  // the sizes of the unpack unit's layout build, which mxu_top does not pass down, with
+  // the eight write ports of the engine's operand file
   // verilator lint_off DEFPARAM
 `ifdef MXU_UNPACK_WR_ROWS
   defparam u_top.u_unpack.WR_ROWS = `MXU_UNPACK_WR_ROWS;
+  defparam u_top.u_unpack.WR_PORTS = UNPACK_WR_ROWS;
 `endif
 `ifdef MXU_UNPACK_BUF_BEATS
   defparam u_top.u_unpack.BUF_BEATS = `MXU_UNPACK_BUF_BEATS;
