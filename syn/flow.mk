@@ -166,11 +166,10 @@ $(eval $(call pnr_build,mxu_pack_conv,mxu_pack_conv,))
 $(eval $(call pnr_build,mxu_fwd_sel_row,mxu_fwd_sel_row,))
 # the unpack unit (one write row, two buffered beats), the operand file (one A tile, narrow
 # elements) and the scratchpad (two shallow banks), see doc/physical.rst
-# The unpack unit has 7,908 ports, and at 40% utilization its die edge has room for
-# 4,412 pins two tracks apart, so its die is larger and its pins one track apart. Its
-# detailed routing needs about 13 GB, see doc/physical.rst.
-$(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2,\
-  CORE_UTILIZATION=25 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
+# The unpack unit has 3,526 ports. Its 4,166 um2 of cells at the flow's 40% utilization
+# give a core 102 um wide, whose edges have room for 4,252 pins two tracks (96 nm) apart,
+# so the build keeps the flow's settings.
+$(eval $(call pnr_build,mxu_unpack_r2_w1_b2,mxu_unpack,ROWS 2 WR_ROWS 1 BUF_BEATS 2))
 # The operand file's 11,108 ports need about 14,000 pin slots one track apart, and the
 # edge of a die at 15% utilization gives that.
 $(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4,\
@@ -214,7 +213,7 @@ GLS_OUTPUTS.mxu_seq := cmd_ready_o done_valid_o busy_o srf_rd_en_o srf_release_o
 GLS_OUTPUTS.mxu_dma := cmd_ready_o done_valid_o busy_o spad_valid_o spad_we_o axi_awvalid_o \
   axi_wvalid_o axi_bready_o axi_arvalid_o axi_rready_o err_o/1 axi_idle_o
 GLS_OUTPUTS.mxu_acc := pack_rd_gnt_o pack_rvalid_o
-GLS_OUTPUTS.mxu_unpack := cmd_ready_o done_valid_o busy_o spad_valid_o srf_wr_o/16 srf_step_done_o evt_o
+GLS_OUTPUTS.mxu_unpack := cmd_ready_o done_valid_o busy_o spad_valid_o srf_wr_o/2 srf_step_done_o evt_o
 GLS_OUTPUTS.mxu_pack_ctrl := cmd_ready_o done_valid_o busy_o acc_rd_o/1 lane_valid_o stage_valid_o
 GLS_OUTPUTS.mxu_pack_ring := land_ptr_o
 GLS_OUTPUTS.mxu_pack_wq := pipe_en_o last_done_o sat_o spad_valid_o spad_we_o
