@@ -47,7 +47,7 @@ module mxu_seq_loop
     logic                   clear;
     logic                   release_step;
     logic                   half;
-    logic                   elw;
+    logic                   elementwise;
     logic [PASS_W-1:0]      pass_last;
     logic [M_W-1:0]         m_last;
     logic [N_W-1:0]         n_last;
@@ -78,10 +78,10 @@ module mxu_seq_loop
     next_d.clear        = spec.clear;
     next_d.release_step = spec.release_step;
     next_d.half         = cmd.half;
-    next_d.elw          = (spec.op != MOP_MATMUL);
+    next_d.elementwise  = (spec.op != MOP_MATMUL);
     next_d.pass_last    = PASS_W'(cmd.passes - 1'b1);
     next_d.m_last       = M_W'(cmd.m_count - 1'b1);
-    next_d.n_last       = next_d.elw ? '0 : N_W'(cmd.n_count - 1'b1);
+    next_d.n_last       = next_d.elementwise ? '0 : N_W'(cmd.n_count - 1'b1);
     next_d.step_last    = cmd.k_steps - 1'b1;
     next_d.a_base       = cmd.a_base[SUB_W-1:0];
     next_d.a_stride     = cmd.a_stride[SUB_W-1:0];
@@ -174,7 +174,7 @@ module mxu_seq_loop
   assign end_cmd   = end_step && wrap_step;
 
   // the A address follows n for MATMUL and m for element-wise operations
-  assign a_wrap    = cfg_q.elw ? wrap_m : wrap_n;
+  assign a_wrap    = cfg_q.elementwise ? wrap_m : wrap_n;
 
   assign load      = next_valid_q && (!valid_q || (advance_i && end_cmd));
 
@@ -277,8 +277,8 @@ module mxu_seq_loop
   end
 
   // an element-wise sub-block number holds the tile above the row group
-  assign a_tile_o  = cfg_q.elw ? a_q[SUB_W-1-:TILE_W] : a_q[TILE_W-1:0];
-  assign a_row_o   = cfg_q.elw ? ROW_W'(a_q) << ROW_SHIFT : '0;
+  assign a_tile_o  = cfg_q.elementwise ? a_q[SUB_W-1-:TILE_W] : a_q[TILE_W-1:0];
+  assign a_row_o   = cfg_q.elementwise ? ROW_W'(a_q) << ROW_SHIFT : '0;
   assign b_block_o = b_q;
   assign release_o = end_step && cfg_q.release_step;
 
