@@ -204,14 +204,11 @@ module mxu_seq
   // completion queue
   `MXU_ASSERT(seq_done_count_range, (count_q <= DONE_COUNT_W'(DONE_DEPTH)) && (landed_q <= count_q))
   `MXU_ASSERT(seq_done_pointers, (tail_q - head_q) == DONE_PTR_W'(count_q))
-  `MXU_ASSERT(seq_done_busy, done_valid_o |-> busy_o)
 
   // every math-active cycle counted once
   logic [3:0] perf_parts;
 
   assign perf_parts = {perf_o.issue, perf_o.stall_bank, perf_o.stall_hazard, perf_o.empty};
-
-  `MXU_ASSERT(seq_perf_partition, perf_o.active ? $onehot(perf_parts) : (perf_parts == '0))
 
   // commands arrive validated
   logic cmd_counts_legal;
@@ -232,8 +229,115 @@ module mxu_seq
 
   `MXU_ASSERT(seq_cmd_legal, cmd_start_i |-> cmd_counts_legal && cmd_shape_legal)
 
+`ifndef SYNTHESIS
+  // commands and writes as the ports show them
+  localparam int unsigned QUEUED_MAX = 3;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
+  localparam int unsigned STEP_SIZE_W = 8;
+  localparam int unsigned K_STEPS_W = 16;
+
+  typedef struct packed {
+    logic                   release_step;
+    logic [STEP_SIZE_W-1:0] step_size;
+    logic [K_STEPS_W-1:0]   k_steps;
+  } shape_t;
+
+  shape_t                     shape_new;
+  shape_t [  QUEUE_DEPTH-1:0] shape_q;
+  shape_t                     shape;
+  logic   [  QUEUE_PTR_W-1:0] shape_head_q;
+  logic   [  QUEUE_PTR_W-1:0] shape_tail_q;
+  logic   [QUEUE_COUNT_W-1:0] queued_q;
+  logic   [  STEP_SIZE_W-1:0] step_issued_q;
+  logic   [    K_STEPS_W-1:0] steps_done_q;
+  logic                       step_end;
+  logic                       command_end;
+  logic                       write_lands_q;
+  logic                       last_write_lands_q;
+  logic   [ DONE_COUNT_W-1:0] open_q;
+  logic   [ DONE_COUNT_W-1:0] unaccepted_q;
+  logic   [   INFLIGHT_W-1:0] writes_q;
+
+  // instructions per K step, by the loops of the command
+  always_comb begin
+    shape_new              = '0;
+    shape_new.release_step = spec.release_step;
+    shape_new.step_size    = STEP_SIZE_W'(cmd.passes) * STEP_SIZE_W'(cmd.m_count);
+    if (spec.op == MOP_MATMUL) begin
+      shape_new.step_size = shape_new.step_size * STEP_SIZE_W'(cmd.n_count);
+    end
+    shape_new.k_steps = cmd.k_steps;
+  end
+
+  assign shape       = shape_q[shape_head_q];
+  assign step_end    = (step_issued_q == shape.step_size - 1'b1);
+  assign command_end = step_end && (steps_done_q == shape.k_steps - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shape_q            <= '0;
+      shape_head_q       <= '0;
+      shape_tail_q       <= '0;
+      queued_q           <= '0;
+      step_issued_q      <= '0;
+      steps_done_q       <= '0;
+      write_lands_q      <= 1'b0;
+      last_write_lands_q <= 1'b0;
+      open_q             <= '0;
+      unaccepted_q       <= '0;
+      writes_q           <= '0;
+    end else begin
+      // started commands not yet fully issued
+      if (cmd_start_i) begin
+        shape_q[shape_tail_q] <= shape_new;
+        shape_tail_q          <= shape_tail_q + 1'b1;
+      end
+      if (issue_o.valid) begin
+        step_issued_q <= step_end ? '0 : step_issued_q + 1'b1;
+        if (step_end) begin
+          steps_done_q <= command_end ? '0 : steps_done_q + 1'b1;
+        end
+        if (command_end) begin
+          shape_head_q <= shape_head_q + 1'b1;
+        end
+      end
+      queued_q <= queued_q + QUEUE_COUNT_W'(cmd_start_i)
+                - QUEUE_COUNT_W'(issue_o.valid && command_end);
+
+      // writes land a cycle after their request
+      write_lands_q <= acc_wr_i.valid;
+      last_write_lands_q <= acc_wr_i.valid && acc_wr_i.last;
+      writes_q <= writes_q + INFLIGHT_W'(issue_o.valid) - INFLIGHT_W'(write_lands_q);
+
+      // started, complete and accepted commands
+      open_q <= open_q + DONE_COUNT_W'(cmd_start_i) - DONE_COUNT_W'(last_write_lands_q);
+      unaccepted_q <= unaccepted_q + DONE_COUNT_W'(cmd_start_i)
+                    - DONE_COUNT_W'(done_valid_o && done_ready_i);
+    end
+  end
+`endif
+
+  // room and completions
+  `MXU_ASSERT(seq_start_room,
+              cmd_ready_o |-> (32'(queued_q) < QUEUED_MAX) && (32'(unaccepted_q) < DONE_DEPTH))
+  `MXU_ASSERT(seq_done_started, done_valid_o |-> (unaccepted_q != open_q))
+  `MXU_ASSERT(seq_busy_started, busy_o == (unaccepted_q != '0))
+
   // issue rules
-  `MXU_ASSERT(seq_read_ready, srf_rd_en_o |-> srf_rd_ready_i)
-  `MXU_ASSERT(seq_release_on_issue, srf_release_o |-> srf_rd_en_o)
+  `MXU_ASSERT(seq_issue_started, issue_o.valid |-> (queued_q != '0))
+  `MXU_ASSERT(seq_issue_last, issue_o.valid && (queued_q != '0) |-> (issue_o.last == command_end))
+  `MXU_ASSERT(seq_issue_reads, srf_rd_en_o == issue_o.valid)
+  `MXU_ASSERT(seq_read_ready, issue_o.valid |-> srf_rd_ready_i)
+  `MXU_ASSERT(seq_release_step_end,
+              srf_release_o == (issue_o.valid && step_end && shape.release_step))
+
+  // performance events
+  `MXU_ASSERT(seq_perf_active, perf_o.active == (open_q != '0))
+  `MXU_ASSERT(seq_perf_issue, perf_o.issue == issue_o.valid)
+  `MXU_ASSERT(seq_perf_bank, perf_o.stall_bank |-> !srf_rd_ready_i)
+  `MXU_ASSERT(seq_perf_hazard, perf_o.stall_hazard |-> srf_rd_ready_i && (writes_q != '0))
+  `MXU_ASSERT(seq_perf_partition, $onehot0(perf_parts) && ((perf_parts != '0) == (open_q != '0)))
 
 endmodule
