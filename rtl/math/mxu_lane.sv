@@ -35,16 +35,16 @@ module mxu_lane
 
   // mode decode
   logic is_int;
-  logic is_elw;
+  logic is_elementwise;
   logic is_add;
   logic is_sub;
   logic is_exp8;
 
-  assign is_int  = (opnd_fmt_i == OPND_INT8);
-  assign is_exp8 = (opnd_fmt_i == OPND_EXP8);
-  assign is_elw  = (op_i != MOP_MATMUL);
-  assign is_add  = (op_i == MOP_ELWADD) || (op_i == MOP_ELWSUB);
-  assign is_sub  = (op_i == MOP_ELWSUB);
+  assign is_int         = (opnd_fmt_i == OPND_INT8);
+  assign is_exp8        = (opnd_fmt_i == OPND_EXP8);
+  assign is_elementwise = (op_i != MOP_MATMUL);
+  assign is_add         = (op_i == MOP_ELWADD) || (op_i == MOP_ELWSUB);
+  assign is_sub         = (op_i == MOP_ELWSUB);
 
   // operand pairs; element-wise ops present SrcA * 1 and 1 * SrcB on pairs 0 and 1
   operand_t         one;
@@ -56,7 +56,7 @@ module mxu_lane
     one.exp = is_int ? ONE_INT : (is_exp8 ? ONE_EXP8 : ONE_EXP_FP16);
     pair_a  = a_i;
     pair_b  = b_i;
-    if (is_elw) begin
+    if (is_elementwise) begin
       pair_a    = '0;
       pair_b    = '0;
       pair_a[0] = a_i[0];

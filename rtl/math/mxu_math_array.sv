@@ -163,7 +163,7 @@ module mxu_math_array
   // lane controls, one copy per row so that each drives only the row's lanes
   logic       [ROWS-1:0] lane_valid_q;
   lane_ctrl_t [ROWS-1:0] lane_ctrl_q;
-  logic       [ROWS-1:0] lane_elw_q;
+  logic       [ROWS-1:0] lane_elementwise_q;
 
   for (genvar i = 0; i < ROWS; i++) begin : g_lane_ctrl
     // keep stops synthesis from merging the copies back into one register
@@ -183,7 +183,7 @@ module mxu_math_array
         lane_ctrl_q[i].opnd_fmt <= issue_i.opnd_fmt;
         lane_ctrl_q[i].acc_fmt  <= issue_i.acc_fmt;
         lane_ctrl_q[i].phase    <= issue_i.phase;
-        lane_elw_q[i]           <= (issue_i.op != MOP_MATMUL);
+        lane_elementwise_q[i]   <= (issue_i.op != MOP_MATMUL);
       end
     end
 
@@ -192,7 +192,7 @@ module mxu_math_array
                 lane_valid_q[i] |-> (lane_ctrl_q[i] == lane_ctrl_t'(
                     {stage_q[STAGE_R].op, stage_q[STAGE_R].opnd_fmt, stage_q[STAGE_R].acc_fmt,
                      stage_q[STAGE_R].phase}))
-                && (lane_elw_q[i] == (stage_q[STAGE_R].op != MOP_MATMUL)))
+                && (lane_elementwise_q[i] == (stage_q[STAGE_R].op != MOP_MATMUL)))
   end
 
   logic [SLOTS-1:0] lane0_valid;
@@ -213,8 +213,8 @@ module mxu_math_array
       for (genvar k = 0; k < LANE_PRODUCTS; k++) begin : g_k
         // element-wise lane 0 reads the element-wise A rows and the B block at (i, j)
         if (k == 0) begin : g_first
-          assign a0[k] = lane_elw_q[i] ? a_elw_i[i][j] : a_tile_i[k][j];
-          assign b0[k] = lane_elw_q[i] ? b_block_i[i][j] : b_block_i[i][k];
+          assign a0[k] = lane_elementwise_q[i] ? a_elw_i[i][j] : a_tile_i[k][j];
+          assign b0[k] = lane_elementwise_q[i] ? b_block_i[i][j] : b_block_i[i][k];
         end else begin : g_rest
           assign a0[k] = a_tile_i[k][j];
           assign b0[k] = b_block_i[i][k];
