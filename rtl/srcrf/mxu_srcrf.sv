@@ -323,7 +323,11 @@ module mxu_srcrf
   `MXU_ASSERT(srcrf_read_ready, rd_en_i |-> rd_ready_o)
   `MXU_ASSERT(srcrf_release_ready, release_i |-> rd_ready_o)
   `MXU_ASSERT(srcrf_read_known, rd_en_i |-> !$isunknown({rd_a_tile_i, rd_b_block_i, rd_a_row_i}))
-  `MXU_ASSERT(srcrf_read_tile_range, rd_en_i |-> (32'(rd_a_tile_i) < A_TILE_COUNT))
   `MXU_ASSERT(srcrf_elw_row_aligned, rd_en_i |-> ((rd_a_row_i & ROW_W'(ROWS - 1)) == '0))
+
+  // only a build with fewer tiles than the select can name has a select out of range
+  if (A_TILE_COUNT < (1 << TILE_W)) begin : g_tile_range
+    `MXU_ASSERT(srcrf_read_tile_range, rd_en_i |-> (32'(rd_a_tile_i) < A_TILE_COUNT))
+  end
 
 endmodule
