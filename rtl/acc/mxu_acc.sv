@@ -104,8 +104,6 @@ module mxu_acc
         .wr_data_i(row_t'(math_wr_data_i[r*COLS+:COLS]))
       );
 
-      `MXU_ASSERT(acc_row_copies_agree,
-                  {rd_en_q[h][r], wr_en_q[h][r]} == {rd_en_q[h][0], wr_en_q[h][0]})
       `MXU_ASSERT(acc_no_same_row_rd_wr,
                   !(rd_en_q[h][r] && wr_en_q[h][r] && (rd_addr_q[h][r] == wr_addr_q[h][r])))
     end
@@ -179,9 +177,6 @@ module mxu_acc
   `MXU_ASSERT(acc_math_rd_known, math_rd_i.valid |-> !$isunknown({math_rd_i.half, math_rd_i.block}))
   `MXU_ASSERT(acc_math_wr_known, math_wr_i.valid |-> !$isunknown({math_wr_i.half, math_wr_i.block}))
   `MXU_ASSERT(acc_pack_rd_known, pack_rd_i.valid |-> !$isunknown({pack_rd_i.half, pack_rd_i.block}))
-  `MXU_ASSERT(acc_one_reader_per_half, (math_uses & pack_uses) == '0)
-  `MXU_ASSERT(acc_take_copies_agree,
-              (math_take_q == {ROWS{math_take_q[0]}}) && (pack_take_q == {ROWS{pack_take_q[0]}}))
 
   // a held pack read stays presented, so that it sees the math write that held it
   logic [ACC_BLOCK_W:0] pack_where;
@@ -189,5 +184,102 @@ module mxu_acc
   assign pack_where = {pack_rd_i.half, pack_rd_i.block};
 
   `MXU_ASSERT(acc_pack_rd_held, pack_hold |=> pack_rd_i.valid && $stable(pack_where))
+
+`ifndef SYNTHESIS
+  // read results against a model of the halves kept from the ports alone
+  // a read must return its block as left by every math write requested no later than the
+  // read, which a math write and a pack grant of one block in one cycle would break, and
+  // blocks not written since reset are not compared
+  localparam int unsigned READ_LATENCY = 1 + ACC_RD_LATENCY;
+  localparam int unsigned READERS = 2;
+  localparam int unsigned MATH = 0;
+  localparam int unsigned PACK = 1;
+
+  if (READ_LATENCY != 3) begin : g_latency_check
+    $error("the read checks are staged for a read latency of three cycles");
+  end
+
+  typedef logic [ACC_BLOCK_W:0] where_t;
+
+  // model contents, written with the data a cycle after the request
+  block_t                             model_q             [ACC_HALVES*ACC_BLOCKS];
+  logic   [ACC_HALVES*ACC_BLOCKS-1:0] model_known_q;
+  logic                               model_write_q;
+  where_t                             model_write_where_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_known_q <= '0;
+      model_write_q <= 1'b0;
+    end else begin
+      model_write_q <= math_wr_i.valid;
+      if (model_write_q) begin
+        model_known_q[model_write_where_q] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (math_wr_i.valid) begin
+      model_write_where_q <= {math_wr_i.half, math_wr_i.block};
+    end
+    if (model_write_q) begin
+      model_q[model_write_where_q] <= math_wr_data_i;
+    end
+  end
+
+  // reads of math and granted reads of pack, stage s holding those requested s cycles ago
+  // at stage 2 the model holds every write requested up to the read's cycle and no later one
+  logic   [   READERS-1:0]              read_valid;
+  where_t [   READERS-1:0]              read_where;
+  logic   [READ_LATENCY:1][READERS-1:0] check_valid_q;
+  where_t [           2:1][READERS-1:0] check_where_q;
+  logic   [   READERS-1:0]              check_known_q;
+  block_t [   READERS-1:0]              check_data_q;
+
+  assign read_valid[MATH] = math_rd_i.valid;
+  assign read_where[MATH] = {math_rd_i.half, math_rd_i.block};
+  assign read_valid[PACK] = pack_rd_gnt_o;
+  assign read_where[PACK] = pack_where;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= '0;
+      check_known_q <= '0;
+    end else begin
+      check_valid_q[1] <= read_valid;
+      for (int unsigned s = 2; s <= READ_LATENCY; s++) begin
+        check_valid_q[s] <= check_valid_q[s-1];
+      end
+      for (int unsigned i = 0; i < READERS; i++) begin
+        check_known_q[i] <= model_known_q[check_where_q[2][i]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < READERS; i++) begin
+      if (read_valid[i]) begin
+        check_where_q[1][i] <= read_where[i];
+      end
+      if (check_valid_q[1][i]) begin
+        check_where_q[2][i] <= check_where_q[1][i];
+      end
+      if (check_valid_q[2][i]) begin
+        check_data_q[i] <= model_q[check_where_q[2][i]];
+      end
+    end
+  end
+
+  logic [READERS-1:0] compared;
+
+  for (genvar i = 0; i < READERS; i++) begin : g_compared
+    assign compared[i] = check_valid_q[READ_LATENCY][i] && check_known_q[i];
+  end
+
+  `MXU_ASSERT(acc_math_rd_data, compared[MATH] |-> (math_rd_data_o == check_data_q[MATH]))
+  `MXU_ASSERT(acc_pack_rd_data, compared[PACK] |-> (pack_rd_data_o == check_data_q[PACK]))
+  `MXU_ASSERT(acc_pack_rd_latency, pack_rvalid_o == check_valid_q[READ_LATENCY][PACK])
+`endif
 
 endmodule
