@@ -222,28 +222,28 @@ module mxu_srcrf
 
   // read port, registered
   element_t [ KDIM-1:0][COLS-1:0] a_tile_d;
-  element_t [ ROWS-1:0][COLS-1:0] a_elw_d;
-  logic     [ROW_W-1:0]           elw_base;
+  element_t [ ROWS-1:0][COLS-1:0] a_elementwise_d;
+  logic     [ROW_W-1:0]           first_row;
   element_t [ KDIM-1:0][COLS-1:0] a_tile_q;
   element_t [ ROWS-1:0][COLS-1:0] b_block_q;
-  element_t [ ROWS-1:0][COLS-1:0] a_elw_q;
+  element_t [ ROWS-1:0][COLS-1:0] a_elementwise_q;
 
-  assign a_tile_d = bank_a_tile[rd_bank_q];
+  assign a_tile_d  = bank_a_tile[rd_bank_q];
 
   // element-wise rows start at a multiple of ROWS, so the low row bits are constant
-  assign elw_base = rd_a_row_i & ~ROW_W'(ROWS - 1);
+  assign first_row = rd_a_row_i & ~ROW_W'(ROWS - 1);
 
   always_comb begin
     for (int unsigned i = 0; i < ROWS; i++) begin
-      a_elw_d[i] = a_tile_d[elw_base|ROW_W'(i)];
+      a_elementwise_d[i] = a_tile_d[first_row|ROW_W'(i)];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_en_i) begin
-      a_tile_q  <= a_tile_d;
-      b_block_q <= bank_b_block[rd_bank_q];
-      a_elw_q   <= a_elw_d;
+      a_tile_q        <= a_tile_d;
+      b_block_q       <= bank_b_block[rd_bank_q];
+      a_elementwise_q <= a_elementwise_d;
     end
   end
 
@@ -257,7 +257,7 @@ module mxu_srcrf
     for (int unsigned i = 0; i < ROWS; i++) begin
       for (int unsigned j = 0; j < COLS; j++) begin
         b_block_o[i][j] = operand_t'(OPERAND_W'(b_block_q[i][j]));
-        a_elw_o[i][j]   = operand_t'(OPERAND_W'(a_elw_q[i][j]));
+        a_elw_o[i][j]   = operand_t'(OPERAND_W'(a_elementwise_q[i][j]));
       end
     end
   end
@@ -323,7 +323,7 @@ module mxu_srcrf
   `MXU_ASSERT(srcrf_read_ready, rd_en_i |-> rd_ready_o)
   `MXU_ASSERT(srcrf_release_ready, release_i |-> rd_ready_o)
   `MXU_ASSERT(srcrf_read_known, rd_en_i |-> !$isunknown({rd_a_tile_i, rd_b_block_i, rd_a_row_i}))
-  `MXU_ASSERT(srcrf_elw_row_aligned, rd_en_i |-> ((rd_a_row_i & ROW_W'(ROWS - 1)) == '0))
+  `MXU_ASSERT(srcrf_elementwise_row_aligned, rd_en_i |-> ((rd_a_row_i & ROW_W'(ROWS - 1)) == '0))
 
   // only a build with fewer tiles than the select can name has a select out of range
   if (A_TILE_COUNT < (1 << TILE_W)) begin : g_tile_range
