@@ -21,28 +21,28 @@ module mxu_srcrf_fv
   logic                          rd_ready;
   operand_t [KDIM-1:0][COLS-1:0] a_tile;
   operand_t [ROWS-1:0][COLS-1:0] b_block;
-  operand_t [ROWS-1:0][COLS-1:0] a_elw;
+  operand_t [ROWS-1:0][COLS-1:0] a_elementwise;
 
   mxu_srcrf #(
     .ROWS(ROWS)
   ) u_dut (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .a_wr_i       (a_wr_i),
-    .b_wr_i       (b_wr_i),
-    .a_step_done_i(a_step_done_i),
-    .b_step_done_i(b_step_done_i),
-    .a_free_o     (a_free),
-    .b_free_o     (b_free),
-    .rd_en_i      (rd_en_i),
-    .rd_a_tile_i  (rd_a_tile_i),
-    .rd_b_block_i (rd_b_block_i),
-    .rd_a_row_i   (rd_a_row_i),
-    .rd_ready_o   (rd_ready),
-    .release_i    (release_i),
-    .a_tile_o     (a_tile),
-    .b_block_o    (b_block),
-    .a_elw_o      (a_elw)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .a_wr_i         (a_wr_i),
+    .b_wr_i         (b_wr_i),
+    .a_step_done_i  (a_step_done_i),
+    .b_step_done_i  (b_step_done_i),
+    .a_free_o       (a_free),
+    .b_free_o       (b_free),
+    .rd_en_i        (rd_en_i),
+    .rd_a_tile_i    (rd_a_tile_i),
+    .rd_b_block_i   (rd_b_block_i),
+    .rd_a_row_i     (rd_a_row_i),
+    .rd_ready_o     (rd_ready),
+    .release_i      (release_i),
+    .a_tile_o       (a_tile),
+    .b_block_o      (b_block),
+    .a_elementwise_o(a_elementwise)
   );
 
   // reset in the first cycle only

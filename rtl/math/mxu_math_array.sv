@@ -14,7 +14,7 @@ module mxu_math_array
   input  math_issue_t                                issue_i,
   input  operand_t    [          KDIM-1:0][COLS-1:0] a_tile_i,
   input  operand_t    [          ROWS-1:0][COLS-1:0] b_block_i,
-  input  operand_t    [          ROWS-1:0][COLS-1:0] a_elw_i,
+  input  operand_t    [          ROWS-1:0][COLS-1:0] a_elementwise_i,
   output acc_rd_t                                    acc_rd_o,
   input  slot_t       [     ROWS*COLS-1:0]           acc_rd_data_i,
   output acc_wr_t                                    acc_wr_o,
@@ -213,7 +213,7 @@ module mxu_math_array
       for (genvar k = 0; k < LANE_PRODUCTS; k++) begin : g_k
         // element-wise lane 0 reads the element-wise A rows and the B block at (i, j)
         if (k == 0) begin : g_first
-          assign a0[k] = lane_elementwise_q[i] ? a_elw_i[i][j] : a_tile_i[k][j];
+          assign a0[k] = lane_elementwise_q[i] ? a_elementwise_i[i][j] : a_tile_i[k][j];
           assign b0[k] = lane_elementwise_q[i] ? b_block_i[i][j] : b_block_i[i][k];
         end else begin : g_rest
           assign a0[k] = a_tile_i[k][j];

@@ -32,7 +32,7 @@ module mxu_srcrf
   input  logic                             release_i,
   output operand_t [   KDIM-1:0][COLS-1:0] a_tile_o,
   output operand_t [   ROWS-1:0][COLS-1:0] b_block_o,
-  output operand_t [   ROWS-1:0][COLS-1:0] a_elw_o
+  output operand_t [   ROWS-1:0][COLS-1:0] a_elementwise_o
 );
 
   localparam int unsigned BANK_W = $clog2(SRC_BANKS);
@@ -256,8 +256,8 @@ module mxu_srcrf
     end
     for (int unsigned i = 0; i < ROWS; i++) begin
       for (int unsigned j = 0; j < COLS; j++) begin
-        b_block_o[i][j] = operand_t'(OPERAND_W'(b_block_q[i][j]));
-        a_elw_o[i][j]   = operand_t'(OPERAND_W'(a_elementwise_q[i][j]));
+        b_block_o[i][j]       = operand_t'(OPERAND_W'(b_block_q[i][j]));
+        a_elementwise_o[i][j] = operand_t'(OPERAND_W'(a_elementwise_q[i][j]));
       end
     end
   end

@@ -142,7 +142,7 @@ module mxu_top
   logic                                                    srf_release;
   operand_t      [          KDIM-1:0][           COLS-1:0] srf_a_tile;
   operand_t      [          ROWS-1:0][           COLS-1:0] srf_b_block;
-  operand_t      [          ROWS-1:0][           COLS-1:0] srf_a_elw;
+  operand_t      [          ROWS-1:0][           COLS-1:0] srf_a_elementwise;
 
   // math pipeline and accumulator
   math_issue_t                                             issue;
@@ -362,25 +362,25 @@ module mxu_top
   mxu_srcrf #(
     .ROWS(ROWS)
   ) u_srcrf (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .a_wr_i       (srf_wr[0]),
-    .b_wr_i       (srf_wr[1]),
-    .a_step_done_i(srf_step_done[0]),
-    .b_step_done_i(srf_step_done[1]),
-    .a_free_o     (srf_free[0]),
-    .b_free_o     (srf_free[1]),
-    .a_free_next_o(srf_free_next[0]),
-    .b_free_next_o(srf_free_next[1]),
-    .rd_en_i      (srf_rd_en),
-    .rd_a_tile_i  (srf_rd_a_tile),
-    .rd_b_block_i (srf_rd_b_block),
-    .rd_a_row_i   (srf_rd_a_row),
-    .rd_ready_o   (srf_rd_ready),
-    .release_i    (srf_release),
-    .a_tile_o     (srf_a_tile),
-    .b_block_o    (srf_b_block),
-    .a_elw_o      (srf_a_elw)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .a_wr_i         (srf_wr[0]),
+    .b_wr_i         (srf_wr[1]),
+    .a_step_done_i  (srf_step_done[0]),
+    .b_step_done_i  (srf_step_done[1]),
+    .a_free_o       (srf_free[0]),
+    .b_free_o       (srf_free[1]),
+    .a_free_next_o  (srf_free_next[0]),
+    .b_free_next_o  (srf_free_next[1]),
+    .rd_en_i        (srf_rd_en),
+    .rd_a_tile_i    (srf_rd_a_tile),
+    .rd_b_block_i   (srf_rd_b_block),
+    .rd_a_row_i     (srf_rd_a_row),
+    .rd_ready_o     (srf_rd_ready),
+    .release_i      (srf_release),
+    .a_tile_o       (srf_a_tile),
+    .b_block_o      (srf_b_block),
+    .a_elementwise_o(srf_a_elementwise)
   );
 
   mxu_seq #(
@@ -409,18 +409,18 @@ module mxu_top
   mxu_math_array #(
     .ROWS(ROWS)
   ) u_math_array (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .issue_i      (issue),
-    .a_tile_i     (srf_a_tile),
-    .b_block_i    (srf_b_block),
-    .a_elw_i      (srf_a_elw),
-    .acc_rd_o     (math_acc_rd),
-    .acc_rd_data_i(math_acc_rd_data),
-    .acc_wr_o     (math_acc_wr),
-    .acc_wr_data_o(math_acc_wr_data),
-    .ovf_count_o  (ovf_count),
-    .flush_count_o(flush_count)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .issue_i        (issue),
+    .a_tile_i       (srf_a_tile),
+    .b_block_i      (srf_b_block),
+    .a_elementwise_i(srf_a_elementwise),
+    .acc_rd_o       (math_acc_rd),
+    .acc_rd_data_i  (math_acc_rd_data),
+    .acc_wr_o       (math_acc_wr),
+    .acc_wr_data_o  (math_acc_wr_data),
+    .ovf_count_o    (ovf_count),
+    .flush_count_o  (flush_count)
   );
 
   mxu_acc #(

@@ -132,7 +132,7 @@ class MathArrayBench:
         self.issue_i = dut.issue_i
         self.a_tile_i = dut.a_tile_i
         self.b_block_i = dut.b_block_i
-        self.a_elw_i = dut.a_elw_i
+        self.a_elementwise_i = dut.a_elementwise_i
         self.acc_rd_o = dut.acc_rd_o
         self.acc_rd_data_i = dut.acc_rd_data_i
         self.acc_wr_o = dut.acc_wr_o
@@ -384,7 +384,7 @@ class MathArrayBench:
         if b_value != self.driven[1]:
             self.b_block_i.value = b_value
         if e_value != self.driven[2]:
-            self.a_elw_i.value = e_value
+            self.a_elementwise_i.value = e_value
         self.driven = (a_value, b_value, e_value)
 
     def take_write(self, fields, data, ovf, flush):

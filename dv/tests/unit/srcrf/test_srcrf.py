@@ -187,7 +187,7 @@ class SrcrfBench:
             await ReadOnly()
             a_tile = split(dut.a_tile_o.value.to_unsigned(), KDIM * COLS, OPERAND_W)
             b_block = split(dut.b_block_o.value.to_unsigned(), ROWS * COLS, OPERAND_W)
-            a_elw = split(dut.a_elw_o.value.to_unsigned(), ROWS * COLS, OPERAND_W)
+            a_elw = split(dut.a_elementwise_o.value.to_unsigned(), ROWS * COLS, OPERAND_W)
             where = f"bank {bank} tile {tile} block {block} row {row}"
             for k in range(KDIM):
                 for j in range(COLS):
@@ -197,7 +197,7 @@ class SrcrfBench:
                 for j in range(COLS):
                     self.compare(f"b_block_o[{i}][{j}] of {where}", self.b[bank][block][i][j],
                                  b_block[i * COLS + j])
-                    self.compare(f"a_elw_o[{i}][{j}] of {where}", self.a[bank][tile][row + i][j],
+                    self.compare(f"a_elementwise_o[{i}][{j}] of {where}", self.a[bank][tile][row + i][j],
                                  a_elw[i * COLS + j])
             await FallingEdge(dut.clk_i)
 
