@@ -183,7 +183,11 @@ $(eval $(call pnr_build,mxu_srcrf_r2_a1_e4,mxu_srcrf,ROWS 2 A_TILE_COUNT 1 ELEME
 # slots (FIRST_SLOT and SLOTS in the slot order of mxu_spad_pkg). Their 2,358 and 2,620
 # ports would fill about 90% of the 2,700 and 2,900 places two tracks apart, so their pins
 # are one track apart.
-$(eval $(call pnr_build,mxu_spad_access_b2_d256,mxu_spad_access,BANKS 2 ROWS_PER_BANK 256))
+# The bank registers drive the macros' write data with about 57 ps of delay at BC against
+# the macros' 50 ps hold time, and with the flow's 10 ps repair margin the routed wires left
+# -2.6 ps, so the hold repair of this build keeps 30 ps.
+$(eval $(call pnr_build,mxu_spad_access_b2_d256,mxu_spad_access,BANKS 2 ROWS_PER_BANK 256,\
+  HOLD_SLACK_MARGIN=30))
 $(eval $(call pnr_build,mxu_spad_return_b2_unpack,mxu_spad_return,BANKS 2 FIRST_SLOT 0 SLOTS 16,\
   PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 $(eval $(call pnr_build,mxu_spad_return_b2_write,mxu_spad_return,BANKS 2 FIRST_SLOT 16 SLOTS 18,\
