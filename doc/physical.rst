@@ -43,12 +43,14 @@ Constraints
    ``last_done_o`` of ``mxu_pack_wq``, ``last_done_i`` of ``mxu_pack_ctrl`` | max output 950 ps, max input 1,500 ps | The completion flag follows the scratchpad grant, which arrives at 750 ps, through the pop of the queue's head, and the control only counts it. The queue takes 60% of the period.
    ``lane_valid_o``, ``slot_fmt_o``, ``out_fmt_o``, ``relu_o`` and ``scale_o`` of ``mxu_pack_ctrl``, ``slot_o`` of ``mxu_pack_ring`` | max output 1,700 ps | The lane's layout (``mxu_pack_conv``) keeps the default 750 ps input delay, so the lane takes the rest of the period less the setup uncertainty.
    ``result_i`` and ``lane_sat_i`` of ``mxu_pack_wq`` | max input 1,700 ps | The lane's layout keeps the default 750 ps output delay, so the lane takes the rest of the period less the setup uncertainty.
+   ``slot_gnt_o`` of ``mxu_spad_access``, ``slot_gnt_i`` of ``mxu_spad_return`` | max output 750 ps, max input 1,700 ps | The grants also leave ``mxu_spad`` for the requesters, which keep 30% of the period, and a read return only gates them into its first register, so the access part takes the rest less the setup uncertainty.
+   ``bank_rdata_o`` of ``mxu_spad_access``, ``bank_rdata_i`` of ``mxu_spad_return`` | max output 1,450 ps, max input 1,000 ps | The read data leave a macro 218 ps after the clock and, at full depth, pass the select of four macros and the buffers to 34 slot registers, so the access part takes 40%. The read returns keep the rest for their bank select, 32 inputs wide at full size.
    Port delay reference | clock pin of one flip-flop of the build | Neighbouring registers sit on the same clock tree, so port delays count from the clock as it arrives at a register. The tree's insertion delay would otherwise appear as a hold violation on every input. A virtual clock was rejected, because after clock tree synthesis it keeps one source latency for both corners, while the insertion delay at BC is about two thirds of that at WC (``make pnr-mxu_acc_r2``).
    False path from ``rst_ni`` | ``mxu_top`` only | The block reset is asynchronous and released through the reset synchronizer. A unit laid out alone receives the synchronized reset on ``rst_ni``, which its layout times as recovery and removal.
 
 No other timing exception is used.
 
-Each port between two parts of the packer has the driving part's share as the input delay of the part it drives, and the rest of the period less the 50 ps setup uncertainty as the output delay of the driving part. The two shares of such a port add up to 2,450 ps, so the two layouts together cover the path. The pipeline enable into the lanes is the one exception, at 1,950 ps, because the lane's layout assumes 750 ps where the queue takes 250 ps. The wires between the parts are timed only by ``make synth``, which links the engine without wire models.
+Each port between two parts of the packer or of the scratchpad has the driving part's share as the input delay of the part it drives, and the rest of the period less the 50 ps setup uncertainty as the output delay of the driving part. The two shares of such a port add up to 2,450 ps, so the two layouts together cover the path. The pipeline enable into the lanes is the one exception, at 1,950 ps, because the lane's layout assumes 750 ps where the queue takes 250 ps. The wires between the parts are timed only by ``make synth``, which links the engine without wire models.
 
 Synthesis
 ---------
@@ -171,7 +173,7 @@ The RAM wrappers map to the kit's macros when ``MXU_ASAP7_MACROS`` is defined, w
 Unit layouts
 ------------
 
-``make pnr`` lays the block out unit by unit with two output rows (ROWS = 2), one build per unit, through the whole flow to a routed and filled design. The lanes, the combiners, the packer's conversion lanes and the Dst select of one row of the math array are laid out once each, since every instance is the same. A unit that stays past about 40,000 cells at two rows is laid out at a reduced parameter that keeps its structure. The packer is laid out in parts, each a module that its build takes whole (``mxu_pack_ctrl``, ``mxu_pack_ring``, ``mxu_pack_wq`` and one ``mxu_pack_conv``), and ``mxu_pack`` only connects them. The ports between the parts are timed with the shares given under Constraints.
+``make pnr`` lays the block out unit by unit with two output rows (ROWS = 2), one build per unit, through the whole flow to a routed and filled design. The lanes, the combiners, the packer's conversion lanes and the Dst select of one row of the math array are laid out once each, since every instance is the same. A unit that stays past about 40,000 cells at two rows is laid out at a reduced parameter that keeps its structure. The packer and the scratchpad are laid out in parts, each a module that its build takes whole (``mxu_pack_ctrl``, ``mxu_pack_ring``, ``mxu_pack_wq`` and one ``mxu_pack_conv``, and ``mxu_spad_access`` and two ``mxu_spad_return``), and ``mxu_pack`` and ``mxu_spad`` only connect them. The ports between the parts are timed with the shares given under Constraints.
 
 .. csv-table:: Layout builds
    :header: Build, Unit, Parameters, Cells after synthesis
@@ -181,7 +183,7 @@ Unit layouts
    ``mxu_csr_r2`` | ``mxu_csr`` | ROWS = 2 | 9,806
    ``mxu_cmd_r2`` | ``mxu_cmd`` | ROWS = 2 | 28,622 (8 macros)
    ``mxu_seq_r2`` | ``mxu_seq`` | ROWS = 2 | 5,051
-   ``mxu_dma`` | ``mxu_dma`` | none | 40,390
+   ``mxu_dma`` | ``mxu_dma`` | none | 40,867
    ``mxu_acc_r2`` | ``mxu_acc`` | ROWS = 2 | 12,347 (32 macros)
    ``mxu_pack_ctrl_r2`` | ``mxu_pack_ctrl`` | ROWS = 2 | 17,503
    ``mxu_pack_ring_r2`` | ``mxu_pack_ring`` | ROWS = 2 | 37,530
@@ -190,11 +192,13 @@ Unit layouts
    ``mxu_combine`` | ``mxu_combine`` | none | 8,841
    ``mxu_pack_conv`` | ``mxu_pack_conv`` | none | 6,826
    ``mxu_fwd_sel_row`` | ``mxu_fwd_sel`` | a row of 16 slots as ``data_t``, GROUPS = 16, DELAY = 3 | 5,806
-   ``mxu_unpack_r2_w1_b2`` | ``mxu_unpack`` | ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2 | 36,449
+   ``mxu_unpack_r2_w1_b2`` | ``mxu_unpack`` | ROWS = 2, WR_ROWS = 1, BUF_BEATS = 2 | 32,022
    ``mxu_srcrf_r2_a1_e4`` | ``mxu_srcrf`` | ROWS = 2, A_TILE_COUNT = 1, ELEMENT_W = 4 | 36,666
-   ``mxu_spad_b2_d256`` | ``mxu_spad`` | BANKS = 2, ROWS_PER_BANK = 256 | 30,196 (2 macros)
+   ``mxu_spad_access_b2_d256`` | ``mxu_spad_access`` | BANKS = 2, ROWS_PER_BANK = 256 | 5,193 (2 macros)
+   ``mxu_spad_return_b2_unpack`` | ``mxu_spad_return`` | BANKS = 2, FIRST_SLOT = 0, SLOTS = 16 | 11,653
+   ``mxu_spad_return_b2_write`` | ``mxu_spad_return`` | BANKS = 2, FIRST_SLOT = 16, SLOTS = 18 | 13,206
 
-The cells of ``mxu_dma`` are those of its layout, on RTL that predates this release's changes to the unit (40,878 cells in ``make gls-mxu_dma`` on this release's RTL).
+The cells of ``mxu_dma`` are those of ``make gls-mxu_dma`` on the current RTL, those of ``mxu_unpack_r2_w1_b2`` and of the scratchpad's parts those of ``make synth-unit`` at the build's parameters.
 
 The packer's parts are each under 40,000 cells at ROWS = 2 without a reduced parameter. ``mxu_pack_ctrl`` holds the command records, the accumulator reader, the ring occupancy, the beat generator, the INT8 scales and the first pipeline stage without its slots. ``mxu_pack_ring`` holds the block ring (4,096 bits at ROWS = 2) with its write pointer, the lane select and the first slot registers (2,048 bits). ``mxu_pack_wq`` holds the second and third pipeline stages, the packing of the lane results into granules and the scratchpad write queue. In one piece (``mxu_pack_r2``) the unit has 513,487 cells at ROWS = 2, 430,070 of them in the 64 conversion lanes, which do not depend on ROWS (``make gls-synth-mxu_pack_r2`` on the RTL before the split), and it was never laid out.
 
@@ -211,9 +215,9 @@ The three parts have 78,160 cells together, against 83,977 for the unit without 
 
 The other reduced builds keep every structure of their unit at a smaller size.
 
-* ``mxu_unpack_r2_w1_b2``. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells, and 40,186 with three buffered beats. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine) and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the eight write ports with their row decode and the completion records are kept, so every command runs, at a lower rate. The buffer needs two beats for its pointers, so no smaller size keeps every structure. ``make synth-unit`` gives 1,294.6 ps of register-to-register slack at WC and 5.7 ps of hold slack at BC without wires. With ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` the top-level testbench builds the engine with an unpack unit of these sizes, and ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` at ROWS = 8.
+* ``mxu_unpack_r2_w1_b2``. Neither the converters nor the beat buffer depend on ROWS, so at ROWS = 2 alone the unit has 196,830 cells, and 40,186 with three buffered beats. WR_ROWS is the number of operand rows an unpacker converts and writes per cycle (8 in the engine) and BUF_BEATS the depth of its beat buffer (6 in the engine). With one write row each unpacker has one converter and four granule slots, and every beat carries one row, as it does in the engine for a row stride whose rows share banks. The address generator, the bank rule, the request and grant logic, the buffer's pointers and counts, the row decode of the operand file's write ports and the completion records are kept, so every command runs, at a lower rate. The buffer needs two beats for its pointers, so no smaller size keeps every structure. The write ports follow the parameter WR_PORTS, which equals WR_ROWS unless it is set, so each unpacker of the build has one write port of 313 bits, which carries every operand row with its full index, instead of eight. The build has 3,526 ports instead of 7,908, and at the flow's 40% utilization its core edges have room for 4,252 pins two tracks apart, so it is laid out with the flow's settings. At full size the unit's netlist is unchanged (``make synth-unit UNIT=mxu_unpack`` with its conversions as black boxes, 106,849 cells, the same text apart from source attributes). ``make synth-unit`` gives 1,294.6 ps of register-to-register slack at WC and 5.7 ps of hold slack at BC without wires. With ``MXU_UNPACK_WR_ROWS=1 MXU_UNPACK_BUF_BEATS=2`` the top-level testbench builds the engine with an unpack unit of these sizes and eight write ports (WR_PORTS = 8). ``test_gemm_random`` and ``test_fp8_scaled_steps`` pass on it at ROWS = 2 on the current RTL, and ``test_formats``, ``test_unpack_a_before_b``, ``test_gemm_64_bf16``, ``test_format_pass_change`` and ``test_random_forwarding`` passed at ROWS = 8 on the RTL before the write ports followed WR_PORTS.
 * ``mxu_srcrf_r2_a1_e4``. The A tiles do not depend on ROWS, and every stored bit is a flop with its hold multiplexer, so with one A tile per bank the unit still has 150,926 cells at ROWS = 2 (``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1'``). Fewer B blocks alone would leave the A tile and its read register whole. ELEMENT_W stores the low 4 bits of each 19-bit operand, and the bits above read as zero. Every element, write enable, ownership flag, read multiplexer and read register is kept, each 4 bits wide, at about a fifth of the unit's width. ``make synth-unit UNIT=mxu_srcrf UNIT_PARAMS='ROWS 2 A_TILE_COUNT 1 ELEMENT_W 4'`` gives 36,666 cells with 1,266 ps of setup slack at WC, and 43,661 cells at 5-bit elements. The narrow element also shortens the select nets of the read multiplexers, so their full-width timing is the one of ``make synth``.
-* ``mxu_spad_b2_d256``. The crossbar connects 34 requester slots of 128 bits to 32 banks, and its size follows the product of the two. The build keeps all 34 slots with their read return pipelines, and each bank's round-robin arbiter, request multiplexer and access register, with the conflict output. The bank is the low bit of the granule address and the row the 8 bits above it, and the bits above those are ignored. ``make synth-unit UNIT=mxu_spad UNIT_PARAMS='BANKS 2 ROWS_PER_BANK 256'`` gives 30,196 cells and two ``fakeram_256x128`` macros with 455 ps of setup slack at WC, 46,563 cells at four banks and 101,505 at eight. The read return multiplexers select from 2 banks instead of 32, so the full crossbar's timing is the one of ``make synth``.
+* The scratchpad's parts. ``mxu_spad`` flattens the requester ports into slots and connects the parts, and its one cell ties the unpackers' write flags to zero. ``mxu_spad_access`` holds the crossbar, with the bank decode, one round-robin arbiter and request multiplexer per bank and the conflict output, and the access registers and macros. ``mxu_spad_return`` holds the read returns of a range of slots, and ``mxu_spad`` has two of them, one for the 16 unpacker slots and one for the 18 pack and DMA slots, because the 34 read returns have about 25,900 cells and 4,700 ports at two banks. Every build has two banks of 256 rows. Two banks are the fewest that ``mxu_spad`` allows, and they keep the bank decode, an arbiter and multiplexer per bank and the bank select of every read return. 256 rows are one ``fakeram_256x128`` per bank, and every port keeps its full width. The bank is the low bit of the granule address and the row the 8 bits above it, and the bits above those are ignored. ``make synth-unit`` gives the access part 3,145 ports and 502.3 ps of setup slack at WC, and the two read returns 2,358 and 2,620 ports and 670.7 ps, without wires. The read return multiplexers select from 2 banks instead of 32, so the full crossbar's timing is the one of ``make synth``. In one piece, ``make synth-unit UNIT=mxu_spad UNIT_PARAMS='BANKS 2 ROWS_PER_BANK 256'`` gave 30,196 cells and two macros before the split and gives 29,735 after it, 46,563 cells at four banks and 101,505 at eight before the split. A flattened equivalence check of ``mxu_spad`` before and after the split, with the RAM as a black box, at two banks of 256 rows and at 32 banks of 1,024 rows, finds the same 214 registers at the smaller size, and ABC proves every output and register input equal.
 * ``mxu_fwd_sel_row``. The select does not depend on ROWS. The flow sets only value parameters of a layout's top module, so the unit is laid out inside the wrapper ``syn/layout/mxu_fwd_sel_row.sv``, which only sets the row type. The math array's per-row copies of the lane and combiner controls, its control pipeline and the wires between its parts have no layout.
 
 The flow's floorplan is 40% utilization with pins two tracks apart and a 2 um macro halo. The builds below change it on their lines in ``syn/flow.mk``.
@@ -225,9 +229,8 @@ The flow's floorplan is 40% utilization with pins two tracks apart and a 2 um ma
 
    ``mxu_acc_r2`` | 3 um x halo, 5 um core margin, no dummy clock loads, routing layers derated by 15% without the platform's global routing script | The macro pins sit on one side edge and rows are cut 2 um around a macro, so with a 2 um halo the channels had no rows and clock leaf buffers landed across the macros. The margin is a free ring for the 3,100 ports, which overflowed the global router beside the macros. One dummy load could not be legalized. With the platform's 25% derating, 15 tracks beside one macro column stayed over capacity.
    ``mxu_pack_ctrl_r2``, ``mxu_pack_wq`` | 30% utilization, pins one track apart | 4,042 and 4,700 ports, where their dies at 40% have about 3,200 and 4,000 places two tracks apart, estimated from their cell area.
-   ``mxu_unpack_r2_w1_b2`` | 25% utilization, pins one track apart (11,212 places) | 7,908 ports, where the die edge at 40% has room for 4,412 pins two tracks apart.
    ``mxu_srcrf_r2_a1_e4`` | 15% utilization, pins one track apart | 11,108 ports, which need about 14,000 pin places.
-   ``mxu_spad_b2_d256`` | 22% utilization, routing layers derated by 15% without the platform's global routing script, as for ``mxu_acc_r2`` | 7,273 ports, which need a die edge of 698 um where 40% gives 534 um. With the platform's 25% derating one track on M7 stayed over capacity after 30 extra global routing iterations.
+   ``mxu_spad_return_b2_unpack``, ``mxu_spad_return_b2_write`` | pins one track apart | 2,358 and 2,620 ports would fill about 90% of the 2,700 and 2,900 places two tracks apart at 40%.
 
 Sign-off
 ~~~~~~~~
@@ -237,7 +240,7 @@ Every build is checked by ``syn/pnr_report.tcl`` on the final database with the 
 Layout results
 --------------
 
-``mxu_cmd_r2`` was laid out on the current RTL, with the registered refill decision of the command unit, and so were the latest attempts at ``mxu_spad_b2_d256``, ``mxu_srcrf_r2_a1_e4``, ``mxu_pack_ctrl_r2`` and ``mxu_pack_wq``. ``mxu_seq_r2``, ``mxu_csr_r2`` and ``mxu_acc_r2`` passed on this release's RTL, and the stopped attempt at ``mxu_dma`` ran on it as well. The passed layout of ``mxu_dma`` is of the RTL before this release's changes to that unit.
+``mxu_cmd_r2``, ``mxu_dma``, the packer's three parts and the scratchpad's parts were laid out on the current RTL. ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempts at ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames, and those at ``mxu_unpack_r2_w1_b2`` on the RTL before its write ports followed WR_PORTS.
 
 .. csv-table:: Sign-off figures of the passed builds (``make pnr-<build>``, ``build/pnr/<build>.summary``), slack and TNS in ps
    :header: Build, Cells, Area (um²), Die (um²), WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, DRC, Unrouted nets
@@ -246,27 +249,51 @@ Layout results
 
    ``mxu_csr_r2`` | 11,229 | 1,391.4 | 3,446.9 | 348.2 / 0 | 21.5 / 0 | 1,046.9 / 0 | 12.0 / 0 | 0 | 0
    ``mxu_cmd_r2`` | 30,841 (8 macros) | 5,978.9 | 14,709.3 | 85.7 / 0 | 29.3 / 0 | 563.2 / 0 | 5.1 / 0 | 0 | 0
-   ``mxu_dma`` | 40,772 | 5,802.5 | 14,480.5 | 694.1 / 0 | 31.6 / 0 | 826.6 / 0 | 14.5 / 0 | 0 | 0
+   ``mxu_dma`` | 41,230 | 5,839.8 | 14,582.7 | 798.8 / 0 | 26.2 / 0 | 880.9 / 0 | 13.5 / 0 | 0 | 0
    ``mxu_seq_r2`` | 5,966 | 804.4 | 2,034.6 | 682.7 / 0 | 9.2 / 0 | 821.8 / 0 | 7.8 / 0 | 0 | 0
    ``mxu_acc_r2`` | 22,017 (32 macros) | 9,881.8 | 26,001.2 | 529.5 / 0 | 35.0 / 0 | 746.9 / 0 | 19.9 / 0 | 0 | 0
    ``mxu_lane`` | 8,871 | 1,132.3 | 3,026.7 | 293.6 / 0 | 18.2 / 0 | 1,030.4 / 0 | 9.7 / 0 | 0 | 0
    ``mxu_combine`` | 8,662 | 1,021.9 | 2,744.9 | 49.7 / 0 | 58.6 / 0 | 1,070.5 / 0 | 20.6 / 0 | 0 | 0
    ``mxu_pack_conv`` | 6,538 | 743.6 | 2,074.1 | 104.5 / 0 | 34.7 / 0 | 914.1 / 0 | 17.4 / 0 | 0 | 0
    ``mxu_fwd_sel_row`` | 7,270 | 979.1 | 2,303.5 | 78.8 / 0 | 37.6 / 0 | 168.0 / 0 | 17.3 / 0 | 0 | 0
+   ``mxu_pack_ctrl_r2`` | 19,492 | 2,631.5 | 8,366.2 | 57.8 / 0 | 27.2 / 0 | 159.3 / 0 | 13.8 / 0 | 0 | 0
+   ``mxu_pack_ring_r2`` | 38,932 | 5,356.7 | 13,121.0 | 324.9 / 0 | 28.2 / 0 | 648.6 / 0 | 14.7 / 0 | 0 | 0
+   ``mxu_pack_wq`` | 26,686 | 4,049.6 | 12,566.9 | 105.9 / 0 | 29.4 / 0 | 186.3 / 0 | 10.8 / 0 | 0 | 0
+   ``mxu_spad_return_b2_unpack`` | 13,377 | 1,775.4 | 4,293.3 | 619.9 / 0 | 30.0 / 0 | 688.7 / 0 | 15.1 / 0 | 0 | 0
+   ``mxu_spad_return_b2_write`` | 15,077 | 2,001.6 | 4,832.2 | 625.4 / 0 | 25.7 / 0 | 691.0 / 0 | 13.6 / 0 | 0 | 0
 
-Cells exclude fill, tap and decap cells, and area is that of the cells and macros. The worst WC path of ``mxu_fwd_sel_row`` runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps, printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps, and the two layouts together cover the Dst path. The wires between the select, the combiners and ``mxu_acc`` are not laid out.
+Cells exclude fill, tap and decap cells, and area is that of the cells and macros. The worst WC path of ``mxu_fwd_sel_row`` runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps, printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps, and the two layouts together cover the Dst path. The wires between the select, the combiners and ``mxu_acc`` are not laid out, and neither are those between the parts of the packer and of the scratchpad.
 
-.. csv-table:: Run time and peak memory of the layouts on this release's RTL and on the current RTL, three flow threads
-   :header: Build, Wall time, Detailed routing, Peak memory
-   :widths: 28 24 24 24
+.. csv-table:: Run time and peak memory of the passed layouts on this release's RTL
+   :header: Build, Flow threads, Wall time, Detailed routing, Violations after each iteration, Peak memory
+   :widths: 22 10 12 14 26 16
    :delim: |
 
-   ``mxu_seq_r2`` | 41 min | 31 min | 2.7 GB
-   ``mxu_csr_r2`` | 54 min | 38 min | 4.0 GB
-   ``mxu_acc_r2`` | 2 h 57 min | 2 h 20 min | 10.9 GB
-   ``mxu_cmd_r2`` | 2 h 17 min | 1 h 4 min | 10.8 GB
+   ``mxu_seq_r2`` | 3 | 41 min | 31 min | | 2.7 GB
+   ``mxu_csr_r2`` | 3 | 54 min | 38 min | | 4.0 GB
+   ``mxu_acc_r2`` | 3 | 2 h 57 min | 2 h 20 min | 5,823, 1,053, 636, ..., 0 after the ninth | 10.9 GB
+   ``mxu_cmd_r2`` | 3 | 2 h 17 min | 1 h 4 min | 7,463, 942, 573, 9, 0 | 10.8 GB
+   ``mxu_dma`` | 5 | 1 h 24 min | 48 min | 9,343, 906, 392, 10, 0 | 13.7 GB
+   ``mxu_pack_ctrl_r2`` | 3 | 1 h 4 min | 47 min | 3,337, 284, 93, 1, 1, 0 | 7.4 GB
+   ``mxu_pack_ring_r2`` | 4 | 41 min | 26 min | 7,928, 719, 302, 1, 0 | 12.4 GB
+   ``mxu_pack_wq`` | 3 | 54 min | 31 min | 5,905, 717, 297, 1, 0 | 10.5 GB
+   ``mxu_spad_return_b2_unpack`` | 2 | 24 min | 17 min | 1,969, 135, 44, 4, 4, 0 | 4.5 GB
+   ``mxu_spad_return_b2_write`` | 2 | 28 min | 20 min | 2,664, 212, 82, 4, 4, 0 | 6.1 GB
 
-The wall time is that of ``make pnr-<build>``, and the peak memory is that of its largest flow step, the detailed router every time. In ``make pnr-mxu_cmd_r2`` clock tree synthesis added 375 hold buffers, global routing ended 70 minutes after the start with no overflow and 17.76% of the routing resources used, and detailed routing left 7,463, 942, 573, 9 and then no violations. An earlier RTL of the unit on this release (21,243 cells and 8 macros) was placed and routed globally, with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC, and its detailed routing did not run. In ``make pnr-mxu_acc_r2`` the hold repair closed 1,692 failing endpoints with 3,672 buffers, 20 minutes from the start. Global routing used 23.6% of the routing resources with no overflow, and the incremental route after the repair added 3 hold buffers, 13 minutes for both. The first two iterations of detailed routing took 48 and 46 minutes, peaked at 10.0 GB and 10.9 GB and left 5,823 and 1,053 violations, the third left 636 and the ninth none.
+.. csv-table:: Clock tree and global routing of the layouts on the current RTL
+   :header: Build, Hold buffers in clock tree synthesis, Routing resources used, Overflow, Estimated WC setup slack
+   :widths: 28 18 18 12 24
+   :delim: |
+
+   ``mxu_dma`` | 38 | 13.81% | 0 | 791.1 ps
+   ``mxu_pack_ctrl_r2`` | 10 | 13.47% | 0 | 53.4 ps
+   ``mxu_pack_ring_r2`` | 27 | 16.21% | 0 | 293.1 ps
+   ``mxu_pack_wq`` | 20 | 14.77% | 0 | 103.0 ps
+   ``mxu_spad_return_b2_unpack`` | 1 | 18.77% | 0 | 612.9 ps
+   ``mxu_spad_return_b2_write`` | 1 | 19.70% | 0 | 619.2 ps
+   ``mxu_spad_access_b2_d256`` | 69 | 26.89% | 0 | 237.9 ps
+
+The wall time is that of ``make pnr-<build>``, and the peak memory is that of its largest flow step, the detailed router every time. Builds that ran side by side shared the machine's 8 cores and 23 GB. In ``make pnr-mxu_cmd_r2`` clock tree synthesis added 375 hold buffers, global routing ended 70 minutes after the start with no overflow and 17.76% of the routing resources used, and detailed routing left 7,463, 942, 573, 9 and then no violations. An earlier RTL of the unit on this release (21,243 cells and 8 macros) was placed and routed globally, with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC, and its detailed routing did not run. In ``make pnr-mxu_acc_r2`` the hold repair closed 1,692 failing endpoints with 3,672 buffers, 20 minutes from the start. Global routing used 23.6% of the routing resources with no overflow, and the incremental route after the repair added 3 hold buffers, 13 minutes for both. The first two iterations of detailed routing took 48 and 46 minutes, peaked at 10.0 GB and 10.9 GB and left 5,823 and 1,053 violations, the third left 636 and the ninth none.
 
 Several settings come from layouts that failed.
 
@@ -303,15 +330,11 @@ Builds that have not passed
    :widths: 17 15 19 19 15 15
    :delim: |
 
-   ``mxu_dma`` on this release's RTL | 1, then detailed routing again from its global route | detailed routing, 30% into the first iteration with 1,886 violations | no overflow, 13.9% used, 763.7 ps estimated WC setup, 17 hold buffers | 9.6 GB within 8 minutes | memory, 56 minutes after the start, then time after 20 minutes, 10% into the first iteration with no violation
-   ``mxu_pack_ctrl_r2`` | 1 | detailed routing, 10% into the first iteration with no violation | no overflow, 13.47% used, 53.4 ps estimated WC setup (hold 15.7 ps), 19,153 cells placed, 10 hold buffers | 4.4 GB after 8 minutes | memory
-   ``mxu_pack_wq`` | 1 | detailed placement | not reached | not reached | memory, 14 minutes after the start
-   ``mxu_pack_ring_r2`` | none | not started | | |
-   ``mxu_unpack_r2_w1_b2`` | 3, the first at 40% utilization | second iteration of detailed routing, 9,641 violations after the first | 591.2 ps estimated WC setup in ``make pnr``, and in a rerun to global routing no overflow, 13.6% used, 549.8 ps | 12.7 GB with two threads, in a first iteration of 26 minutes, and 11.8 GB with four | the out-of-memory killer with four threads, time with two
+   ``mxu_unpack_r2_w1_b2`` with 7,908 ports | 3, the first at 40% utilization | second iteration of detailed routing, 9,641 violations after the first | 591.2 ps estimated WC setup in ``make pnr``, and in a rerun to global routing no overflow, 13.6% used, 549.8 ps | 12.7 GB with two threads, in a first iteration of 26 minutes, and 11.8 GB with four | the out-of-memory killer with four threads, time with two
    ``mxu_srcrf_r2_a1_e4`` | 2 | first iteration of detailed routing | no overflow, 7.95% used, 691.1 ps estimated WC setup (hold 21.2 ps), 37,733 cells placed | 9.4 GB after 6.5 minutes | memory at both, the second after 10 minutes
-   ``mxu_spad_b2_d256`` | 3 at 22% utilization, after one at 40% | detailed routing, 30% into the first iteration with 3,324 violations | no overflow, 19.95% of the derated resources used, 91.1 ps estimated WC setup (hold 11.7 ps), 36,912 cells placed, 48 hold buffers | 15.8 GB in 24 minutes | memory
+   ``mxu_spad_b2_d256``, the scratchpad in one piece, now laid out by parts | 3 at 22% utilization, after one at 40% | detailed routing, 30% into the first iteration with 3,324 violations | no overflow, 19.95% of the derated resources used, 91.1 ps estimated WC setup (hold 11.7 ps), 36,912 cells placed, 48 hold buffers | 15.8 GB in 24 minutes | memory
 
-The attempts of ``mxu_unpack_r2_w1_b2`` and ``mxu_spad_b2_d256`` at the flow's 40% utilization stopped at pin placement. The first attempt at 22% of ``mxu_spad_b2_d256`` failed in global routing with one track of overflow on M7 (22.9% of the routing resources used, 39,568 nets), and the second, with the 15% derating, routed globally with no overflow after 14 extra iterations and was stopped for time in the repair after global routing. The first attempt at ``mxu_srcrf_r2_a1_e4`` used 7.94% of the routing resources with no overflow. With three flow threads, global routing ended 1 hour 41 minutes after the start for ``mxu_spad_b2_d256``, 1 hour 55 minutes for ``mxu_srcrf_r2_a1_e4`` and 18 minutes for ``mxu_pack_ctrl_r2``. The detailed routers need about 10 GB or more (``mxu_dma``), about 13 GB in the first iteration and 14 GB in the second (``mxu_unpack_r2_w1_b2``) and more than 16 GB (``mxu_spad_b2_d256``), so each build needs the machine without another router of that size.
+The attempts of ``mxu_unpack_r2_w1_b2`` and ``mxu_spad_b2_d256`` at the flow's 40% utilization stopped at pin placement. The first attempt at 22% of ``mxu_spad_b2_d256`` failed in global routing with one track of overflow on M7 (22.9% of the routing resources used, 39,568 nets), and the second, with the 15% derating, routed globally with no overflow after 14 extra iterations and was stopped for time in the repair after global routing. The first attempt at ``mxu_srcrf_r2_a1_e4`` used 7.94% of the routing resources with no overflow. With three flow threads, global routing ended 1 hour 41 minutes after the start for ``mxu_spad_b2_d256``, 1 hour 55 minutes for ``mxu_srcrf_r2_a1_e4``. The detailed routers need about 10 GB or more (``mxu_dma``), about 13 GB in the first iteration and 14 GB in the second (``mxu_unpack_r2_w1_b2``) and more than 16 GB (``mxu_spad_b2_d256``), so each build needs the machine without another router of that size.
 
 ``mxu_unpack_r2_w1_b2`` was studied further to separate the router's memory from the floorplan. Its global route in ``make pnr-mxu_unpack_r2_w1_b2`` estimated 591.2 ps of setup slack at WC. The flow's ``grt`` target with the same settings and two threads reached the end of global routing in 37 minutes with no step above 1.3 GB, no overflow on any layer (29.6% on M2, 23.3% on M3, 9.4% on M4 and 5.8% on M5, 13.6% in all) and 549.8 ps of estimated setup slack. The pins fill every track of long stretches of three edges (2,143 on 103 um of the right edge on M4, 2,203 and 2,613 on the top and bottom on M5), and 1,313 of them have no load. No 4 um square of the placement is denser than 0.59. The 39,372 instances are 29,959 cells of the unit's logic with their repair and hold buffers, 6,408 port buffers, 2,232 tap cells, 457 clock tree cells and 316 tie cells. The detailed router was run by hand, with two threads and two iterations, on copies of that clock tree database cut down to part of the design.
 
@@ -330,14 +353,14 @@ The quadrant converges at the rate of the other builds, with 0.25 violations per
 Gate-level checks
 -----------------
 
-``make gls-<build>`` checks that a unit leaves reset with its control outputs known, on the synthesized netlist (``1_2_yosys.v``) of its layout build with the macro models of ``syn/macros``. ``syn/gls/reset_tb.py`` writes the testbench from the netlist's ports, and Icarus Verilog (``-gno-specify``) runs it with the kit's RVT cell models, every input but the clock and the reset held at zero. The outputs checked are listed in ``GLS_OUTPUTS`` of ``syn/flow.mk``, where a name with /N stands for the valid flag of each of the port's N elements, and outputs qualified by a valid flag and not reset are data and are not checked. The check fails if every checked output is already known before reset, which would mean the registers did not start from X, or if any has an X or Z bit on one of 32 falling clock edges after a reset of four cycles.
+``make gls-<build>`` checks that a unit leaves reset with its control outputs known, on the synthesized netlist (``1_2_yosys.v``) of its layout build with the macro models of ``syn/macros``. ``syn/gls/reset_tb.py`` writes the testbench from the netlist's ports, and Icarus Verilog (``-gno-specify``) runs it with the kit's RVT cell models, every input but the clock, the reset and an input listed as ``input=value`` in ``GLS_OUTPUTS`` held at zero. The access part of the scratchpad holds the first slot of each unpacker on bank 0 (``slot_valid_i=0x101``), so that its grant depends on the arbiter's pointer. The outputs checked are listed in ``GLS_OUTPUTS`` of ``syn/flow.mk``, where a name with /N stands for the valid flag of each of the port's N elements, and outputs qualified by a valid flag and not reset are data and are not checked. The check fails if every checked output is already known before reset, which would mean the registers did not start from X, or if any has an X or Z bit on one of 32 falling clock edges after a reset of four cycles.
 
 ``make gls-unit-<unit>`` runs the top-level GEMM with one unit's netlists in place of its RTL, and ``make gls-units`` runs it for every unit. The testbench is ``dv/tests/top/mxu_tb_top.sv`` at ROWS = 2 with ``MXU_GLS`` defined, which ties off its design probes, and the test ``syn/gls/test_gls_top.py`` loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores it through DMA and compares all of AXI memory with the reference model bit for bit, with the command stream of ``test_gemm_64_bf16``. Every netlist is synthesized at the parameters that ``mxu_top`` gives its module at ROWS = 2. A module that a unit repeats is a black box there and is synthesized once, the lanes and combiners are the netlists of their layout builds, and they stay RTL in the run of the math array. A layout build's netlist comes from ``make gls-synth-<build>`` and the others from ``make gls-part-<build>``. ``syn/gls/param_check.py`` checks in slang that every instance in the engine has exactly the parameters of its module as synthesized, and ``syn/gls/netlist.vlt`` waives Verilator's PINNOTFOUND for the parameters in ``mxu_top.sv`` and ``mxu_pack.sv``. ``syn/gls/mxu_asap7_seq.sv`` replaces the library's flip-flops, whose sequential primitives Verilator cannot run. Each netlist module is verilated once as a hierarchical block (``--hierarchical``) shared by every instance, because a flat build copies the logic per instance and took the lanes past 8 GB, and ``no_inline`` did not change that. Compiling the model at ``-O0`` cut the build of the ``csr`` run from 332 s to 209 s, because the compiler takes most of the build time and the run is about 400 cycles. A run fails after ``GLS_UNIT_TIMEOUT`` seconds (2,400 by default) or past ``GLS_UNIT_MEMORY`` KB of virtual memory (6,000,000 by default), and its compiler runs ``GLS_BUILD_JOBS`` jobs (2 by default).
 
 Gate-level results
 ------------------
 
-The runs on the earlier RTL took place before the last changes to the RTL, which moved constants into the packages, renamed local signals and changed assertions. The netlists of ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and ``mxu_math_array_r2`` were synthesized again after those changes and are identical to those of the runs apart from source line attributes, so the runs were not repeated. The sources of the other netlists changed only by the new package constants and were not synthesized again. Later renames leave unchanged the netlists of ``make synth-unit UNIT=mxu_dma`` and ``UNIT=mxu_combine`` (the same cells per type and connections once the names are mapped), of ``UNIT=mxu_unpack`` at the sizes of ``mxu_unpack_r2_w1_b2`` and ``mxu_unpack_r2_bb`` (apart from source line attributes and the renamed registers, across the move of its beat and walk types out of a class), and of ``UNIT=mxu_csr`` and ``UNIT=mxu_seq`` at ``UNIT_PARAMS='ROWS 2'`` (apart from source line attributes, across the package's named tag width and derived granule address width). ``mxu_cmd_r2`` and ``mxu_dma`` were checked again on the current RTL, after the registered refill decision and after the change of the DMA unit's scratchpad turn, and the packer's parts after its split.
+The runs on the earlier RTL took place before the last changes to the RTL, which moved constants into the packages, renamed local signals and changed assertions. The netlists of ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and ``mxu_math_array_r2`` were synthesized again after those changes and are identical to those of the runs apart from source line attributes, so the runs were not repeated. The sources of the other netlists changed only by the new package constants and were not synthesized again. Later renames leave unchanged the netlists of ``make synth-unit UNIT=mxu_dma`` and ``UNIT=mxu_combine`` (the same cells per type and connections once the names are mapped), of ``UNIT=mxu_unpack`` at the sizes of ``mxu_unpack_r2_w1_b2`` and ``mxu_unpack_r2_bb`` (apart from source line attributes and the renamed registers, across the move of its beat and walk types out of a class), and of ``UNIT=mxu_csr`` and ``UNIT=mxu_seq`` at ``UNIT_PARAMS='ROWS 2'`` (apart from source line attributes, across the package's named tag width and derived granule address width). ``mxu_cmd_r2`` and ``mxu_dma`` were checked again on the current RTL, after the registered refill decision and after the change of the DMA unit's scratchpad turn, and the packer's parts after its split. The latest renames and the checks written against the ports leave unchanged the netlists of ``make synth-unit`` for ``mxu_seq`` (5,051 cells) and ``mxu_acc`` (12,347 cells) at ``UNIT_PARAMS='ROWS 2'``, ``mxu_srcrf`` at the sizes of its layout build (36,666 cells), ``mxu_lane`` (9,000 cells), ``mxu_math_array`` at ROWS = 2 with the lanes and combiners as black boxes (14,464 cells), ``mxu_spad`` at the sizes of its former layout build before its split (30,196 cells), and ``mxu_unpack`` at full size with the conversions as black boxes (106,849 cells), in each case the same text once source attributes are stripped and renamed signals are mapped.
 
 .. csv-table:: ``make gls-<build>`` on the earlier RTL, synthesis and check in wall time
    :header: Build, Cells, Synthesis, Check, Result
@@ -368,6 +391,10 @@ The runs on the earlier RTL took place before the last changes to the RTL, which
    ``mxu_pack_ctrl_r2`` | 17,503 | 99 s (75 s synthesis) | Passed, 6 outputs
    ``mxu_pack_ring_r2`` | 37,530 | 136 s (102 s synthesis) | Passed, 1 output
    ``mxu_pack_wq`` | 23,127 | 118 s (91 s synthesis) | Passed, 5 outputs
+   ``mxu_unpack_r2_w1_b2`` | 32,022 | about 60 s | Passed, 8 outputs
+   ``mxu_spad_access_b2_d256`` | 5,193 (2 macros) | about 15 s | Passed, 2 outputs
+   ``mxu_spad_return_b2_unpack`` | 11,653 | about 15 s | Passed, 1 output
+   ``mxu_spad_return_b2_write`` | 13,206 | about 15 s | Passed, 1 output
 
 ``mxu_pack_r2``, the packer in one piece before its split, peaked at 1.7 GB in synthesis and 5.1 GB in Icarus, and 83,417 of its cells are outside the lanes, 23,981 of them in the write queue. Its check first failed on ``spad_we_o``, unknown on all 32 sampled edges after reset, so the write flag at the head of the write queue is now reset and checked.
 
@@ -398,7 +425,8 @@ Build covers the hierarchical blocks, Verilator and the compiler, and Run the si
    ``cmd`` | ``mxu_cmd_r2`` (28,622, 8 macros) | 483 s | 7 s | Passed
    ``dma`` | ``mxu_dma`` (40,867) | 185 s | 4 s | Passed
    ``pack`` | ``mxu_pack_ctrl_r2`` (17,503), ``mxu_pack_ring_r2`` (37,530), ``mxu_pack_wq`` (23,127), 64 x ``mxu_pack_conv`` (6,826), 515,024 in all, ``mxu_pack`` as RTL | 375 s | 7 s | Passed
+   ``spad`` | ``mxu_spad_bb`` (64,887), 32 x ``mxu_spad_bank`` (1,466), 34 x ``mxu_spad_read_return`` (7,929) | 459 s | 5 s | Passed
 
-In the ``pack`` run the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator were equal to the model, in 254 cycles of GEMM as before the split.
+The ``spad`` run is of the scratchpad after its split into parts and its renames, 9 min 53 s with synthesis. In the ``pack`` run the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator were equal to the model, in 254 cycles of GEMM as before the split.
 
 A fault put into a netlist is found by the run. With one AOI21 cell of ``mxu_acc_r2``, in the logic of bit 5 of the packer's read data, changed to an OAI21, the ``acc`` run (flat build) failed with 10 mismatching words of the result, each with bit 5 set where the model has it clear. With one XOR2 cell of ``mxu_lane`` changed to an XNOR2, the ``lanes`` run with its hierarchical blocks failed with 362 mismatching words. Both faulty netlists were copies run by hand with ``syn/gls/test_gls_top.py``, and the target runs none of them.
