@@ -261,6 +261,7 @@ Layout results
    ``mxu_pack_wq`` | 26,686 | 4,049.6 | 12,566.9 | 105.9 / 0 | 29.4 / 0 | 186.3 / 0 | 10.8 / 0 | 0 | 0
    ``mxu_spad_return_b2_unpack`` | 13,377 | 1,775.4 | 4,293.3 | 619.9 / 0 | 30.0 / 0 | 688.7 / 0 | 15.1 / 0 | 0 | 0
    ``mxu_spad_return_b2_write`` | 15,077 | 2,001.6 | 4,832.2 | 625.4 / 0 | 25.7 / 0 | 691.0 / 0 | 13.6 / 0 | 0 | 0
+   ``mxu_spad_access_b2_d256`` | 8,259 (2 macros) | 3,723.3 | 9,085.1 | 248.6 / 0 | 79.8 / 0 | 622.3 / 0 | 17.6 / 0 | 0 | 0
 
 Cells exclude fill, tap and decap cells, and area is that of the cells and macros. The worst WC path of ``mxu_fwd_sel_row`` runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps, printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps, and the two layouts together cover the Dst path. The wires between the select, the combiners and ``mxu_acc`` are not laid out, and neither are those between the parts of the packer and of the scratchpad.
 
@@ -279,6 +280,7 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    ``mxu_pack_wq`` | 3 | 54 min | 31 min | 5,905, 717, 297, 1, 0 | 10.5 GB
    ``mxu_spad_return_b2_unpack`` | 2 | 24 min | 17 min | 1,969, 135, 44, 4, 4, 0 | 4.5 GB
    ``mxu_spad_return_b2_write`` | 2 | 28 min | 20 min | 2,664, 212, 82, 4, 4, 0 | 6.1 GB
+   ``mxu_spad_access_b2_d256`` | 7 | 25 min | 10 min | 4,899, 1,367, 1,112, 89, 5, 5, 0 | 7.8 GB
 
 .. csv-table:: Clock tree and global routing of the layouts on the current RTL
    :header: Build, Hold buffers in clock tree synthesis, Routing resources used, Overflow, Estimated WC setup slack
@@ -291,9 +293,10 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    ``mxu_pack_wq`` | 20 | 14.77% | 0 | 103.0 ps
    ``mxu_spad_return_b2_unpack`` | 1 | 18.77% | 0 | 612.9 ps
    ``mxu_spad_return_b2_write`` | 1 | 19.70% | 0 | 619.2 ps
-   ``mxu_spad_access_b2_d256`` | 69 | 26.89% | 0 | 237.9 ps
+   ``mxu_spad_access_b2_d256``, first layout | 69 | 26.89% | 0 | 237.9 ps
+   ``mxu_spad_access_b2_d256`` | 500 | 26.95% | 0 | 255.7 ps
 
-The wall time is that of ``make pnr-<build>``, and the peak memory is that of its largest flow step, the detailed router every time. Builds that ran side by side shared the machine's 8 cores and 23 GB. In ``make pnr-mxu_cmd_r2`` clock tree synthesis added 375 hold buffers, global routing ended 70 minutes after the start with no overflow and 17.76% of the routing resources used, and detailed routing left 7,463, 942, 573, 9 and then no violations. An earlier RTL of the unit on this release (21,243 cells and 8 macros) was placed and routed globally, with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC, and its detailed routing did not run. In ``make pnr-mxu_acc_r2`` the hold repair closed 1,692 failing endpoints with 3,672 buffers, 20 minutes from the start. Global routing used 23.6% of the routing resources with no overflow, and the incremental route after the repair added 3 hold buffers, 13 minutes for both. The first two iterations of detailed routing took 48 and 46 minutes, peaked at 10.0 GB and 10.9 GB and left 5,823 and 1,053 violations, the third left 636 and the ninth none.
+The wall time is that of ``make pnr-<build>``, and the peak memory is that of its largest flow step, the detailed router every time. Builds that ran side by side shared the machine's 8 cores and 23 GB. The first layout of ``mxu_spad_access_b2_d256``, with the flow's 10 ps hold repair margin and two threads, routed with no violation after eight iterations (39 min, 5.4 GB) and failed sign-off with -2.6 ps of hold slack at BC (TNS -11.6 ps), from a bank's write data register into the write data pin of its macro, 56.6 ps of delay against the macro's 50 ps hold time and the 10 ps uncertainty. Its build now keeps 30 ps of hold margin in the repair, which added 500 hold buffers instead of 69, and the second layout passed. In ``make pnr-mxu_cmd_r2`` clock tree synthesis added 375 hold buffers, global routing ended 70 minutes after the start with no overflow and 17.76% of the routing resources used, and detailed routing left 7,463, 942, 573, 9 and then no violations. An earlier RTL of the unit on this release (21,243 cells and 8 macros) was placed and routed globally, with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC, and its detailed routing did not run. In ``make pnr-mxu_acc_r2`` the hold repair closed 1,692 failing endpoints with 3,672 buffers, 20 minutes from the start. Global routing used 23.6% of the routing resources with no overflow, and the incremental route after the repair added 3 hold buffers, 13 minutes for both. The first two iterations of detailed routing took 48 and 46 minutes, peaked at 10.0 GB and 10.9 GB and left 5,823 and 1,053 violations, the third left 636 and the ninth none.
 
 Several settings come from layouts that failed.
 

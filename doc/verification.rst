@@ -518,45 +518,52 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 21 21 21 21
+   :widths: 16 17 17 17 17 16
 
    * - Stage
+     - 8 cores, this release (commit b6029ec)
      - 8 cores, this release (commit 4bd0c9b)
      - 8 cores, this release (commit c5e9054)
      - 8 cores, this release (commit d815a5e)
      - 2 cores, previous release (commit 3f7330c)
    * - lint
+     - 95 s (77 s)
      - 97 s (102 s)
      - 648 s (113 s)
      - 245 s (129 s)
      - 158 s (83 s)
    * - elab
+     - 166 s (91 s)
      - 170 s (136 s)
      - 909 s (142 s)
      - 470 s (215 s)
      - 337 s (116 s)
    * - formal
+     - 627 s (151 s)
      - 569 s (258 s)
      - 2039 s (272 s)
      - 1421 s (409 s)
      - 1454 s (243 s)
    * - tests
+     - 594 s (2459 s), coverage report passed
      - 544 s (3430 s), coverage report passed
      - 1864 s (3677 s), coverage report passed
      - 1278 s (5018 s), coverage report passed
      - 1387 s (2204 s), coverage report passed
    * - mutants
+     - 1238 s (1898 s)
      - 870 s (2786 s)
      - 2493 s (3069 s)
      - 1946 s (3795 s)
      - 2663 s (2547 s)
    * - .ci/run
+     - 1253 s, passed
      - 885 s, passed
      - 2784 s, passed
      - 1969 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The run of commit 4bd0c9b had the machine to itself. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 101 top-level tests, seven of them also at ROWS = 2. Commits after the 8-core run change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The run of commit b6029ec shared the machine with the layout of ``mxu_spad_access_b2_d256`` on seven flow threads, so its wall-clock figures are upper bounds. The run of commit 4bd0c9b had the machine to itself. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 116 top-level tests, twelve of them also at ROWS = 2. Commits after the run of commit b6029ec change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------
@@ -582,7 +589,9 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/math
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - In the 8-core CI run of this release's final state (commit 4bd0c9b) the 118 top-level test runs (111 tests, with test_math_stream and six tests of test_numerics_rules also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
+     - In the 8-core CI run of this release's final state (commit b6029ec) the 128 top-level test runs (116 tests, with test_math_stream, six tests of test_numerics_rules and the five of test_perf_split also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
+   * - dv/tests/top/test_perf_split.py
+     - The five tests passed at both sizes in the CI run of commit b6029ec, and before it with MXU_SEED 1 to 4. The counters agreed with the Interface chapter in every stream. test_perf_hazard counted 81, 45, 35 and 29 hazard cycles in its four streams, 9 down to 0 for reads 1 to 10 instructions behind a write of another accumulator format, and none with every command in FP32. test_perf_bank_wait counted 77, 78, 125 and 269 bank-wait cycles for the first K step with the load's R beats held 48, 49, 96 and 240 cycles, each equal to the delay of math's interrupt against a run whose bank was already valid. Four deliberate errors in the expected values, one run each at ROWS = 2, made the tests fail: the hazard rule one cycle short, the bank wait one cycle long, ten instead of thirty empty cycles for three commands with math idle between them, and the lower bound of PERF[5] in the mix one higher.
    * - dv/tests/top/test_spec.py
      - All 22 tests passed in the 8-core CI run of this release. In their first run, in an earlier release, test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
    * - dv/tests/top/test_rates.py
@@ -604,7 +613,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_cmd_flow.py
      - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The six tests passed in the CI run of commit 4bd0c9b.
 
-Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 108 top-level test runs, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the 8-core CI run of this release timed above:
+Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 116 instrumented top-level test runs, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit b6029ec timed above:
 
 .. list-table::
    :header-rows: 1
@@ -615,12 +624,12 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - Branch
      - Blocks alone
    * - acc
-     - 100.00% (21/21)
-     - 100.00% (16/16)
-     - 100.00% (5/5)
+     - 100.00% (44/44)
+     - 100.00% (32/32)
+     - 100.00% (12/12)
    * - cmd
-     - 100.00% (176/176)
-     - 100.00% (102/102)
+     - 100.00% (182/182)
+     - 100.00% (108/108)
      - 100.00% (74/74)
    * - common
      - 100.00% (16/16)
@@ -631,37 +640,37 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 96.67% (58/60)
      - 100.00% (73/73)
    * - dma
-     - 100.00% (170/170)
+     - 100.00% (171/171)
      - 100.00% (108/108)
-     - 100.00% (62/62)
+     - 100.00% (63/63)
    * - math
      - 100.00% (269/269)
      - 100.00% (164/164)
      - 100.00% (105/105)
    * - pack
-     - 100.00% (219/219)
-     - 100.00% (120/120)
-     - 100.00% (99/99)
+     - 100.00% (242/242)
+     - 100.00% (132/132)
+     - 100.00% (110/110)
    * - seq
-     - 100.00% (77/77)
-     - 100.00% (52/52)
-     - 100.00% (25/25)
+     - 100.00% (95/95)
+     - 100.00% (68/68)
+     - 100.00% (27/27)
    * - spad
-     - 100.00% (74/74)
-     - 100.00% (32/32)
-     - 100.00% (42/42)
+     - 100.00% (89/89)
+     - 100.00% (38/38)
+     - 100.00% (51/51)
    * - srcrf
      - 100.00% (52/52)
      - 100.00% (22/22)
      - 100.00% (30/30)
    * - unpack
-     - 97.65% (166/170)
+     - 98.22% (166/169)
      - 98.89% (89/90)
-     - 96.25% (77/80)
+     - 97.47% (77/79)
    * - total
-     - 99.56% (1371/1377)
-     - 99.61% (775/778)
-     - 99.50% (596/599)
+     - 99.66% (1457/1462)
+     - 99.64% (831/834)
+     - 99.68% (626/628)
 
 Every unit meets the 90% line and branch target. The points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr, and four in the unpacker at the sizes of the engine: the rate cap in beat_rate of mxu_unpack_addr, the clearing of beat rows above the tile height in mxu_unpacker, which no unpacker of ROWS = 8 has, and two blocks of mxu_unpack_pkg, the slot count function and the class of the sized types, which are evaluated at elaboration only. The class has since been replaced by typedefs in the modules that use its two structs, and coverage has not been run again on that RTL. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of an earlier CI run. The 2-core CI run of this release hit all 39.
 

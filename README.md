@@ -48,7 +48,7 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, scratchpad fairness, pack stress and random packs, command lists and semaphores under back-pressure, whole-engine soaks | 111 of 111 tests pass, seven of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
+| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, the split of the math-active counter, scratchpad fairness, pack stress and random packs, command lists and semaphores under back-pressure, whole-engine soaks | 116 of 116 tests pass, twelve of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
 | one-instruction MATH commands, operands resident, alone and beside DMA command starts | one instruction per cycle across command boundaries (48 in 48 cycles) | `make test`, test_rates.py::test_math_short_commands, test_math_short_commands_beside_dma, test_math_stream.py |
 | dense FP32 pack, 64 columns | 2.00 busy cycles per block for every output format (specified: two) | `make test`, test_rates.py::test_pack_rate |
 | back-to-back accumulation into one block, M = N = 1 over many K steps and passes | one instruction per cycle, hazard stall counter 0 | `make test`, test_corners.py::test_single_block_rate |
@@ -60,15 +60,15 @@ Each figure names the make target or test that produced it on this repository's 
 | test plan cover points | 40 of 40 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +368.8 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +345.6 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
-| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all fifteen builds, `mxu_cmd_r2`, `mxu_dma` and the three packer parts on the current RTL, the others on earlier RTL whose sources changed since only by renames that leave their netlists unchanged and by package constants of the same values (`doc/physical.rst`) | `make gls-<build>` |
-| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `cmd`, `dma` and `pack` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames that leave their netlists unchanged and by package constants of the same values | `make gls-units` |
+| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds, `mxu_cmd_r2`, `mxu_dma`, `mxu_unpack_r2_w1_b2` and the parts of the packer and the scratchpad on the current RTL, the others on earlier RTL whose sources changed since only by renames, assertions and package constants of the same values (`doc/physical.rst` names the netlists compared) | `make gls-<build>` |
+| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `cmd`, `dma`, `pack` and `spad` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames, assertions and package constants of the same values | `make gls-units` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for nine builds of fifteen, so `make pnr` fails. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. `mxu_cmd_r2` was laid out on the current RTL, `mxu_seq_r2`, `mxu_csr_r2` and `mxu_acc_r2` on this release's RTL, and `mxu_dma` on the RTL before this release's changes to that unit. No attempt at the packer's three parts or at the reduced builds of the unpack unit, the operand file and the scratchpad has reached sign-off. The builds, their attempts and their figures are in the Physical design chapter (`doc/physical.rst`) and in `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for fifteen builds of seventeen, so `make pnr` fails. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. `mxu_seq_r2`, `mxu_csr_r2`, `mxu_acc_r2`, `mxu_lane`, `mxu_combine`, `mxu_pack_conv` and `mxu_fwd_sel_row` were laid out on earlier RTL of this release, the others on the current RTL. The reduced builds of the operand file (`mxu_srcrf_r2_a1_e4`) and of the unpack unit (`mxu_unpack_r2_w1_b2`) have not passed. The builds, their attempts and their figures are in the Physical design chapter (`doc/physical.rst`) and in `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
 | mxu_cmd_r2 | 30,841 + 8 macros | 5,978.9 um² | +85.7 / +563.2 ps | +29.3 / +5.1 ps | 0 | 0 | all nets | `make pnr-mxu_cmd_r2` |
-| mxu_dma (earlier RTL) | 40,772 | 5,803 um² | +694 / +827 ps | +32 / +15 ps | 0 | 0 | all nets | `make pnr-mxu_dma` |
+| mxu_dma | 41,230 | 5,839.8 um² | +798.8 / +880.9 ps | +26.2 / +13.5 ps | 0 | 0 | all nets | `make pnr-mxu_dma` |
 | mxu_seq_r2 | 5,966 | 804.4 um² | +682.7 / +821.8 ps | +9.2 / +7.8 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
 | mxu_acc_r2 | 22,017 + 32 macros | 9,881.8 um² | +529.5 / +746.9 ps | +35.0 / +19.9 ps | 0 | 0 | all nets | `make pnr-mxu_acc_r2` |
 | mxu_lane | 8,871 | 1,132.3 um² | +293.6 / +1,030.4 ps | +18.2 / +9.7 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
@@ -76,3 +76,9 @@ Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for nine builds of fi
 | mxu_csr_r2 | 11,229 | 1,391.4 um² | +348.2 / +1,046.9 ps | +21.5 / +12.0 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
 | mxu_pack_conv | 6,538 | 743.6 um² | +104.5 / +914.1 ps | +34.7 / +17.4 ps | 0 | 0 | all nets | `make pnr-mxu_pack_conv` |
 | mxu_fwd_sel_row | 7,270 | 979.1 um² | +78.8 / +168.0 ps | +37.6 / +17.3 ps | 0 | 0 | all nets | `make pnr-mxu_fwd_sel_row` |
+| mxu_pack_ctrl_r2 | 19,492 | 2,631.5 um² | +57.8 / +159.3 ps | +27.2 / +13.8 ps | 0 | 0 | all nets | `make pnr-mxu_pack_ctrl_r2` |
+| mxu_pack_ring_r2 | 38,932 | 5,356.7 um² | +324.9 / +648.6 ps | +28.2 / +14.7 ps | 0 | 0 | all nets | `make pnr-mxu_pack_ring_r2` |
+| mxu_pack_wq | 26,686 | 4,049.6 um² | +105.9 / +186.3 ps | +29.4 / +10.8 ps | 0 | 0 | all nets | `make pnr-mxu_pack_wq` |
+| mxu_spad_return_b2_unpack | 13,377 | 1,775.4 um² | +619.9 / +688.7 ps | +30.0 / +15.1 ps | 0 | 0 | all nets | `make pnr-mxu_spad_return_b2_unpack` |
+| mxu_spad_return_b2_write | 15,077 | 2,001.6 um² | +625.4 / +691.0 ps | +25.7 / +13.6 ps | 0 | 0 | all nets | `make pnr-mxu_spad_return_b2_write` |
+| mxu_spad_access_b2_d256 | 8,259 + 2 macros | 3,723.3 um² | +248.6 / +622.3 ps | +79.8 / +17.6 ps | 0 | 0 | all nets | `make pnr-mxu_spad_access_b2_d256` |
