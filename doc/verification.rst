@@ -563,7 +563,7 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
      - 1969 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The run of commit b6029ec shared the machine with the layout of ``mxu_spad_access_b2_d256`` on seven flow threads, so its wall-clock figures are upper bounds. The run of commit 4bd0c9b had the machine to itself. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 116 top-level tests, twelve of them also at ROWS = 2. Commits after the run of commit b6029ec change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The run of commit b6029ec shared the machine with the layout of ``mxu_spad_access_b2_d256`` on seven flow threads, so its wall-clock figures are upper bounds. The run of commit 4bd0c9b had the machine to itself. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 116 top-level tests, twelve of them also at ROWS = 2. Commits after the run of commit b6029ec change documents and move the read gate that test_spad_fairness and test_perf_split share into mxu_env.py, after which test_spad_fairness and test_perf_bank_wait passed again at ROWS = 2. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------

@@ -647,3 +647,19 @@ class PoolModel:
         else:
             self.decode[engine] = True
         return mm.REFUSE_NONE
+
+
+class ReadGate:
+    """Holds every R beat while closed, so that a load's data reaches the scratchpad in a chosen cycle."""
+
+    def __init__(self, env):
+        self.closed = False
+        read_if = env.axi.read_if
+        send = read_if.r_channel.send
+
+        async def held(beat):
+            while self.closed:
+                await RisingEdge(env.dut.clk)
+            await send(beat)
+
+        read_if.r_channel.send = held

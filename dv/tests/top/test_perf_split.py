@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, CheckFailure, IssueTrace, MxuEnv, reg  # noqa: E402
+from mxu_env import CTRL_RUN, CheckFailure, IssueTrace, MxuEnv, ReadGate, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 
 mm = env_module.mm
@@ -107,22 +107,6 @@ class PortEvents:
             if now and not irq:
                 self.irq_rises.append(cycle)
             irq = now
-
-
-class ReadGate:
-    """Holds every R beat while closed."""
-
-    def __init__(self, env):
-        self.closed = False
-        read_if = env.axi.read_if
-        send = read_if.r_channel.send
-
-        async def held(beat):
-            while self.closed:
-                await RisingEdge(env.dut.clk)
-            await send(beat)
-
-        read_if.r_channel.send = held
 
 
 @dataclass

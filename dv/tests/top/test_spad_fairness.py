@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, reg  # noqa: E402
+from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, ReadGate, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import Gemm, float_bits  # noqa: E402
 
@@ -102,22 +102,6 @@ class Trace:
             for engine in range(len(mm.ENGINE_NAMES)):
                 if busy >> engine & 1:
                     self.last_busy[engine] = cycle
-
-
-class ReadGate:
-    """Holds every R beat while closed, so that a load's data reaches the scratchpad in a chosen cycle."""
-
-    def __init__(self, env):
-        self.closed = False
-        read_if = env.axi.read_if
-        send = read_if.r_channel.send
-
-        async def held(beat):
-            while self.closed:
-                await RisingEdge(env.dut.clk)
-            await send(beat)
-
-        read_if.r_channel.send = held
 
 
 # dma fairness
