@@ -521,49 +521,49 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
    :widths: 16 17 17 17 17 16
 
    * - Stage
-     - 8 cores, this release (commit b6029ec)
+     - 8 cores, this release (commit 565a570)
      - 8 cores, this release (commit 4bd0c9b)
      - 8 cores, this release (commit c5e9054)
      - 8 cores, this release (commit d815a5e)
      - 2 cores, previous release (commit 3f7330c)
    * - lint
-     - 95 s (77 s)
+     - 56 s (61 s)
      - 97 s (102 s)
      - 648 s (113 s)
      - 245 s (129 s)
      - 158 s (83 s)
    * - elab
-     - 166 s (91 s)
+     - 99 s (79 s)
      - 170 s (136 s)
      - 909 s (142 s)
      - 470 s (215 s)
      - 337 s (116 s)
    * - formal
-     - 627 s (151 s)
+     - 302 s (134 s)
      - 569 s (258 s)
      - 2039 s (272 s)
      - 1421 s (409 s)
      - 1454 s (243 s)
    * - tests
-     - 594 s (2459 s), coverage report passed
+     - 579 s (2910 s), coverage report passed
      - 544 s (3430 s), coverage report passed
      - 1864 s (3677 s), coverage report passed
      - 1278 s (5018 s), coverage report passed
      - 1387 s (2204 s), coverage report passed
    * - mutants
-     - 1238 s (1898 s)
+     - 637 s (1765 s)
      - 870 s (2786 s)
      - 2493 s (3069 s)
      - 1946 s (3795 s)
      - 2663 s (2547 s)
    * - .ci/run
-     - 1253 s, passed
+     - 648 s, passed
      - 885 s, passed
      - 2784 s, passed
      - 1969 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The run of commit b6029ec shared the machine with the layout of ``mxu_spad_access_b2_d256`` on seven flow threads, so its wall-clock figures are upper bounds. The run of commit 4bd0c9b had the machine to itself. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 116 top-level tests, twelve of them also at ROWS = 2. Commits after the run of commit b6029ec change documents and move the read gate that test_spad_fairness and test_perf_split share into mxu_env.py, after which test_spad_fairness and test_perf_bank_wait passed again at ROWS = 2. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits 565a570 and 4bd0c9b had the machine to itself. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 116 top-level tests, twelve of them also at ROWS = 2. Commits after the run of commit 565a570 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------
@@ -589,9 +589,9 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/math
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - In the 8-core CI run of this release's final state (commit b6029ec) the 128 top-level test runs (116 tests, with test_math_stream, six tests of test_numerics_rules and the five of test_perf_split also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
+     - In the 8-core CI run of this release's final state (commit 565a570) the 128 top-level test runs (116 tests, with test_math_stream, six tests of test_numerics_rules and the five of test_perf_split also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
    * - dv/tests/top/test_perf_split.py
-     - The five tests passed at both sizes in the CI run of commit b6029ec, and before it with MXU_SEED 1 to 4. The counters agreed with the Interface chapter in every stream. test_perf_hazard counted 81, 45, 35 and 29 hazard cycles in its four streams, 9 down to 0 for reads 1 to 10 instructions behind a write of another accumulator format, and none with every command in FP32. test_perf_bank_wait counted 77, 78, 125 and 269 bank-wait cycles for the first K step with the load's R beats held 48, 49, 96 and 240 cycles, each equal to the delay of math's interrupt against a run whose bank was already valid. Four deliberate errors in the expected values, one run each at ROWS = 2, made the tests fail: the hazard rule one cycle short, the bank wait one cycle long, ten instead of thirty empty cycles for three commands with math idle between them, and the lower bound of PERF[5] in the mix one higher.
+     - The five tests passed at both sizes in the CI run of commit 565a570, and before it with MXU_SEED 1 to 4. The counters agreed with the Interface chapter in every stream. test_perf_hazard counted 81, 45, 35 and 29 hazard cycles in its four streams, 9 down to 0 for reads 1 to 10 instructions behind a write of another accumulator format, and none with every command in FP32. test_perf_bank_wait counted 77, 78, 125 and 269 bank-wait cycles for the first K step with the load's R beats held 48, 49, 96 and 240 cycles, each equal to the delay of math's interrupt against a run whose bank was already valid. Four deliberate errors in the expected values, one run each at ROWS = 2, made the tests fail: the hazard rule one cycle short, the bank wait one cycle long, ten instead of thirty empty cycles for three commands with math idle between them, and the lower bound of PERF[5] in the mix one higher.
    * - dv/tests/top/test_spec.py
      - All 22 tests passed in the 8-core CI run of this release. In their first run, in an earlier release, test_irq_latency expected a write to take effect at the end of its access cycle, which the Interface chapter did not state, while test_registers and test_irq_every_list expected it at the end of the setup cycle, as the design does. The chapter now states the setup-cycle rule, and test_irq_latency checks irq_o against it.
    * - dv/tests/top/test_rates.py
@@ -613,7 +613,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_cmd_flow.py
      - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The six tests passed in the CI run of commit 4bd0c9b.
 
-Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 116 instrumented top-level test runs, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit b6029ec timed above:
+Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 116 instrumented top-level test runs, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit 565a570 timed above:
 
 .. list-table::
    :header-rows: 1
