@@ -235,8 +235,8 @@ module mxu_seq
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
-  localparam int unsigned STEP_SIZE_W = 8;
-  localparam int unsigned K_STEPS_W = 16;
+  localparam int unsigned STEP_SIZE_W = $bits(cmd.passes) + $bits(cmd.m_count) + $bits(cmd.n_count);
+  localparam int unsigned K_STEPS_W = $bits(cmd.k_steps);
 
   typedef struct packed {
     logic                   release_step;

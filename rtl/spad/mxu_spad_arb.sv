@@ -43,7 +43,7 @@ module mxu_spad_arb
 
 `ifndef SYNTHESIS
   // consecutive cycles each requester has waited, for the fairness bound
-  logic [SPAD_REQUESTERS-1:0][1:0] wait_q;
+  logic [SPAD_REQUESTERS-1:0][REQ_IDX_W-1:0] wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -51,7 +51,7 @@ module mxu_spad_arb
     end else begin
       for (int unsigned r = 0; r < SPAD_REQUESTERS; r++) begin
         if (req_i[r] && !gnt_o[r]) begin
-          wait_q[r] <= wait_q[r] + 2'd1;
+          wait_q[r] <= wait_q[r] + REQ_IDX_W'(1'b1);
         end else begin
           wait_q[r] <= '0;
         end
@@ -60,7 +60,8 @@ module mxu_spad_arb
   end
 
   for (genvar r = 0; r < SPAD_REQUESTERS; r++) begin : g_fair
-    `MXU_ASSERT(spad_arb_fair, (req_i[r] && (wait_q[r] == 2'd3)) |-> gnt_o[r])
+    `MXU_ASSERT(spad_arb_fair,
+                (req_i[r] && (wait_q[r] == REQ_IDX_W'(SPAD_REQUESTERS - 1))) |-> gnt_o[r])
   end
 
   // requester w refused in every cycle since requester r was last granted
