@@ -294,7 +294,7 @@ A write answered with PSLVERR changes no register, except the status that record
      - PERF_CLEAR
      - WO
      -
-     - Any write clears every PERF counter.
+     - Any write clears every PERF counter. Events of the write's setup cycle are counted after the clear.
    * - 0x200 + 4n
      - PERF[n]
      - RO
@@ -910,7 +910,7 @@ Each result datum that math writes into the accumulator is counted in OVF_COUNT 
    * - 11
      - DMA bytes moved. Each complete DMA command has added rows x row_bytes.
    * - 12
-     - Scratchpad conflict, a cycle in which some requested granule was not granted.
+     - Scratchpad conflict, a cycle in which some requested granule was not granted. A granule that its requester holds back, because another of its own granules uses that bank, is not requested in that cycle and is not counted.
    * - 13
      - Empty, a math-active cycle in which the sequencer holds no instruction to issue.
 

@@ -142,6 +142,8 @@ Every register-to-register path meets the clock with the 350 ps wire margin exce
    ``mxu_math_array`` to ``mxu_acc`` | 1,821.1 ps | 10
    ``mxu_math_array`` to ``mxu_seq`` | 2,162.5 ps | 3
 
+The overflow and flush counts of ``mxu_math_array`` leave the array through a register since this run, because their adder trees span every row and fed the 33-bit saturating adders of ``mxu_csr`` directly. The pair ``mxu_math_array`` to ``mxu_csr`` above is therefore that of the RTL before the change, and ``make synth`` was not run again after it.
+
 The first complete link (``make synth-timing MXU_PARTIAL=1``, without ``mxu_pack`` and ``mxu_srcrf``, 4,175,534 cells) missed the clock by up to 2,528 ps on the fanouts of single math array registers on unbuffered nets, the accumulator write request into the macro enables of ``mxu_acc`` (-2,528 ps) and the hazard counters of ``mxu_seq`` (-747 ps), and the phase register into all 256 lanes (-500 ps). The math array now presents each accumulator request a cycle early, and ``mxu_acc`` registers it with a copy of the enable and address registers for each RAM row, so that a register drives 8 macros, while ``mxu_seq`` registers its own copy. In ``make synth-unit UNIT=mxu_acc`` the input-to-register slack of ``math_rd_i`` went from -568 ps (704 endpoints failing) to 1,433 ps. The Dst select has one selector per output row with its select registers decided a cycle before stage A and copied for every slot, so the select into each combiner is one AO222 level driven by a register with 32 loads (247 ps of arrival at ``dst_i`` instead of 353 ps, timed with OpenSTA on the math array's netlist with black-box lanes and combiners). With the combiner's 1.84 ns from ``dst_i`` to its accumulate register, the Dst path has about 2.09 ns of logic, within the 2.1 ns aim. The lane and combiner controls have a copy per row, and no control unit needed a change.
 
 Some enables reach more registers at ROWS = 8 than any layout build holds, so only the engine timing of ``make synth`` sees their whole paths, without wires. Registered copies of the enables per group of registers, or a registered scratchpad grant at a cycle of latency for every requester, would cut them and were not built.
@@ -154,6 +156,10 @@ Some enables reach more registers at ROWS = 8 than any layout build holds, so on
    issue signal of ``mxu_seq``, combinational from its hazard lookup and the bank-ready check | 9,728 read registers of ``mxu_srcrf``, whose tile and block selects drive 9,728 and 4,864 loads from the loop registers | each unit's share against the SDC's port delays (``make synth-unit``)
    ``pipe_en`` of the packer | its pipeline and all 64 lanes, about 12,000 registers | 466 ps register to register in ``mxu_pack`` before placement (``make synth-unit``, before the split)
    scratchpad grant, combinational from a requester through the bank arbiters of ``mxu_spad`` back into it | in ``mxu_pack`` the pop of the write queue, whose head and tail select about 4,850 register bits, and in ``mxu_dma`` the stage pops and the turn between loads and stores | each unit's share against 750 ps port delays (``make synth-unit``)
+   scratchpad grant into an unpacker | the beat take of ``mxu_unpacker``, which enables its request address, the write of the beat record into its buffer and the load of a whole job into its address generator | 662.4 ps from ``mxu_dma`` into ``mxu_unpack`` in the engine timing (``make synth``), across the request crossbar
+   pop of an unpacker's beat buffer, combinational from ``srf_free_i`` of ``mxu_srcrf`` | 2,432 conversion register enables per unpacker, of which ``mxu_unpack_r2_w1_b2`` holds 304 | each unit's share against the SDC's port delays (``make synth-unit``)
+   write-stage valid of the Dst select, one register shared by every row | the load enables of ``written_q`` in ``mxu_fwd_sel``, 4,096 registers, of which ``mxu_fwd_sel_row`` holds 512 | ``make synth`` without wires
+   read bank select ``rd_bank_q`` and write selects of ``mxu_srcrf`` | about 9,700 read multiplexer bits and 2,000 element write enables, about a twentieth of which ``mxu_srcrf_r2_a1_e4`` holds | ``make synth`` without wires
    ready of an engine into ``mxu_cmd`` | the 768 bits of its list's decode register and two stages | 578.3 ps before wires at ROWS = 8 (``make synth-unit-path``). ROWS does not change that logic, and ``make pnr-mxu_cmd_r2`` passes with 85.7 ps at WC.
 
 Memories

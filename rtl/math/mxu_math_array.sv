@@ -310,8 +310,16 @@ module mxu_math_array
     end
   end
 
-  assign ovf_count_o   = stage_valid_q[STAGE_W] ? ovf_tree[LEVELS][0] : '0;
-  assign flush_count_o = stage_valid_q[STAGE_W] ? flush_tree[LEVELS][0] : '0;
+  // the trees span every row, so their sums are registered before they leave the array
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovf_count_o   <= '0;
+      flush_count_o <= '0;
+    end else begin
+      ovf_count_o   <= stage_valid_q[STAGE_W] ? ovf_tree[LEVELS][0] : '0;
+      flush_count_o <= stage_valid_q[STAGE_W] ? flush_tree[LEVELS][0] : '0;
+    end
+  end
 
   // checks
   if (SLOTS >= 2 ** COUNT_W) begin : g_too_many_rows

@@ -160,6 +160,7 @@ class MathArrayBench:
         self.reads = deque()
         self.writes = deque()
         self.write_request = None
+        self.write_data = None
         self.read_data = deque()
         self.stage_r = None
         self.cycle = 0
@@ -236,6 +237,7 @@ class MathArrayBench:
         self.pending.clear()
         self.writes.clear()
         self.write_request = None
+        self.write_data = None
         self.reads.clear()
         self.read_data.clear()
         self.in_flight.clear()
@@ -292,13 +294,19 @@ class MathArrayBench:
         self.ovf_seen += ovf
         self.flush_seen += flush
 
-        # the data and status counts of a write come a cycle after its request
-        if self.write_request is not None:
+        # the data of a write come a cycle after its request, and its status counts a cycle later
+        if self.write_data is not None:
             progress = True
-            self.take_write(self.write_request, int(self.acc_wr_data_o.value), ovf, flush)
-            self.write_request = None
+            self.take_write(*self.write_data, ovf, flush)
+            self.write_data = None
         elif ovf or flush:
             self.fail(f"cycle {self.cycle}: status counts ovf {ovf} flush {flush} without a write")
+        if self.write_request is not None:
+            progress = True
+            data = int(self.acc_wr_data_o.value)
+            self.acc[(self.write_request["half"], self.write_request["block"])] = data
+            self.write_data = (self.write_request, data)
+            self.write_request = None
 
         if rd >> 6 and self.forward:
             progress = True
@@ -405,7 +413,6 @@ class MathArrayBench:
         if self.reads and self.reads[0] is instruction:
             self.fail(f"instruction {instruction.index} ({instruction.mode()}) wrote without reading the accumulator")
             self.reads.popleft()
-        self.acc[addr] = data
         self.completed.append((instruction, data, ovf, flush))
 
     def check_completed(self):
