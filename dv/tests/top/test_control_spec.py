@@ -2,6 +2,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles
 
 HERE = Path(__file__).resolve().parent
@@ -12,17 +13,22 @@ import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_HALT_ON_ERROR, CTRL_RUN, MxuEnv, PoolModel, ReadGate, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
-from test_control_rules import PortWatch, numeric_program  # noqa: E402
+from mxu_streams import matrix_image  # noqa: E402
+from test_control_rules import IrqTrace, PortWatch, numeric_program  # noqa: E402
+from test_races import set_run, side, write_at  # noqa: E402
 
 mm = env_module.mm
 ROWS = streams.ROWS
 SEEDS = {"address_decode": 8301, "register_fields": 8402, "halt_events": 8503, "irq_matrix": 8604,
-         "refusal_effects": 8705}
+         "refusal_effects": 8705, "held_completions": 8806, "numeric_clear_race": 8907,
+         "error_log_race": 9008}
 VALID = 1 << 31
 STATUS_IDLE, STATUS_QUIET, STATUS_RUN, STATUS_HALTED = (env_module.STATUS_IDLE, env_module.STATUS_QUIET,
                                                         env_module.STATUS_RUN, env_module.STATUS_HALTED)
 STICKY_REFUSED, STICKY_ILLEGAL, STICKY_DMA_ERROR = env_module.STICKY_REFUSED, env_module.STICKY_ILLEGAL, 1 << 5
-IRQ_ILLEGAL, IRQ_BITS = 1 << 6, 9
+STICKY_SCALE_SAT, STICKY_FP8_FLUSH, STICKY_OVERFLOW, STICKY_FLUSH = 1 << 1, 1 << 2, 1 << 6, 1 << 7
+IRQ_DONE_DMA, IRQ_DMA_ERROR, IRQ_ILLEGAL, IRQ_NUMERIC, IRQ_LOG_OVERFLOW, IRQ_BITS = 1, 1 << 5, 1 << 6, 1 << 7, 1 << 8, 9
+LOG_OVERFLOW = 1 << 8
 TAG_LSB = mm.HEAD_LAYOUT["tag"][0]
 IRQ_LSB = mm.HEAD_LAYOUT["irq"][0]
 LOG_DEPTH = 8
@@ -650,6 +656,274 @@ async def refusal_effects(dut):
     env.finish()
 
 
+# DMA completions held behind an earlier load and behind a post at max
+
+async def push_changed(env, staged, command):
+    """Writes only the staging words that differ from the last push, then rings the doorbell."""
+    for word, value in enumerate(command.words):
+        if staged[word] != value:
+            await env.write_ok(reg("CMD", word), value)
+            staged[word] = value
+    if await env.write_checked(reg("DOORBELL"), 0):
+        env.fail(f"push of {command} refused")
+        return
+    env.pushed.append((env.cycle, 0, command))
+    env.model.push(command)
+
+
+@cocotb.test()
+async def held_completions(dut):
+    """Three stores, two of them failing, finish while an earlier failing load waits for its R beats. None may
+    complete, post, set LAST_TAG, raise done or log its error before the load. Once the load completes, the posts
+    fill a semaphore with max 2, so the stores complete in queue order up to the one whose post is held, and the
+    rest follow a host write of SEM. Every store is pushed by rewriting only the staging words that differ from
+    the command before, so each push must take all eight words as staged."""
+    env = make_env(dut, "held_completions", backpressure=0)
+    await env.start()
+    await env.preload([(0x10000, env.np_rng.integers(0, 256, 0x100, dtype=np.uint8).tobytes())])
+    before = [await env.read(reg("LAST_TAG", engine)) for engine in range(5)]
+    await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
+    await env.write_ok(reg("IRQ_ENABLE"), 0)
+    # the model's SEM[2] keeps max 15, so it runs the stream to its end in one go
+    if await env.write_checked(reg("SEM", 2), 2 << 8):
+        env.fail("SEM[2] write of value 0, max 2 refused")
+    for start, end, resp in ((0x60120, 0x60140, mm.RESP_DECERR), (0x70000, 0x70040, mm.RESP_SLVERR),
+                             (0x70220, 0x70240, mm.RESP_SLVERR)):
+        env.axi.errors.ranges.append((start, end, resp))
+        env.model.add_axi_error(start, end, resp)
+    post = {"post_en": 1, "post_sem": 2, "irq": 1}
+    first = mm.dma(dir_store=0, axi_addr=0x60000, spad_addr=0x20000, row_bytes=0x100, rows=2, axi_stride=0x100,
+                   spad_stride=0x100, tag=0x61, **post)
+    stores = [mm.dma(dir_store=1, axi_addr=0x70000 + 0x100 * number, spad_addr=0x10000 + 0x40 * number,
+                     row_bytes=0x40, rows=1, tag=0x62 + number, **post) for number in range(3)]
+    last = mm.dma(dir_store=0, axi_addr=0x61000, spad_addr=0x21000, row_bytes=0x40, rows=1, irq=1, tag=0x65)
+
+    gate = ReadGate(env)
+    watch = PortWatch(env)
+    gate.closed = True
+    staged = [await env.read(reg("CMD", word)) for word in range(mm.CMD_WORDS)]
+    for command in [first] + stores + [last]:
+        await push_changed(env, staged, command)
+    for _ in range(200):
+        if watch.count()["b"] >= len(stores):
+            break
+        await ClockCycles(dut.clk, 4)
+    else:
+        env.fail(f"handshakes {watch.count()}: the stores never received their B responses")
+    await ClockCycles(dut.clk, 50)
+    label = "stores answered, the load's R beats held"
+    for engine in range(5):
+        await expect(env, "LAST_TAG", before[engine], label, engine)
+    await expect(env, "SEM", 2 << 8, label, index=2)
+    await expect(env, "IRQ_STATUS", 0, label)
+    await expect(env, "STICKY", 0, label)
+    await expect(env, "DMA_ERR_STATUS", 0, label)
+    await expect(env, "STATUS", STATUS_RUN, label)
+
+    gate.closed = False
+    await ClockCycles(dut.clk, 300)
+    label = "the load complete, the second store's post held"
+    await expect(env, "LAST_TAG", VALID | 0x62, label)
+    await expect(env, "SEM", 2 | 2 << 8, label, index=2)
+    await expect(env, "IRQ_STATUS", IRQ_DONE_DMA | IRQ_DMA_ERROR, label)
+    await expect(env, "STICKY", STICKY_DMA_ERROR, label)
+    await expect(env, "STATUS", STATUS_RUN, label)
+    # tag, first error response and AxADDR of the first failing burst, by the AXI manager rules
+    expected_records = [(0x61, mm.RESP_DECERR, 0x60100), (0x62, mm.RESP_SLVERR, 0x70000),
+                        (0x64, mm.RESP_SLVERR, 0x70200)]
+    await expect(env, "DMA_ERR_STATUS", 2, label)
+    info, low = await env.read(reg("DMA_ERR_INFO")), await env.read(reg("DMA_ERR_ADDR_LO"))
+    if (info & 0xFF, info >> 8 & 3, low) != expected_records[0]:
+        env.fail(f"{label}: oldest record INFO {info:#x} ADDR_LO {low:#x}, expected {expected_records[0]}")
+
+    if await env.write_checked(reg("SEM", 2), 2 << 8):
+        env.fail("second SEM[2] write of value 0, max 2 refused")
+    await env.wait_idle(limit=5000)
+    label = "SEM[2] written with room for two posts"
+    await expect(env, "LAST_TAG", VALID | 0x65, label)
+    await expect(env, "SEM", 2 | 2 << 8, label, index=2)
+    seen = [tuple(record.__dict__.values()) for record in env.model.status.dma_errors]
+    if seen != expected_records:
+        env.fail(f"the model's error records {seen}, expected {expected_records}")
+    for number, record in enumerate(expected_records):
+        info, low = await env.read(reg("DMA_ERR_INFO")), await env.read(reg("DMA_ERR_ADDR_LO"))
+        if (info & 0xFF, info >> 8 & 3, low) != record:
+            env.fail(f"record {number}: INFO {info:#x} ADDR_LO {low:#x}, expected tag {record[0]:#x}, response "
+                     f"{record[1]} and address {record[2]:#x}")
+        await env.write_ok(reg("DMA_ERR_POP"), 1)
+    await expect(env, "DMA_ERR_STATUS", 0, "every record popped")
+    watch.task.cancel()
+    await env.sem_write(2, 0, 15)
+    await env.check("held_completions", final=True)
+    env.finish()
+
+
+# STICKY and IRQ_STATUS.numeric cleared in the cycle of a numeric event
+
+def fp8_tile(element):
+    """One E4M3 element at row 3, column 7 of a tile of zeros, with the scale granule after the tile."""
+    tile = np.zeros((16, 16), dtype=np.uint8)
+    tile[3, 7] = element
+    return tile.tobytes()
+
+
+@cocotb.test()
+async def numeric_clear_race(dut):
+    """STICKY.overflow, flush, scale_sat and fp8_flush, and IRQ_STATUS.numeric, each cleared by a W1C set up from
+    three cycles before to three cycles after the event that sets it, timed by irq. Cleared in the event's cycle
+    or earlier the bit must read 1, and cleared later 0."""
+    env = make_env(dut, "numeric_clear_race", backpressure=0)
+    await env.start()
+    loads, _ = numeric_program(0x10000)
+    scales = bytes([0xFE] * 16 + [0x00] * 16)
+    await env.preload(loads + [(0x20000, fp8_tile(0x7E)), (0x20100, fp8_tile(0x08)), (0x20200, scales)])
+    trace = IrqTrace(env)
+    tags = iter(range(0x20, 0x10000))
+
+    def elementwise(op, a_addr, b_addr):
+        # unpacker B waits for unpacker A, so no two requesters meet in a bank and every run has one timing
+        return [
+            mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, release_step=1, spad_addr=a_addr, row_stride=32, count=1,
+                      k_steps=1, post_en=1, post_sem=4, tag=next(tags) & 0xFF),
+            mm.unpack(unit_b=1, in_fmt=mm.IN_BF16, release_step=1, spad_addr=b_addr, row_stride=32, count=1,
+                      k_steps=1, wait_en=1, wait_sem=4, tag=next(tags) & 0xFF),
+            mm.math(op=op, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1, release_step=1, passes=1,
+                    m_count=1, n_count=1, k_steps=1, acc_base=2, tag=next(tags) & 0xFF),
+        ]
+
+    def fp8(spad_addr, scale_addr):
+        return [mm.unpack(unit_b=0, in_fmt=mm.IN_E4M3, spad_addr=spad_addr, row_stride=16, count=1, k_steps=1,
+                          scale_addr=scale_addr, tag=next(tags) & 0xFF)]
+
+    # 2^100 squared overflows, and 1.5 x 2^-126 - 2^-126 is flushed (numeric_program); 448 x 2^127 saturates the
+    # scaled exponent, and 2^-6 x 2^-127 is below it
+    events = (("overflow", STICKY_OVERFLOW, lambda: elementwise(mm.ELWMUL, 0x10000, 0x11000)),
+              ("flush", STICKY_FLUSH, lambda: elementwise(mm.ELWADD, 0x10200, 0x11000 + 32 * ROWS)),
+              ("scale_sat", STICKY_SCALE_SAT, lambda: fp8(0x20000, 0x20200)),
+              ("fp8_flush", STICKY_FP8_FLUSH, lambda: fp8(0x20100, 0x20210)))
+    await env.write_ok(reg("IRQ_ENABLE"), IRQ_NUMERIC)
+    for name, sticky_bit, commands in events:
+        async def attempt(register, bit, offset, settle):
+            """The event's edge after run, and the bit after a W1C at offset from it (None without one)."""
+            await env.write_ok(reg("CTRL"), 0)
+            await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
+            await env.push_all(commands())
+            run = await set_run(env, CTRL_RUN)
+            if settle is not None:
+                access = await write_at(env, run + settle + offset, reg(register), bit)
+                if access is None or access.error:
+                    env.fail(f"{name}: the W1C of {register} could not be set up {offset:+d} cycles from the event")
+            await env.wait_idle()
+            await ClockCycles(dut.clk, 4)
+            rise = trace.rise(run)
+            if rise is None:
+                env.fail(f"{name}: irq never rose")
+                return None, None
+            return rise - 1 - run, bool(await env.read(reg(register)) & bit)
+
+        settle, bit = await attempt("STICKY", sticky_bit, 0, None)
+        if settle is None:
+            continue
+        env.log.info("%s: event %d cycles after run was set", name, settle)
+        if not bit:
+            env.fail(f"{name}: the event did not set its STICKY bit")
+        if settle < 5:
+            env.fail(f"{name}: the event comes {settle} cycles after run, too early for a W1C three cycles before it")
+            continue
+        for register, bit_cleared in (("STICKY", sticky_bit), ("IRQ_STATUS", IRQ_NUMERIC)):
+            outcomes = []
+            for offset in range(-3, 4):
+                edge, bit = await attempt(register, bit_cleared, offset, settle)
+                if edge is None:
+                    continue
+                outcomes.append(int(bit))
+                if edge != settle:
+                    env.fail(f"{name}, W1C of {register} at {offset:+d}: the event came {edge} cycles after run, "
+                             f"{settle} before, so the W1C did not fall where intended")
+                elif bit != (offset <= 0):
+                    env.fail(f"{name}: {register} bit {int(bit)} after a W1C {offset:+d} cycles from the event "
+                             f"({side(offset)} its cycle), expected {int(offset <= 0)}")
+            env.log.info("%s: %s after W1C at -3 to +3: %s", name, register, outcomes)
+        await env.write_ok(reg("STICKY"), sticky_bit)
+        setattr(env.model.status, name, False)
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await env.check("numeric_clear_race", final=True, status=False)
+    env.finish()
+
+
+# the log's overflow flag and the DMA interrupts cleared in the cycle of a dropped record
+
+@cocotb.test()
+async def error_log_race(dut):
+    """With the error log full, each failing load drops its record. DMA_ERR_POP[1], and W1C writes of
+    IRQ_STATUS.err_overflow and dma_error, are set up from three cycles before to three cycles after the drop,
+    timed by irq. Cleared in the drop's cycle or earlier the overflow flag and the interrupt bits must read 1,
+    and cleared later 0. The dropped count must read 1 after an earlier clear and 0 after a later one."""
+    env = make_env(dut, "error_log_race", backpressure=0)
+    await env.start()
+    await env.run_stream([failing_load(env, index, tag=0x40 + index) for index in range(LOG_DEPTH)])
+    await expect(env, "DMA_ERR_STATUS", LOG_DEPTH, "eight failed loads")
+    trace = IrqTrace(env)
+    tags = iter(range(0x60, 0x100))
+    sweeps = (("overflow flag", IRQ_LOG_OVERFLOW, "DMA_ERR_POP", 2, "DMA_ERR_STATUS", LOG_OVERFLOW),
+              ("err_overflow", IRQ_LOG_OVERFLOW, "IRQ_STATUS", IRQ_LOG_OVERFLOW, "IRQ_STATUS", IRQ_LOG_OVERFLOW),
+              ("dma_error", IRQ_DMA_ERROR, "IRQ_STATUS", IRQ_DMA_ERROR, "IRQ_STATUS", IRQ_DMA_ERROR))
+    for name, enable, register, value, result, bit in sweeps:
+        await env.write_ok(reg("IRQ_ENABLE"), enable)
+
+        async def attempt(offset, settle):
+            """The drop's edge after run, and the register read after a clear at offset from it."""
+            await env.write_ok(reg("CTRL"), 0)
+            await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
+            await env.write_ok(reg("DMA_ERR_POP"), 2)
+            tag = next(tags)
+            await env.push(failing_load(env, LOG_DEPTH + tag % 32, tag=tag))
+            run = await set_run(env, CTRL_RUN)
+            if settle is not None:
+                access = await write_at(env, run + settle + offset, reg(register), value)
+                if access is None or access.error:
+                    env.fail(f"{name}: the clear could not be set up {offset:+d} cycles from the drop")
+            await env.wait_idle()
+            # the record follows the completion by a cycle, and irq follows IRQ_STATUS by one more
+            await ClockCycles(dut.clk, 4)
+            rise = trace.rise(run)
+            if rise is None:
+                env.fail(f"{name}: irq never rose")
+                return None, None
+            return rise - 1 - run, await env.read(reg(result))
+
+        settle, seen = await attempt(0, None)
+        if settle is None:
+            continue
+        env.log.info("%s: drop %d cycles after run was set", name, settle)
+        if not seen & bit:
+            env.fail(f"{name}: the dropped record did not set the bit ({result} {seen:#x})")
+        if settle < 5:
+            env.fail(f"{name}: the drop comes {settle} cycles after run, too early for a clear three cycles before it")
+            continue
+        outcomes = []
+        for offset in range(-3, 4):
+            edge, seen = await attempt(offset, settle)
+            if edge is None:
+                continue
+            outcomes.append(f"{seen:#x}")
+            if edge != settle:
+                env.fail(f"{name}, clear at {offset:+d}: the drop came {edge} cycles after run, {settle} before, so "
+                         f"the clear did not fall where intended")
+            elif bool(seen & bit) != (offset <= 0):
+                env.fail(f"{name}: {result} {seen:#x} after a clear {offset:+d} cycles from the drop "
+                         f"({side(offset)} its cycle), expected bit {bit:#x} {int(offset <= 0)}")
+            elif result == "DMA_ERR_STATUS" and offset and seen >> 16 != int(offset < 0):
+                env.fail(f"{name}: dropped count {seen >> 16} after a clear {offset:+d} cycles from the drop, "
+                         f"expected {int(offset < 0)}")
+        env.log.info("%s: %s after a clear at -3 to +3: %s", name, result, outcomes)
+    for _ in range(LOG_DEPTH):
+        await env.write_ok(reg("DMA_ERR_POP"), 1)
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await env.check("error_log_race", final=True)
+    env.finish()
+
+
 # pytest entry points, on the build of test_top
 
 def run_spec(testcase):
@@ -674,3 +948,15 @@ def test_irq_matrix():
 
 def test_refusal_effects():
     run_spec("refusal_effects")
+
+
+def test_held_completions():
+    run_spec("held_completions")
+
+
+def test_numeric_clear_race():
+    run_spec("numeric_clear_race")
+
+
+def test_error_log_race():
+    run_spec("error_log_race")
