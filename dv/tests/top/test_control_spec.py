@@ -14,20 +14,20 @@ import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_HALT_ON_ERROR, CTRL_RUN, MxuEnv, PoolModel, ReadGate, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import matrix_image  # noqa: E402
-from test_control_rules import IrqTrace, PortWatch, numeric_program  # noqa: E402
-from test_races import set_run, side, write_at  # noqa: E402
+from test_control_rules import ApbAccess, IrqTrace, PortWatch, numeric_program  # noqa: E402
+from test_races import BF16_ONE, FirstRequest, set_run, side, write_at  # noqa: E402
 
 mm = env_module.mm
 ROWS = streams.ROWS
 SEEDS = {"address_decode": 8301, "register_fields": 8402, "halt_events": 8503, "irq_matrix": 8604,
-         "refusal_effects": 8705, "held_completions": 8806, "numeric_clear_race": 8907,
-         "error_log_race": 9008}
+         "refusal_effects": 8705, "held_completions": 8806, "clear_races": 8907,
+         "refused_host_race": 9109}
 VALID = 1 << 31
 STATUS_IDLE, STATUS_QUIET, STATUS_RUN, STATUS_HALTED = (env_module.STATUS_IDLE, env_module.STATUS_QUIET,
                                                         env_module.STATUS_RUN, env_module.STATUS_HALTED)
 STICKY_REFUSED, STICKY_ILLEGAL, STICKY_DMA_ERROR = env_module.STICKY_REFUSED, env_module.STICKY_ILLEGAL, 1 << 5
 STICKY_SCALE_SAT, STICKY_FP8_FLUSH, STICKY_OVERFLOW, STICKY_FLUSH = 1 << 1, 1 << 2, 1 << 6, 1 << 7
-IRQ_DONE_DMA, IRQ_DMA_ERROR, IRQ_ILLEGAL, IRQ_NUMERIC, IRQ_LOG_OVERFLOW, IRQ_BITS = 1, 1 << 5, 1 << 6, 1 << 7, 1 << 8, 9
+IRQ_DONE_DMA, IRQ_DONE_UNPACK_A, IRQ_DMA_ERROR, IRQ_ILLEGAL, IRQ_NUMERIC, IRQ_LOG_OVERFLOW, IRQ_BITS = 1, 2, 1 << 5, 1 << 6, 1 << 7, 1 << 8, 9
 LOG_OVERFLOW = 1 << 8
 TAG_LSB = mm.HEAD_LAYOUT["tag"][0]
 IRQ_LSB = mm.HEAD_LAYOUT["irq"][0]
@@ -761,23 +761,19 @@ async def held_completions(dut):
 # STICKY and IRQ_STATUS.numeric cleared in the cycle of a numeric event
 
 def fp8_tile(element):
-    """One E4M3 element at row 3, column 7 of a tile of zeros, with the scale granule after the tile."""
+    """One E4M3 element at row 3, column 7 of a tile of zeros."""
     tile = np.zeros((16, 16), dtype=np.uint8)
     tile[3, 7] = element
     return tile.tobytes()
 
 
-@cocotb.test()
-async def numeric_clear_race(dut):
-    """STICKY.overflow, flush, scale_sat and fp8_flush, and IRQ_STATUS.numeric, each cleared by a W1C set up from
-    three cycles before to three cycles after the event that sets it, timed by irq. Cleared in the event's cycle
-    or earlier the bit must read 1, and cleared later 0."""
-    env = make_env(dut, "numeric_clear_race", backpressure=0)
-    await env.start()
+async def numeric_sweeps(env, trace):
+    """STICKY.overflow, flush, scale_sat and fp8_flush, and IRQ_STATUS.numeric, each cleared at offsets -3 to +3
+    from the event that sets it."""
+    dut = env.dut
     loads, _ = numeric_program(0x10000)
     scales = bytes([0xFE] * 16 + [0x00] * 16)
     await env.preload(loads + [(0x20000, fp8_tile(0x7E)), (0x20100, fp8_tile(0x08)), (0x20200, scales)])
-    trace = IrqTrace(env)
     tags = iter(range(0x20, 0x10000))
 
     def elementwise(op, a_addr, b_addr):
@@ -846,24 +842,15 @@ async def numeric_clear_race(dut):
             env.log.info("%s: %s after W1C at -3 to +3: %s", name, register, outcomes)
         await env.write_ok(reg("STICKY"), sticky_bit)
         setattr(env.model.status, name, False)
-    await env.write_ok(reg("CTRL"), CTRL_RUN)
-    await env.check("numeric_clear_race", final=True, status=False)
-    env.finish()
 
 
-# the log's overflow flag and the DMA interrupts cleared in the cycle of a dropped record
-
-@cocotb.test()
-async def error_log_race(dut):
-    """With the error log full, each failing load drops its record. DMA_ERR_POP[1], and W1C writes of
-    IRQ_STATUS.err_overflow and dma_error, are set up from three cycles before to three cycles after the drop,
-    timed by irq. Cleared in the drop's cycle or earlier the overflow flag and the interrupt bits must read 1,
-    and cleared later 0. The dropped count must read 1 after an earlier clear and 0 after a later one."""
-    env = make_env(dut, "error_log_race", backpressure=0)
-    await env.start()
+async def error_log_sweeps(env, trace):
+    """With the error log full, DMA_ERR_POP[1] and W1C writes of IRQ_STATUS.err_overflow and dma_error at offsets
+    -3 to +3 from the drop of a record. The dropped count must read 1 after an earlier clear and 0 after a later
+    one."""
+    dut = env.dut
     await env.run_stream([failing_load(env, index, tag=0x40 + index) for index in range(LOG_DEPTH)])
     await expect(env, "DMA_ERR_STATUS", LOG_DEPTH, "eight failed loads")
-    trace = IrqTrace(env)
     tags = iter(range(0x60, 0x100))
     sweeps = (("overflow flag", IRQ_LOG_OVERFLOW, "DMA_ERR_POP", 2, "DMA_ERR_STATUS", LOG_OVERFLOW),
               ("err_overflow", IRQ_LOG_OVERFLOW, "IRQ_STATUS", IRQ_LOG_OVERFLOW, "IRQ_STATUS", IRQ_LOG_OVERFLOW),
@@ -919,8 +906,106 @@ async def error_log_race(dut):
         env.log.info("%s: %s after a clear at -3 to +3: %s", name, result, outcomes)
     for _ in range(LOG_DEPTH):
         await env.write_ok(reg("DMA_ERR_POP"), 1)
+
+
+@cocotb.test()
+async def clear_races(dut):
+    """A bit set by hardware and cleared by the host in one cycle stays set. STICKY.overflow, flush, scale_sat and
+    fp8_flush, IRQ_STATUS.numeric, err_overflow and dma_error, and the error log's overflow flag are each cleared
+    by a write set up from three cycles before to three cycles after the event that sets them, timed by irq.
+    Cleared in the event's cycle or earlier the bit must read 1, and cleared later 0."""
+    env = make_env(dut, "clear_races", backpressure=0)
+    await env.start()
+    trace = IrqTrace(env)
+    await numeric_sweeps(env, trace)
+    await error_log_sweeps(env, trace)
     await env.write_ok(reg("CTRL"), CTRL_RUN)
-    await env.check("error_log_race", final=True)
+    await env.check("clear_races", final=True, status=False)
+    env.finish()
+
+
+# refused host requests in the cycles of an engine's post and wait
+
+@cocotb.test()
+async def refused_host_race(dut):
+    """An unpack posts semaphore 3, on which a queued load waits. Host writes of SEM[3] and SEM_POST refused for
+    a value above max, for their strobes or for their address are set up from three cycles before the post to four
+    after it, so that whatever cycle a request meets the engines in, one falls in the post's cycle and one in the
+    wait's. Each must answer PSLVERR and change nothing: the post, the load's first AR request and SEM[3] must be
+    those of a run without a host request."""
+    env = make_env(dut, "refused_host_race", backpressure=0)
+    await env.start()
+    sem = 3
+    await env.preload([(0x4000, matrix_image(np.full((16, 16), BF16_ONE), 2, 32))])
+    await env.write_ok(reg("IRQ_ENABLE"), IRQ_DONE_UNPACK_A)
+    trace = IrqTrace(env)
+    tags = iter(range(0x20, 0x100))
+
+    async def attempt(request, offset, settle):
+        """The post's and the first AR request's edges after run, SEM[3] and the host's PSLVERR."""
+        await env.write_ok(reg("CTRL"), 0)
+        await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
+        tag = next(tags)
+        unpack = mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, spad_addr=0x4000, row_stride=32, count=1, k_steps=1, irq=1,
+                           post_en=1, post_sem=sem, tag=tag)
+        load = mm.dma(dir_store=0, axi_addr=0x9000, spad_addr=0x20000, row_bytes=32, rows=1, wait_en=1,
+                      wait_sem=sem, tag=tag)
+        for command in (load, unpack):
+            await env.push(command)
+        first_ar = FirstRequest(env, 0x9000)
+        run = await set_run(env, CTRL_RUN)
+        error = None
+        if request is not None:
+            address, data, strb = request
+            if not env.apb.idle:
+                await env.apb.wait()
+            edge = run + settle + offset
+            while env.cycle < edge - 1:
+                await ClockCycles(dut.clk, 1)
+            if env.cycle != edge - 1:
+                env.fail(f"request {request} could not be set up {offset:+d} cycles from the post")
+                return None
+            access = await ApbAccess(env, address, write=True, data=data, strb=strb).run()
+            if access.setup_edge != edge:
+                env.fail(f"request {request} set up at edge {access.setup_edge - run} after run, intended "
+                         f"{edge - run}")
+            error = access.error
+        await env.wait_idle()
+        await ClockCycles(dut.clk, 4)
+        post = trace.rise(run)
+        if post is None or first_ar.cycle is None:
+            env.fail(f"tag {tag:#x}: unpack done {post}, load request {first_ar.cycle}")
+            return None
+        return post - 1 - run, first_ar.cycle - run, await env.read(reg("SEM", sem)), error
+
+    baseline = await attempt(None, 0, None)
+    if baseline is None:
+        env.finish()
+        return
+    settle, request_delay, value, _ = baseline
+    env.log.info("post %d and first AR %d cycles after run, SEM[3] %#x", settle, request_delay, value)
+    if settle < 5 or value != 15 << 8:
+        env.fail(f"baseline: post {settle} cycles after run, SEM[3] {value:#x}; the case does not fit the sweep")
+        env.finish()
+        return
+    requests = (("SEM[3] with value above max", reg("SEM", sem), 9 | 8 << 8, 0xF),
+                ("SEM[3] with PSTRB 0x3", reg("SEM", sem), 5 | 15 << 8, 0x3),
+                ("SEM[3] + 2", reg("SEM", sem) + 2, 5 | 15 << 8, 0xF),
+                ("SEM_POST with PSTRB 0x1", reg("SEM_POST"), sem, 0x1),
+                ("SEM_POST + 1", reg("SEM_POST") + 1, sem, 0xF))
+    for label, address, data, strb in requests:
+        outcomes = []
+        for offset in range(-3, 5):
+            seen = await attempt((address, data, strb), offset, settle)
+            if seen is None:
+                continue
+            outcomes.append(seen[:2])
+            if seen != (settle, request_delay, value, True):
+                env.fail(f"{label} set up {offset:+d} cycles from the post: post {seen[0]}, first AR {seen[1]}, "
+                         f"SEM[3] {seen[2]:#x}, PSLVERR {seen[3]}, expected {settle}, {request_delay}, {value:#x} "
+                         f"and PSLVERR")
+        env.log.info("%s at -3 to +4: post and first AR %s", label, outcomes)
+    await env.check("refused_host_race", final=True)
     env.finish()
 
 
@@ -954,9 +1039,9 @@ def test_held_completions():
     run_spec("held_completions")
 
 
-def test_numeric_clear_race():
-    run_spec("numeric_clear_race")
+def test_clear_races():
+    run_spec("clear_races")
 
 
-def test_error_log_race():
-    run_spec("error_log_race")
+def test_refused_host_race():
+    run_spec("refused_host_race")
