@@ -219,6 +219,30 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_races.py, test_sticky_race
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - STICKY.dma_error (a failing load), nan_inf (an unpack of one BF16 NaN) and pack_sat (an E4M3 pack of one slot of 1000) are each cleared by a W1C set up from three cycles before to three cycles after the event that sets the bit. The event's cycle is the one before irq_o rises, because the same event sets the IRQ_STATUS bit and irq_o follows IRQ_STATUS by one cycle. The bit must read 1 after a W1C in the event's cycle or before it and 0 after a later one, and every event must fall in the cycle of its first run.
+   * - dv/tests/top/test_control_spec.py, test_address_decode
+     - mxu_top in mxu_tb_top
+     - Every byte address from 0x000 to 0xFFF is read, and every unmapped word and every unaligned address of a register is written with all ones or random data, while the counts, sticky bits, interrupts, an error record, semaphores, CTRL and a staged command are away from their reset values. Only the 60 mapped words may answer without PSLVERR, each with its value, refused reads must return 0, and no refused write may change a register.
+   * - dv/tests/top/test_control_spec.py, test_register_fields
+     - mxu_top in mxu_tb_top
+     - Writes of CTRL, SEM, SEM_POST and IRQ_ENABLE with random bits outside their fields must be served without PSLVERR and act on the fields alone, a SEM value above max still being refused, with STATUS.run, every SEM and irq compared. STICKY and IRQ_STATUS writes of bits above 8 must clear nothing. With eight records held and three dropped, DMA_ERR_POP of bit 1 alone must keep every record, and of 0 or of upper bits alone must change nothing. Writes of PERF[1] to PERF[13] must change no counter, and PERF_CLEAR of a random value must clear them all.
+   * - dv/tests/top/test_control_spec.py, test_halt_events
+     - mxu_top in mxu_tb_top
+     - With halt_on_error set, an illegal push must halt while run is clear, a second illegal push and a failing store must halt while their STICKY bits are already set, and a load that fails after the host cleared run must set STATUS.halted and keep the load queued behind it from starting. Setting halt_on_error over set STICKY bits must not halt, and without it neither event halts. CTRL and the whole of STATUS are compared in every state.
+   * - dv/tests/top/test_control_spec.py, test_irq_matrix
+     - mxu_top in mxu_tb_top
+     - All nine IRQ_STATUS bits are raised by their own events and cleared one at a time in random order, each W1C with random bits that are already clear or above bit 8. After each clear irq must follow every IRQ_ENABLE bit alone and random enables, and STICKY must not change.
+   * - dv/tests/top/test_control_spec.py, test_refusal_effects
+     - mxu_top in mxu_tb_top
+     - With run set and the head of every list waiting on a semaphore, random pushes of legal commands and of commands refused for each reason fill the DMA list, the reservations and then the pool, until every reason has occurred three times. After each push every register must hold the value that the Interface chapter gives, POOL and QUEUE by the pool rule, PUSH_STATUS, STICKY, IRQ_STATUS, ILLEGAL and irq by the reason, and CMD as staged, while the host clears STICKY.illegal and IRQ_STATUS.illegal at random. Once the semaphore is released exactly the accepted commands must complete, with LAST_TAG naming each list's last.
+   * - dv/tests/top/test_control_spec.py, test_held_completions
+     - mxu_top in mxu_tb_top
+     - Three stores, two of them failing, receive their B responses while an earlier failing load waits for its R beats, and all four post a semaphore with max 2. No store may complete, post, set LAST_TAG, STICKY or IRQ_STATUS, or log its error before the load. The load and the first store must then complete, the second store must wait on its post, and a host write of SEM must release the rest, with the three error records in queue order. Each store is pushed by rewriting only the staging words that differ from the command before.
+   * - dv/tests/top/test_control_spec.py, test_clear_races
+     - mxu_top in mxu_tb_top
+     - As test_sticky_race, for STICKY.overflow, flush, scale_sat and fp8_flush and IRQ_STATUS.numeric, and, with the error log full, for the log's overflow flag (DMA_ERR_POP[1]) and IRQ_STATUS.err_overflow and dma_error at the drop of a record. The dropped count must read 1 after a clear before the drop and 0 after a later one.
+   * - dv/tests/top/test_control_spec.py, test_refused_host_race
+     - mxu_top in mxu_tb_top
+     - Host writes of SEM[3] and SEM_POST refused for a value above max, for their strobes or for their address are set up from three cycles before to four after the post of semaphore 3 by an unpack, on which a queued load waits. Each must answer PSLVERR, and the post, the load's first AR request and SEM[3] must be those of a run without a host request.
    * - dv/tests/top/test_cmd_flow.py, every test
      - mxu_top in mxu_tb_top
      - A monitor samples the outputs of the command unit in every cycle (below). Every start must carry the next pushed command of its list and come while run is set. A semaphore may fall by no more than the waits of the commands that start in that cycle, and the rest of its change counts as posts, which must stay within the room below max and within the started commands and accepted host posts that still owe one. At idle every command must have started and every post must have been made. QUEUE.count read while the engines run must equal the list's commands not yet started in one of the ten cycles before the read, and a push may be refused for room only when QUEUE.room read 0 just before it. An engine busy for 30,000 cycles without a new start, or 30,000 cycles without any start while a pushed command waits and run is set, fails the test. After the program POOL and every QUEUE must read their idle values, LAST_TAG must name each list's last command, and SEM, the scratchpad, the accumulator and the AXI memory are compared with the model.
@@ -610,6 +634,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The twelve tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 74 s of wall-clock and 97 s of processor time at ROWS = 8 on a loaded machine, and they passed in the 8-core CI run of this release. Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
    * - dv/tests/top/test_races.py
      - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. The halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
+   * - dv/tests/top/test_control_spec.py
+     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 33 s and 45 s of processor time on the shared machine. They found no fault of the design. Five deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: STATUS.halted expected clear after an illegal push with run clear (test_halt_events), ILLEGAL taken from every illegal push (test_refusal_effects), a clear in the event's cycle expected to clear the bit (test_clear_races), the error records expected newest first (test_held_completions) and the first AR request expected one cycle later (test_refused_host_race). No bit outside a field read back as 1. In test_clear_races the numeric events came 9 to 33 cycles after run was set and the dropped record 12, and a DMA_ERR_POP[1] in the cycle of the drop left the overflow flag set and the dropped count at 1. In test_refusal_effects the pushes reached every reason at least three times, with 64 accepted.
    * - dv/tests/top/test_cmd_flow.py
      - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The six tests passed in the CI run of commit 4bd0c9b.
 
@@ -736,7 +762,7 @@ CI runs every test in the coverage build only, so the build of ``make test`` wit
 
 Four tests of test_top.py (test_gemm_64_bf16, test_utilization, test_utilization_strict and test_unpack_a_before_b) are sized for ROWS = 8 and do not run at ROWS = 2, where their M of 32 or 64 rows needs more row blocks than the 4-bit count field of an UNPACK or MATH command holds. The model's encoder refuses the command before the simulation starts, so the tests fail at ROWS = 2 instead of passing without a check. make ci runs test_top.py at ROWS = 8 only.
 
-Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. The same-cycle rules of the halt, the semaphores and the STICKY bits are timed at the top level by test_races.py. It races the host against the post of unpacker A and the wait of the DMA only, so host requests against the waits and posts of several engines in one cycle are tested only at the ports of mxu_cmd by the cmd testbench. Of the STICKY bits only dma_error, nan_inf and pack_sat are raced with their W1C. The bits refused and illegal are set by a push, which the host cannot overlap with a W1C of its own, and scale_sat, fp8_flush, overflow and flush are not raced.
+Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. The same-cycle rules of the halt, the semaphores and the STICKY bits are timed at the top level by test_races.py. It races the host against the post of unpacker A and the wait of the DMA only, so host requests against the waits and posts of several engines in one cycle are tested only at the ports of mxu_cmd by the cmd testbench. Every STICKY bit that hardware sets outside a push is raced with its W1C, dma_error, nan_inf and pack_sat by test_races.py and the others by test_clear_races of test_control_spec.py. The bits refused and illegal are set by a push, which the host cannot overlap with a W1C of its own.
 
 test_cmd_flow.py observes each start where the command unit hands it to its engine, and it checks no latency from a start to the engine's first request, except through the issue rate of test_math_every_cycle. Four cmd rows of the mutant table were run against the whole file at ROWS = 2, with run.py and a copy of the table that named the file instead of each row's own test. M004 stopped every test on the RTL assertion top_start_needs_valid, M023 had every push refused with reason 2, and with M024 the DMA list never started, so the first wait for idle timed out. M029 changes a rule of the push check that only illegal commands reach, and all six tests passed with it. run.py reported all four rows as survived, which the test logs contradict for three of them, and the cause was not looked into. M001 reached the time limit of 900 s while its model was still being built, and M002 was not run.
 
