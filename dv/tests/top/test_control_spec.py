@@ -20,14 +20,14 @@ from test_races import BF16_ONE, FirstRequest, set_run, side, write_at  # noqa: 
 mm = env_module.mm
 ROWS = streams.ROWS
 SEEDS = {"address_decode": 8301, "register_fields": 8402, "halt_events": 8503, "irq_matrix": 8604,
-         "refusal_effects": 8705, "held_completions": 8806, "clear_races": 8907,
-         "refused_host_race": 9109}
+         "refusal_effects": 8705, "held_completions": 8806, "clear_races": 8907, "refused_host_race": 9109}
 VALID = 1 << 31
 STATUS_IDLE, STATUS_QUIET, STATUS_RUN, STATUS_HALTED = (env_module.STATUS_IDLE, env_module.STATUS_QUIET,
                                                         env_module.STATUS_RUN, env_module.STATUS_HALTED)
 STICKY_REFUSED, STICKY_ILLEGAL, STICKY_DMA_ERROR = env_module.STICKY_REFUSED, env_module.STICKY_ILLEGAL, 1 << 5
 STICKY_SCALE_SAT, STICKY_FP8_FLUSH, STICKY_OVERFLOW, STICKY_FLUSH = 1 << 1, 1 << 2, 1 << 6, 1 << 7
-IRQ_DONE_DMA, IRQ_DONE_UNPACK_A, IRQ_DMA_ERROR, IRQ_ILLEGAL, IRQ_NUMERIC, IRQ_LOG_OVERFLOW, IRQ_BITS = 1, 2, 1 << 5, 1 << 6, 1 << 7, 1 << 8, 9
+IRQ_DONE_DMA, IRQ_DONE_UNPACK_A, IRQ_DMA_ERROR, IRQ_ILLEGAL = 1, 1 << 1, 1 << 5, 1 << 6
+IRQ_NUMERIC, IRQ_LOG_OVERFLOW, IRQ_BITS = 1 << 7, 1 << 8, 9
 LOG_OVERFLOW = 1 << 8
 TAG_LSB = mm.HEAD_LAYOUT["tag"][0]
 IRQ_LSB = mm.HEAD_LAYOUT["irq"][0]
@@ -47,7 +47,8 @@ def make_env(dut, name, **options):
 async def expect(env, name, expected, label, index=0, mask=0xFFFFFFFF):
     value = await env.read(reg(name, index))
     if value & mask != expected:
-        env.fail(f"{label}: {name}[{index}] {value:#x} (bits {mask:#x}), expected {expected:#x}")
+        bits = f" (bits {mask:#x})" if mask != 0xFFFFFFFF else ""
+        env.fail(f"{label}: {name}[{index}] {value:#x}{bits}, expected {expected:#x}")
     return value
 
 
@@ -218,7 +219,7 @@ async def register_fields(dut):
         if value & ~mask:
             reserved_seen.add(f"{name} {value:#x}")
 
-    # CTRL: run and halt_on_error only, and STATUS.run follows run
+    # CTRL keeps run and halt_on_error
     for number in range(12):
         value = rng.getrandbits(32) if number else 0xFFFFFFFC
         label = f"CTRL written with {value:#x}"
@@ -228,7 +229,7 @@ async def register_fields(dut):
         await expect(env, "STATUS", STATUS_IDLE | (STATUS_RUN if value & 1 else STATUS_QUIET), label)
     await env.write_ok(reg("CTRL"), CTRL_RUN)
 
-    # SEM: value [3:0] and max [11:8]; a value above max is refused whatever the other bits hold
+    # SEM keeps value and max, and refuses a value above max whatever the other bits hold
     for number in range(40):
         index = rng.randrange(8)
         maximum = rng.randrange(16)
@@ -242,7 +243,7 @@ async def register_fields(dut):
             expected = env.model.sem_value[sem] | env.model.sem_max[sem] << 8
             await fields("SEM", 0xF0F, expected, label, sem)
 
-    # SEM_POST: the semaphore is bits [2:0]; refused only when that semaphore is at its max
+    # SEM_POST names its semaphore in bits [2:0]
     for number in range(40):
         index = rng.randrange(8)
         if number % 5 == 0:
@@ -257,7 +258,7 @@ async def register_fields(dut):
     for index in range(8):
         await env.sem_write(index, 0, 15)
 
-    # IRQ_STATUS.done[0] and illegal set; IRQ_ENABLE keeps [8:0], and irq follows the enabled bits
+    # IRQ_ENABLE keeps bits [8:0], with done[0] and illegal set
     await env.run_stream([mm.dma(dir_store=0, axi_addr=0x2000, spad_addr=0x2000, row_bytes=64, rows=1, irq=1,
                                  tag=0x31)])
     await env.push(mm.encode(9, tag=0x32), retry=False)
@@ -288,7 +289,7 @@ async def register_fields(dut):
     await expect(env, "IRQ_STATUS", 0, "IRQ_STATUS written with all ones")
     await env.write_ok(reg("IRQ_ENABLE"), 0)
 
-    # DMA_ERR_POP: bit 0 pops the oldest record, bit 1 clears the overflow and the dropped count only
+    # DMA_ERR_POP with eight records held and three dropped
     log = ErrorLog()
     await env.run_stream([failing_load(env, index, (mm.RESP_SLVERR, mm.RESP_DECERR)[index % 2], tag=0x40 + index)
                           for index in range(LOG_DEPTH + 3)])
@@ -321,7 +322,7 @@ async def register_fields(dut):
     log.pop(3)
     await log.compare(env, "log emptied")
 
-    # PERF: writes are refused and change no counter, and any PERF_CLEAR value clears them all
+    # PERF writes and PERF_CLEAR
     perf = await env.perf()
     if not perf[env_module.PERF_DMA_BYTES] or not perf[6]:
         env.fail(f"PERF {perf}: the case counts no DMA bytes or busy cycles")
@@ -360,14 +361,14 @@ async def halt_events(dut):
         await expect(env, "CTRL", ctrl, label)
         await expect(env, "STATUS", status, label)
 
-    # run clear: an illegal push still sets halted
+    # an illegal push with run clear still halts
     await env.write_ok(reg("CTRL"), CTRL_HALT_ON_ERROR)
     await env.push(mm.encode(0, tag=0x11), retry=False)
     await expect_control(CTRL_HALT_ON_ERROR, STATUS_IDLE | STATUS_QUIET | STATUS_HALTED, "illegal push, run clear")
     await env.write_ok(reg("CTRL"), CTRL_HALT_ON_ERROR)
     await expect_control(CTRL_HALT_ON_ERROR, STATUS_IDLE | STATUS_QUIET, "CTRL written after the halt")
 
-    # STICKY.illegal set: setting halt_on_error and run does not halt, a second illegal push does
+    # over a set STICKY.illegal, setting run does not halt and a second illegal push does
     await env.write_ok(reg("CTRL"), CTRL_RUN | CTRL_HALT_ON_ERROR)
     await ClockCycles(dut.clk, 20)
     await expect(env, "STICKY", STICKY_ILLEGAL, "before the second illegal push")
@@ -387,7 +388,7 @@ async def halt_events(dut):
     await expect_control(CTRL_RUN, STATUS_IDLE | STATUS_RUN, "DMA error without halt_on_error")
     await expect(env, "STICKY", STICKY_ILLEGAL | STICKY_DMA_ERROR, "DMA error without halt_on_error")
 
-    # STICKY.dma_error set: setting halt_on_error does not halt, a failing store does
+    # over a set STICKY.dma_error, setting halt_on_error does not halt and a failing store does
     await env.write_ok(reg("CTRL"), CTRL_RUN | CTRL_HALT_ON_ERROR)
     await ClockCycles(dut.clk, 20)
     await expect_control(CTRL_RUN | CTRL_HALT_ON_ERROR, STATUS_IDLE | STATUS_RUN, "run set over STICKY.dma_error")
@@ -398,7 +399,7 @@ async def halt_events(dut):
     await expect_control(CTRL_HALT_ON_ERROR, STATUS_IDLE | STATUS_QUIET | STATUS_HALTED, "failing store")
     await expect(env, "LAST_TAG", VALID | 0x16, "failing store")
 
-    # a load started with run set fails after the host cleared run; a load behind it waits on SEM[5]
+    # a load fails after the host cleared run, with a load behind it waiting on SEM[5]
     gate = ReadGate(env)
     watch = PortWatch(env)
     gate.closed = True
@@ -560,7 +561,7 @@ async def refusal_effects(dut):
     rng = env.rng
     await env.start()
     await env.write_ok(reg("IRQ_ENABLE"), IRQ_ILLEGAL | 0x1F)
-    # every list's first command releases its region (unpacks) or waits on SEM[7]
+    # the first command of every list waits on SEM[7], and the first unpacks release their regions
     await env.push(mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, row_stride=32, count=1, k_steps=1, spad_addr=0x1000,
                              release_step=1, wait_en=1, wait_sem=7, tag=0x01))
     await env.push(mm.unpack(unit_b=1, in_fmt=mm.IN_BF16, row_stride=32, count=1, k_steps=1, spad_addr=0x1000,
@@ -643,7 +644,7 @@ async def refusal_effects(dut):
     if pool.free:
         env.fail(f"the pushes left {pool.free} pool entries free; the case does not reach a full pool")
 
-    # one post per head: exactly the accepted commands complete, the last of each list last
+    # one post per head, after which exactly the accepted commands complete
     await env.sem_write(7, 5, 15)
     await env.wait_idle(limit=200_000)
     for engine in range(5):
@@ -758,7 +759,7 @@ async def held_completions(dut):
     env.finish()
 
 
-# STICKY and IRQ_STATUS.numeric cleared in the cycle of a numeric event
+# bits set by hardware and cleared by the host in one cycle
 
 def fp8_tile(element):
     """One E4M3 element at row 3, column 7 of a tile of zeros."""
@@ -791,8 +792,8 @@ async def numeric_sweeps(env, trace):
         return [mm.unpack(unit_b=0, in_fmt=mm.IN_E4M3, spad_addr=spad_addr, row_stride=16, count=1, k_steps=1,
                           scale_addr=scale_addr, tag=next(tags) & 0xFF)]
 
-    # 2^100 squared overflows, and 1.5 x 2^-126 - 2^-126 is flushed (numeric_program); 448 x 2^127 saturates the
-    # scaled exponent, and 2^-6 x 2^-127 is below it
+    # 2^100 squared overflows and 1.5 x 2^-126 - 2^-126 is flushed (numeric_program), 448 x 2^127 saturates the
+    # scaled exponent and 2^-6 x 2^-127 falls below it
     events = (("overflow", STICKY_OVERFLOW, lambda: elementwise(mm.ELWMUL, 0x10000, 0x11000)),
               ("flush", STICKY_FLUSH, lambda: elementwise(mm.ELWADD, 0x10200, 0x11000 + 32 * ROWS)),
               ("scale_sat", STICKY_SCALE_SAT, lambda: fp8(0x20000, 0x20200)),
