@@ -635,7 +635,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_races.py
      - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. The halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
    * - dv/tests/top/test_control_spec.py
-     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 35 s and 45 s of processor time on the shared machine. They found no fault of the design. Five deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: STATUS.halted expected clear after an illegal push with run clear (test_halt_events), ILLEGAL taken from every illegal push (test_refusal_effects), a clear in the event's cycle expected to clear the bit (test_clear_races), the error records expected newest first (test_held_completions) and the first AR request expected one cycle later (test_refused_host_race). No bit outside a field read back as 1. In test_clear_races the numeric events came 9 to 33 cycles after run was set and the dropped record 12, and a DMA_ERR_POP[1] in the cycle of the drop left the overflow flag set and the dropped count at 1. In test_refusal_effects the pushes reached every reason at least three times, with 64 accepted.
+     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 35 s and 45 s of processor time on the shared machine. They found no fault of the design. Five deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: STATUS.halted expected clear after an illegal push with run clear (test_halt_events), ILLEGAL taken from every illegal push (test_refusal_effects), a clear in the event's cycle expected to clear the bit (test_clear_races), the error records expected newest first (test_held_completions) and the first AR request expected one cycle later (test_refused_host_race). No bit outside a field read back as 1. In test_clear_races the numeric events came 9 to 33 cycles after run was set and the dropped record 12, and a DMA_ERR_POP[1] in the cycle of the drop left the overflow flag set and the dropped count at 1. In test_refusal_effects the pushes reached every reason at least three times, with 64 accepted. test_address_decode, test_register_fields, test_irq_matrix and test_refusal_effects also passed with MXU_SEED set to each of 1 to 8 at ROWS = 2.
    * - dv/tests/top/test_cmd_flow.py
      - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The six tests passed in the CI run of commit 4bd0c9b.
 
