@@ -666,7 +666,7 @@ Run bit and halt-on-error
 
 An engine starts a command only when CTRL.run is 1, its decode register holds the command, the engine can take it and the command's wait, if any, is granted. Commands of one list start in list order. Clearing run stops further starts, and started commands run to completion and post.
 
-With CTRL.halt_on_error set, an illegal push or a DMA error clears CTRL.run and sets STATUS.halted. If that happens in the cycle of a CTRL write, the halt takes effect. Writing CTRL clears STATUS.halted.
+With CTRL.halt_on_error set, an illegal push or a DMA error clears CTRL.run and sets STATUS.halted. If that happens in the cycle of a CTRL write, the halt takes effect. Writing CTRL clears STATUS.halted. The halt for a DMA error takes effect in the cycle after the failing command's completion, which is the first cycle in which its post can grant a wait, and no command starts in that cycle. A command that waits on the post of a failing command therefore does not start until run is set again, and CTRL and STATUS read as halted from that cycle on.
 
 Command semantics
 -----------------

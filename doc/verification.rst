@@ -243,6 +243,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_control_spec.py, test_refused_host_race
      - mxu_top in mxu_tb_top
      - Host writes of SEM[3] and SEM_POST refused for a value above max, for their strobes or for their address are set up from three cycles before to four after the post of semaphore 3 by an unpack, on which a queued load waits. Each must answer PSLVERR, and the post, the load's first AR request and SEM[3] must be those of a run without a host request.
+   * - dv/tests/top/test_control_spec.py, test_halt_before_waiter
+     - mxu_top in mxu_tb_top
+     - With halt_on_error set and run clear, a load whose second beat answers SLVERR and posts SEM[4] is pushed with a command that waits on SEM[4], once an unpack A and once a store behind the load in the DMA list. After run is set, the engine must halt with LAST_TAG[0] holding the load, SEM[4] at 1 and the waiter still queued and not complete. Once run is set again the waiter must complete and take the post.
    * - dv/tests/top/test_cmd_flow.py, every test
      - mxu_top in mxu_tb_top
      - A monitor samples the outputs of the command unit in every cycle (below). Every start must carry the next pushed command of its list and come while run is set. A semaphore may fall by no more than the waits of the commands that start in that cycle, and the rest of its change counts as posts, which must stay within the room below max and within the started commands and accepted host posts that still owe one. At idle every command must have started and every post must have been made. QUEUE.count read while the engines run must equal the list's commands not yet started in one of the ten cycles before the read, and a push may be refused for room only when QUEUE.room read 0 just before it. An engine busy for 30,000 cycles without a new start, or 30,000 cycles without any start while a pushed command waits and run is set, fails the test. After the program POOL and every QUEUE must read their idle values, LAST_TAG must name each list's last command, and SEM, the scratchpad, the accumulator and the AXI memory are compared with the model.
@@ -762,7 +765,7 @@ CI runs every test in the coverage build only, so the build of ``make test`` wit
 
 Four tests of test_top.py (test_gemm_64_bf16, test_utilization, test_utilization_strict and test_unpack_a_before_b) are sized for ROWS = 8 and do not run at ROWS = 2, where their M of 32 or 64 rows needs more row blocks than the 4-bit count field of an UNPACK or MATH command holds. The model's encoder refuses the command before the simulation starts, so the tests fail at ROWS = 2 instead of passing without a check. make ci runs test_top.py at ROWS = 8 only.
 
-Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. The same-cycle rules of the halt, the semaphores and the STICKY bits are timed at the top level by test_races.py. It races the host against the post of unpacker A and the wait of the DMA only, so host requests against the waits and posts of several engines in one cycle are tested only at the ports of mxu_cmd by the cmd testbench. Every STICKY bit that hardware sets outside a push is raced with its W1C, dma_error, nan_inf and pack_sat by test_races.py and the others by test_clear_races of test_control_spec.py. The bits refused and illegal are set by a push, which the host cannot overlap with a W1C of its own. The Interface chapter gives no cycle for the halt, the error record, STICKY.dma_error and IRQ_STATUS.dma_error of a failing DMA command relative to its completion, so no test checks whether a command that waits on the post of a failing command can start while halt_on_error is set.
+Some rules of the Interface chapter have no top-level test. The dropped count of DMA_ERR_STATUS saturates at 65535 only after 65,543 failed DMA commands, and OVF_COUNT, FLUSH_COUNT and the PERF counters reach 2^32 only after billions of events, which no simulation run reaches. The same-cycle rules of the halt, the semaphores and the STICKY bits are timed at the top level by test_races.py. It races the host against the post of unpacker A and the wait of the DMA only, so host requests against the waits and posts of several engines in one cycle are tested only at the ports of mxu_cmd by the cmd testbench. Every STICKY bit that hardware sets outside a push is raced with its W1C, dma_error, nan_inf and pack_sat by test_races.py and the others by test_clear_races of test_control_spec.py. The bits refused and illegal are set by a push, which the host cannot overlap with a W1C of its own. test_halt_before_waiter of test_control_spec.py checks that, with halt_on_error set, a command that waits on the post of a failing load does not start, in the unpacker's list and behind the load in the DMA list, and that it starts once run is set again.
 
 test_cmd_flow.py observes each start where the command unit hands it to its engine, and it checks no latency from a start to the engine's first request, except through the issue rate of test_math_every_cycle. Four cmd rows of the mutant table were run against the whole file at ROWS = 2, with run.py and a copy of the table that named the file instead of each row's own test. M004 stopped every test on the RTL assertion top_start_needs_valid, M023 had every push refused with reason 2, and with M024 the DMA list never started, so the first wait for idle timed out. M029 changes a rule of the push check that only illegal commands reach, and all six tests passed with it. run.py reported all four rows as survived, which the test logs contradict for three of them, and the cause was not looked into. M001 reached the time limit of 900 s while its model was still being built, and M002 was not run.
 

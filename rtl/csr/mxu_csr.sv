@@ -358,6 +358,7 @@ module mxu_csr
   logic    [   IRQ_W-1:0] irq_status_q;
   logic    [   IRQ_W-1:0] irq_set;
   logic                   irq_q;
+  logic                   run;
 
   assign halt_event = halt_on_error_q && (illegal_event || dma_err_event);
 
@@ -415,7 +416,10 @@ module mxu_csr
     end
   end
 
-  assign run_o = run_q;
+  // a halt stops starts in the cycle its error is reported, which is the first cycle in which
+  // the post of the failing DMA command can grant a wait
+  assign run   = run_q && !halt_event;
+  assign run_o = run;
   assign irq_o = irq_q;
 
   // saturating result counters
@@ -525,7 +529,7 @@ module mxu_csr
   logic quiet;
 
   assign idle  = queues_empty_i && (engine_busy_i == '0) && axi_idle_i;
-  assign quiet = !run_q && !engine_busy_i[ENG_DMA] && axi_idle_i;
+  assign quiet = !run && !engine_busy_i[ENG_DMA] && axi_idle_i;
 
   always_comb begin
     rdata = '0;
@@ -539,14 +543,14 @@ module mxu_csr
         rdata[23:16] = 8'(AXI_ID_W);
       end
       REG_CTRL: begin
-        rdata[0] = run_q;
+        rdata[0] = run;
         rdata[1] = halt_on_error_q;
       end
       REG_STATUS: begin
         rdata[0] = idle;
         rdata[1] = quiet;
-        rdata[2] = run_q;
-        rdata[3] = halted_q;
+        rdata[2] = run;
+        rdata[3] = halted_q || halt_event;
       end
       REG_POOL: begin
         rdata[CMD_COUNT_W-1:0] = pool_free_i;

@@ -14,13 +14,14 @@ import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_HALT_ON_ERROR, CTRL_RUN, MxuEnv, PoolModel, ReadGate, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import matrix_image  # noqa: E402
-from test_control_rules import ApbAccess, IrqTrace, PortWatch, numeric_program  # noqa: E402
+from test_control_rules import ApbAccess, IrqTrace, PortWatch, numeric_program, push_raw  # noqa: E402
 from test_races import BF16_ONE, FirstRequest, set_run, side, write_at  # noqa: E402
 
 mm = env_module.mm
 ROWS = streams.ROWS
 SEEDS = {"address_decode": 8301, "register_fields": 8402, "halt_events": 8503, "irq_matrix": 8604,
-         "refusal_effects": 8705, "held_completions": 8806, "clear_races": 8907, "refused_host_race": 9109}
+         "refusal_effects": 8705, "held_completions": 8806, "clear_races": 8907, "refused_host_race": 9109,
+         "halt_before_waiter": 9210}
 VALID = 1 << 31
 STATUS_IDLE, STATUS_QUIET, STATUS_RUN, STATUS_HALTED = (env_module.STATUS_IDLE, env_module.STATUS_QUIET,
                                                         env_module.STATUS_RUN, env_module.STATUS_HALTED)
@@ -432,6 +433,50 @@ async def halt_events(dut):
     await expect(env, "LAST_TAG", VALID | 0x18, "run set again")
     watch.task.cancel()
     await env.check("halt_events", final=True)
+    env.finish()
+
+
+# a halt on a DMA error reaches the start rule before the failing command's post can grant a wait
+
+@cocotb.test()
+async def halt_before_waiter(dut):
+    """With halt_on_error set, a command that waits on the post of a failing load does not start, whether it is
+    the unpacker's or a store behind the load in the DMA list, and it starts once run is set again."""
+    env = make_env(dut, "halt_before_waiter", backpressure=0)
+    await env.start(run=False)
+    address = 0xB0000
+    env.axi.errors.ranges.append((address + 0x20, address + 0x40, mm.RESP_SLVERR))
+    load = mm.dma(dir_store=0, axi_addr=address, spad_addr=0x40000, row_bytes=64, rows=1, post_en=1, post_sem=4,
+                  tag=0x31)
+    waiters = [(1, mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, spad_addr=0x40000, row_stride=32, count=1, k_steps=1,
+                             wait_en=1, wait_sem=4, tag=0x32)),
+               (0, mm.dma(dir_store=1, axi_addr=0xC0000, spad_addr=0x40000, row_bytes=64, rows=1, wait_en=1,
+                          wait_sem=4, tag=0x33))]
+    for list_index, waiter in waiters:
+        label = f"waiter tag {waiter.tag:#x}"
+        await env.write_ok(reg("CTRL"), 0)
+        for command in (load, waiter):
+            reason = await push_raw(env, command)
+            if reason:
+                env.fail(f"{label}: push refused with reason {reason}")
+        await env.write_ok(reg("CTRL"), CTRL_RUN | CTRL_HALT_ON_ERROR)
+        await env.wait_idle(mask=STATUS_HALTED, limit=5000)
+        await ClockCycles(dut.clk, 200)
+        await expect(env, "STATUS", STATUS_QUIET | STATUS_HALTED, label)
+        await expect(env, "LAST_TAG", VALID | 0x31, label)
+        await expect(env, "SEM", 1 | 15 << 8, label, index=4)
+        await expect(env, "QUEUE", 1, label, index=list_index, mask=0x7F)
+        if list_index:
+            await expect(env, "LAST_TAG", 0, label, index=list_index)
+
+        # run set again starts the waiter on the post it already holds
+        await env.write_ok(reg("CTRL"), CTRL_RUN)
+        await env.wait_idle(limit=5000)
+        await expect(env, "LAST_TAG", VALID | waiter.tag, label, index=list_index)
+        await expect(env, "SEM", 15 << 8, label, index=4)
+        await env.write_ok(reg("DMA_ERR_POP"), 1)
+        await env.write_ok(reg("STICKY"), 0x1FF)
+        await env.write_ok(reg("IRQ_STATUS"), (1 << IRQ_BITS) - 1)
     env.finish()
 
 
@@ -1046,3 +1091,7 @@ def test_clear_races():
 
 def test_refused_host_race():
     run_spec("refused_host_race")
+
+
+def test_halt_before_waiter():
+    run_spec("halt_before_waiter")
