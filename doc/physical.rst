@@ -246,7 +246,7 @@ Every build is checked by ``syn/pnr_report.tcl`` on the final database with the 
 Layout results
 --------------
 
-``mxu_cmd_r2``, ``mxu_dma``, the packer's three parts and the scratchpad's parts were laid out on the current RTL. ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempts at ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames, and those at ``mxu_unpack_r2_w1_b2`` on the RTL before its write ports followed WR_PORTS.
+``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, the packer's three parts and the scratchpad's parts were laid out on the current RTL. ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempts at ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
 
 .. csv-table:: Sign-off figures of the passed builds (``make pnr-<build>``, ``build/pnr/<build>.summary``), slack and TNS in ps
    :header: Build, Cells, Area (um²), Die (um²), WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, DRC, Unrouted nets
@@ -268,6 +268,7 @@ Layout results
    ``mxu_spad_return_b2_unpack`` | 13,377 | 1,775.4 | 4,293.3 | 619.9 / 0 | 30.0 / 0 | 688.7 / 0 | 15.1 / 0 | 0 | 0
    ``mxu_spad_return_b2_write`` | 15,077 | 2,001.6 | 4,832.2 | 625.4 / 0 | 25.7 / 0 | 691.0 / 0 | 13.6 / 0 | 0 | 0
    ``mxu_spad_access_b2_d256`` | 8,259 (2 macros) | 3,723.3 | 9,085.1 | 248.6 / 0 | 79.8 / 0 | 622.3 / 0 | 17.6 / 0 | 0 | 0
+   ``mxu_unpack_r2_w1_b2`` | 32,599 | 4,320.6 | 10,822.4 | 494.3 / 0 | 28.3 / 0 | 1,125.0 / 0 | 13.6 / 0 | 0 | 0
 
 Cells exclude fill, tap and decap cells, and area is that of the cells and macros. The worst WC path of ``mxu_fwd_sel_row`` runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps, printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps, and the two layouts together cover the Dst path. The wires between the select, the combiners and ``mxu_acc`` are not laid out, and neither are those between the parts of the packer and of the scratchpad.
 
@@ -287,6 +288,7 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    ``mxu_spad_return_b2_unpack`` | 2 | 24 min | 17 min | 1,969, 135, 44, 4, 4, 0 | 4.5 GB
    ``mxu_spad_return_b2_write`` | 2 | 28 min | 20 min | 2,664, 212, 82, 4, 4, 0 | 6.1 GB
    ``mxu_spad_access_b2_d256`` | 7 | 25 min | 10 min | 4,899, 1,367, 1,112, 89, 5, 5, 0 | 7.8 GB
+   ``mxu_unpack_r2_w1_b2`` | 3 to global routing, then 6 | 57 min | 37 min | 9,440, 1,499, 964, 19, 1, 0 | 11.8 GB
 
 .. csv-table:: Clock tree and global routing of the layouts on the current RTL
    :header: Build, Hold buffers in clock tree synthesis, Routing resources used, Overflow, Estimated WC setup slack
@@ -301,8 +303,9 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    ``mxu_spad_return_b2_write`` | 1 | 19.70% | 0 | 619.2 ps
    ``mxu_spad_access_b2_d256``, first layout | 69 | 26.89% | 0 | 237.9 ps
    ``mxu_spad_access_b2_d256`` | 500 | 26.95% | 0 | 255.7 ps
+   ``mxu_unpack_r2_w1_b2`` | 79 | 19.68% | 0 | 445.5 ps
 
-The wall time is that of ``make pnr-<build>``, and the peak memory is that of its largest flow step, the detailed router every time. Builds that ran side by side shared the machine's 8 cores and 23 GB. The first layout of ``mxu_spad_access_b2_d256``, with the flow's 10 ps hold repair margin and two threads, routed with no violation after eight iterations (39 min, 5.4 GB) and failed sign-off with -2.6 ps of hold slack at BC (TNS -11.6 ps), from a bank's write data register into the write data pin of its macro, 56.6 ps of delay against the macro's 50 ps hold time and the 10 ps uncertainty. Its build now keeps 30 ps of hold margin in the repair, which added 500 hold buffers instead of 69, and the second layout passed. In ``make pnr-mxu_cmd_r2`` clock tree synthesis added 375 hold buffers, global routing ended 70 minutes after the start with no overflow and 17.76% of the routing resources used, and detailed routing left 7,463, 942, 573, 9 and then no violations. An earlier RTL of the unit on this release (21,243 cells and 8 macros) was placed and routed globally, with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC, and its detailed routing did not run. In ``make pnr-mxu_acc_r2`` the hold repair closed 1,692 failing endpoints with 3,672 buffers, 20 minutes from the start. Global routing used 23.6% of the routing resources with no overflow, and the incremental route after the repair added 3 hold buffers, 13 minutes for both. The first two iterations of detailed routing took 48 and 46 minutes, peaked at 10.0 GB and 10.9 GB and left 5,823 and 1,053 violations, the third left 636 and the ninth none.
+The wall time is that of ``make pnr-<build>``, and the peak memory is that of its largest flow step, the detailed router every time. Builds that ran side by side shared the machine's 8 cores and 23 GB. ``mxu_unpack_r2_w1_b2`` ran the flow's ``grt`` target with three threads beside the early steps of another build (16 minutes), and its ``make pnr`` then resumed from that global route with six threads while the other build was stopped (41 minutes), so no other flow step ran beside its detailed router, only lint, unit syntheses and single simulations of other work. Three earlier attempts at this build, with 7,908 ports before its write ports followed WR_PORTS, stopped in detailed routing at 12.7 GB with two threads and 11.8 GB with four, beside other routers. The first layout of ``mxu_spad_access_b2_d256``, with the flow's 10 ps hold repair margin and two threads, routed with no violation after eight iterations (39 min, 5.4 GB) and failed sign-off with -2.6 ps of hold slack at BC (TNS -11.6 ps), from a bank's write data register into the write data pin of its macro, 56.6 ps of delay against the macro's 50 ps hold time and the 10 ps uncertainty. Its build now keeps 30 ps of hold margin in the repair, which added 500 hold buffers instead of 69, and the second layout passed. In ``make pnr-mxu_cmd_r2`` clock tree synthesis added 375 hold buffers, global routing ended 70 minutes after the start with no overflow and 17.76% of the routing resources used, and detailed routing left 7,463, 942, 573, 9 and then no violations. An earlier RTL of the unit on this release (21,243 cells and 8 macros) was placed and routed globally, with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC, and its detailed routing did not run. In ``make pnr-mxu_acc_r2`` the hold repair closed 1,692 failing endpoints with 3,672 buffers, 20 minutes from the start. Global routing used 23.6% of the routing resources with no overflow, and the incremental route after the repair added 3 hold buffers, 13 minutes for both. The first two iterations of detailed routing took 48 and 46 minutes, peaked at 10.0 GB and 10.9 GB and left 5,823 and 1,053 violations, the third left 636 and the ninth none.
 
 Several settings come from layouts that failed.
 
@@ -339,25 +342,11 @@ Builds that have not passed
    :widths: 17 15 19 19 15 15
    :delim: |
 
-   ``mxu_unpack_r2_w1_b2`` with 7,908 ports | 3, the first at 40% utilization | second iteration of detailed routing, 9,641 violations after the first | 591.2 ps estimated WC setup in ``make pnr``, and in a rerun to global routing no overflow, 13.6% used, 549.8 ps | 12.7 GB with two threads, in a first iteration of 26 minutes, and 11.8 GB with four | the out-of-memory killer with four threads, time with two
    ``mxu_srcrf_r2_a1_e4`` | 2 | first iteration of detailed routing | no overflow, 7.95% used, 691.1 ps estimated WC setup (hold 21.2 ps), 37,733 cells placed | 9.4 GB after 6.5 minutes | memory at both, the second after 10 minutes
    ``mxu_spad_b2_d256``, the scratchpad in one piece, now laid out by parts | 3 at 22% utilization, after one at 40% | detailed routing, 30% into the first iteration with 3,324 violations | no overflow, 19.95% of the derated resources used, 91.1 ps estimated WC setup (hold 11.7 ps), 36,912 cells placed, 48 hold buffers | 15.8 GB in 24 minutes | memory
 
-The attempts of ``mxu_unpack_r2_w1_b2`` and ``mxu_spad_b2_d256`` at the flow's 40% utilization stopped at pin placement. The first attempt at 22% of ``mxu_spad_b2_d256`` failed in global routing with one track of overflow on M7 (22.9% of the routing resources used, 39,568 nets), and the second, with the 15% derating, routed globally with no overflow after 14 extra iterations and was stopped for time in the repair after global routing. The first attempt at ``mxu_srcrf_r2_a1_e4`` used 7.94% of the routing resources with no overflow. With three flow threads, global routing ended 1 hour 41 minutes after the start for ``mxu_spad_b2_d256``, 1 hour 55 minutes for ``mxu_srcrf_r2_a1_e4``. The detailed routers need about 10 GB or more (``mxu_dma``), about 13 GB in the first iteration and 14 GB in the second (``mxu_unpack_r2_w1_b2``) and more than 16 GB (``mxu_spad_b2_d256``), so each build needs the machine without another router of that size.
+The attempt of ``mxu_spad_b2_d256`` at the flow's 40% utilization stopped at pin placement. The first attempt at 22% of ``mxu_spad_b2_d256`` failed in global routing with one track of overflow on M7 (22.9% of the routing resources used, 39,568 nets), and the second, with the 15% derating, routed globally with no overflow after 14 extra iterations and was stopped for time in the repair after global routing. The first attempt at ``mxu_srcrf_r2_a1_e4`` used 7.94% of the routing resources with no overflow. With three flow threads, global routing ended 1 hour 41 minutes after the start for ``mxu_spad_b2_d256``, 1 hour 55 minutes for ``mxu_srcrf_r2_a1_e4``. The detailed routers need about 10 GB or more (``mxu_dma``, ``mxu_unpack_r2_w1_b2``) and more than 16 GB (``mxu_spad_b2_d256``), so each build needs the machine without another router of that size.
 
-``mxu_unpack_r2_w1_b2`` was studied further to separate the router's memory from the floorplan. Its global route in ``make pnr-mxu_unpack_r2_w1_b2`` estimated 591.2 ps of setup slack at WC. The flow's ``grt`` target with the same settings and two threads reached the end of global routing in 37 minutes with no step above 1.3 GB, no overflow on any layer (29.6% on M2, 23.3% on M3, 9.4% on M4 and 5.8% on M5, 13.6% in all) and 549.8 ps of estimated setup slack. The pins fill every track of long stretches of three edges (2,143 on 103 um of the right edge on M4, 2,203 and 2,613 on the top and bottom on M5), and 1,313 of them have no load. No 4 um square of the placement is denser than 0.59. The 39,372 instances are 29,959 cells of the unit's logic with their repair and hold buffers, 6,408 port buffers, 2,232 tap cells, 457 clock tree cells and 316 tie cells. The detailed router was run by hand, with two threads and two iterations, on copies of that clock tree database cut down to part of the design.
-
-.. csv-table:: Detailed routing of cut-down copies of ``mxu_unpack_r2_w1_b2``, two threads, two iterations
-   :header: Copy, Instances, Ports, Violations after iterations 1 and 2, Peak memory
-   :widths: 36 14 10 24 16
-   :delim: |
-
-   20 um of the right edge | | 417 | 70 and 0 |
-   quadrant with the densest stretches of the right and top edges | 7,356 | 1,965 | 1,809 and 276 | 3.7 GB, 9 minutes per iteration
-   the same quadrant at 40% with pins one track apart on M4 and M6 at the sides and M5 and M7 at the top and bottom (15,496 places) and ``DONT_BUFFER_PORTS=1`` | 8,121 | 1,965 | 3,630 and 780 | 3.7 GB
-   the same quadrant with the port buffers left out only | 5,583 | 1,965 | 1,795 and 326 | 3.8 GB
-
-The quadrant converges at the rate of the other builds, with 0.25 violations per instance after the first iteration as on the whole design, mostly end-of-line rules on M2 among the cells, 48 of them within 3 um of the die edge. Neither floorplan change is kept. The first had 32,408 instances and 16% less wire and routed globally with 17.9% of the resources and no overflow (538.7 ps estimated), but 242 of its remaining violations lie within 3 um of the die edge, many at the cuts of V3 to V6. The second had 33,359 instances and 581 hold buffers instead of 143, and routed globally with 13.1% of the resources and no overflow (354.0 ps estimated). The router's memory did not follow the instance count. No parameter reduces the ports, whose widths come from the package. Each unpacker has eight write ports of 313 bits to the operand file (5,008 ports for both), eight scratchpad read slots of 128 bits (2,048) and the commands (512). At one write row the eight write ports of an unpacker carry the same converted row, so 4,864 output ports repeat 608 register bits, and the four idle read slots of each unpacker have no load. The full detailed routing should take about 1.5 to 2 hours with two threads.
 
 Gate-level checks
 -----------------

@@ -63,7 +63,7 @@ Each figure names the make target or test that produced it on this repository's 
 | reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds, `mxu_cmd_r2`, `mxu_dma`, `mxu_unpack_r2_w1_b2` and the parts of the packer and the scratchpad on the current RTL, the others on earlier RTL whose sources changed since only by renames, assertions and package constants of the same values (`doc/physical.rst` names the netlists compared) | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `cmd`, `dma`, `pack` and `spad` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames, assertions and package constants of the same values | `make gls-units` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for fifteen builds of seventeen, so `make pnr` fails. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. `mxu_seq_r2`, `mxu_csr_r2`, `mxu_acc_r2`, `mxu_lane`, `mxu_combine`, `mxu_pack_conv` and `mxu_fwd_sel_row` were laid out on earlier RTL of this release, the others on the current RTL. The reduced builds of the operand file (`mxu_srcrf_r2_a1_e4`) and of the unpack unit (`mxu_unpack_r2_w1_b2`) have not passed. The builds, their attempts and their figures are in the Physical design chapter (`doc/physical.rst`) and in `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for sixteen builds of seventeen, so `make pnr` fails. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. `mxu_seq_r2`, `mxu_csr_r2`, `mxu_acc_r2`, `mxu_lane`, `mxu_combine`, `mxu_pack_conv` and `mxu_fwd_sel_row` were laid out on earlier RTL of this release, the others on the current RTL. The reduced build of the operand file (`mxu_srcrf_r2_a1_e4`) has not passed. The builds, their attempts and their figures are in the Physical design chapter (`doc/physical.rst`) and in `doc/known_issues.rst`.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
@@ -82,3 +82,4 @@ Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for fifteen builds of
 | mxu_spad_return_b2_unpack | 13,377 | 1,775.4 um² | +619.9 / +688.7 ps | +30.0 / +15.1 ps | 0 | 0 | all nets | `make pnr-mxu_spad_return_b2_unpack` |
 | mxu_spad_return_b2_write | 15,077 | 2,001.6 um² | +625.4 / +691.0 ps | +25.7 / +13.6 ps | 0 | 0 | all nets | `make pnr-mxu_spad_return_b2_write` |
 | mxu_spad_access_b2_d256 | 8,259 + 2 macros | 3,723.3 um² | +248.6 / +622.3 ps | +79.8 / +17.6 ps | 0 | 0 | all nets | `make pnr-mxu_spad_access_b2_d256` |
+| mxu_unpack_r2_w1_b2 | 32,599 | 4,320.6 um² | +494.3 / +1,125.0 ps | +28.3 / +13.6 ps | 0 | 0 | all nets | `make pnr-mxu_unpack_r2_w1_b2` |
