@@ -1,0 +1,511 @@
+import sys
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1]))
+
+import mxu_env as env_module  # noqa: E402
+import mxu_streams as streams  # noqa: E402
+from mxu_env import CTRL_RUN, MxuEnv, reg  # noqa: E402
+from mxu_runner import run_top_level  # noqa: E402
+from test_datamove import AxiMonitor, expected_bursts, hold_channel, release_channel, set_channel_pauses  # noqa: E402
+
+mm = env_module.mm
+ROWS = streams.ROWS
+SEEDS = {
+    "axi_handshake_rules": 9101,
+    "directions_independent": 9202,
+    "load_store_granules": 9303,
+    "unpack_stride_rates": 9404,
+    "requester_alone": 9505,
+}
+
+# rules of the Interface chapter
+GRANULE = 16
+BANKS = 32
+MAX_OUTSTANDING = 16
+UNPACK_BYTES_PER_CYCLE = 128
+VALID = 1 << 31
+IRQ_DONE_DMA = 1
+IRQ_ALL = 0x1FF
+PERF_BUSY_UNPACK_A = 7
+PERF_CONFLICT = env_module.PERF_CONFLICT
+
+# full-rate values of (row_stride / 16) mod 32, as the table of the Scratchpad banks section lists them
+FULL_RATE = {
+    mm.IN_FP32: set(range(4, 29)),
+    mm.IN_BF16: set(range(BANKS)) - {0, 1, 11, 16, 21, 31},
+    mm.IN_FP16: set(range(BANKS)) - {0, 1, 11, 16, 21, 31},
+    mm.IN_INT8: {value for value in range(BANKS) if value % 8},
+}
+ROWS_PER_CYCLE = {mm.IN_FP32: 2, mm.IN_BF16: 4, mm.IN_FP16: 4, mm.IN_INT8: 8}
+FORMAT_NAMES = {mm.IN_FP32: "FP32", mm.IN_BF16: "BF16", mm.IN_FP16: "FP16", mm.IN_INT8: "INT8"}
+
+# AXI payload signals that must hold while VALID waits for READY
+PAYLOADS = {
+    "AR": ("arvalid", "arready", ("araddr", "arlen", "arsize", "arburst", "arid", "arlock", "arcache", "arprot",
+                                  "arqos")),
+    "AW": ("awvalid", "awready", ("awaddr", "awlen", "awsize", "awburst", "awid", "awlock", "awcache", "awprot",
+                                  "awqos")),
+    "W": ("wvalid", "wready", ("wdata", "wstrb", "wlast")),
+}
+
+
+def make_env(dut, name, **options):
+    return MxuEnv(dut, SEEDS[name], name=name, rows=ROWS, **options)
+
+
+def random_bytes(env, count):
+    return env.np_rng.integers(0, 256, count, dtype=np.uint8).tobytes()
+
+
+class HandshakeCheck:
+    """AR, AW and W sampled mid-cycle: a VALID that waits for READY stays high with its payload unchanged."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.waiting = {channel: None for channel in PAYLOADS}
+        self.stalls = {channel: 0 for channel in PAYLOADS}
+        self.handshakes = {channel: 0 for channel in PAYLOADS}
+        self.errors = []
+        self.task = cocotb.start_soon(self._run())
+
+    def _payload(self, names):
+        return tuple(int(getattr(self.dut, f"m_axi_{name}").value) for name in names)
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                self.waiting = {channel: None for channel in PAYLOADS}
+                continue
+            for channel, (valid_name, ready_name, names) in PAYLOADS.items():
+                valid = int(getattr(dut, f"m_axi_{valid_name}").value)
+                ready = int(getattr(dut, f"m_axi_{ready_name}").value)
+                held = self.waiting[channel]
+                payload = self._payload(names) if valid else None
+                if held is not None:
+                    if not valid:
+                        self._error(f"{channel}VALID dropped at cycle {self.env.cycle} before its handshake")
+                    elif payload != held:
+                        changed = [name for name, old, new in zip(names, held, payload) if old != new]
+                        self._error(f"{channel} payload changed while VALID waited, cycle {self.env.cycle}: "
+                                    f"{', '.join(changed)}")
+                self.waiting[channel] = payload if valid and not ready else None
+                self.handshakes[channel] += valid and ready
+                if valid and not ready:
+                    self.stalls[channel] += 1
+
+    def _error(self, message):
+        if len(self.errors) < 20:
+            self.env.log.error("handshake: %s", message)
+        self.errors.append(message)
+
+    def finish(self, least_stalls=0):
+        self.task.cancel()
+        self.env.log.info("cycles of VALID waiting for READY: %s", self.stalls)
+        for channel, count in self.stalls.items():
+            if count < least_stalls:
+                self.env.fail(f"{channel}VALID waited for READY in only {count} cycles, the case needs {least_stalls}")
+        if self.errors:
+            self.env.fail(f"{len(self.errors)} handshake faults, first: {self.errors[0]}")
+
+
+async def first_cycle(env, predicate, limit):
+    """Cycles until predicate() holds at a falling edge, or None after limit cycles."""
+    for count in range(limit):
+        await FallingEdge(env.dut.clk)
+        if predicate():
+            return count
+    return None
+
+
+# AXI handshake dependencies and held channels
+
+@cocotb.test()
+async def axi_handshake_rules(dut):
+    """WVALID may not wait for AWREADY nor AWVALID for WREADY, and every VALID holds its payload until READY."""
+    env = make_env(dut, "axi_handshake_rules", backpressure=0)
+    monitor = AxiMonitor(env)
+    check = HandshakeCheck(env)
+    await env.start()
+    await env.preload([(0x00000, random_bytes(env, 0x8000))])
+    write_if = env.axi.write_if
+    write_if.w_channel.queue_occupancy_limit = 64
+    write_if.b_channel.queue_occupancy_limit = 64
+
+    # stores whose first burst starts in the upper half of a beat, crosses 4 KiB, is one granule or is long
+    shapes = ((0x300010, 0x00000, 0x230, 2, 0x1000), (0x301FC0, 0x01000, 0x100, 1, 0), (0x303000, 0x02000, 16, 3, 0x40),
+              (0x304000, 0x03000, 0x800, 2, 0x1000))
+    for held_name, held, other in (("AW", write_if.aw_channel, "W"), ("W", write_if.w_channel, "AW")):
+        for index, (axi_addr, spad_addr, row_bytes, rows, axi_stride) in enumerate(shapes):
+            axi_addr += 0x10000 * (held_name == "W")
+            hold_channel(held)
+            before = dict(check.handshakes)
+            await env.push(mm.dma(dir_store=1, axi_addr=axi_addr, spad_addr=spad_addr, row_bytes=row_bytes, rows=rows,
+                                  axi_stride=axi_stride, spad_stride=row_bytes, tag=index))
+            passed = await first_cycle(env, lambda: check.handshakes[other] > before[other], 400)
+            await ClockCycles(dut.clk, 20)
+            moved = check.handshakes[other] - before[other]
+            env.log.info("%s held, store %d: %d %s handshakes, the first within %s cycles of the push", held_name,
+                         index, moved, other, passed)
+            if check.handshakes[held_name] != before[held_name]:
+                env.fail(f"store {index}: a {held_name} handshake while {held_name}READY was held low")
+            if passed is None:
+                env.fail(f"store {index} ({row_bytes} bytes at {axi_addr:#x}) with {held_name}READY held low: "
+                         f"no {other} handshake within 400 cycles, so {other}VALID waits for {held_name}READY")
+            release_channel(held)
+            await env.wait_idle()
+        monitor.check_idle(f"{held_name} held")
+
+    # mixed traffic with random stalls, and each channel held long in the middle of it
+    write_if.w_channel.queue_occupancy_limit = 2
+    for round_index, channel in enumerate(env.axi.channels):
+        set_channel_pauses(env, [0.5] * 5)
+        commands = []
+        for index in range(3):
+            offset = 0x2000 * index + 0x10 * int(env.rng.randint(0, 3))
+            commands.append(mm.dma(dir_store=0, axi_addr=0x100000 + 0x8000 * round_index + offset,
+                                   spad_addr=0x10000 + 0x4000 * round_index + 0x1000 * index, row_bytes=0x3F0, rows=3,
+                                   axi_stride=0x400, spad_stride=0x400, tag=0x20 + index))
+            commands.append(mm.dma(dir_store=1, axi_addr=0x380000 + 0x8000 * round_index + offset,
+                                   spad_addr=0x1000 * index + 0x10, row_bytes=0x3F0, rows=3, axi_stride=0x400,
+                                   spad_stride=0x400, tag=0x30 + index))
+        await env.push_all(commands[:2])
+        await ClockCycles(dut.clk, env.rng.randint(5, 40))
+        hold_channel(channel)
+        await env.push_all(commands[2:])
+        await ClockCycles(dut.clk, 300)
+        set_channel_pauses(env, [0.5] * 5)
+        await env.wait_idle()
+        monitor.check_idle(f"channel {round_index} held")
+    set_channel_pauses(env, [0.0] * 5)
+    await env.check("axi_handshake_rules", final=True)
+    check.finish(least_stalls=100)
+    monitor.finish()
+    env.finish()
+
+
+# the two directions progress independently
+
+@cocotb.test()
+async def directions_independent(dut):
+    """With R held a later store finishes its transfers, with B held a later load does, and neither completes first."""
+    env = make_env(dut, "directions_independent", backpressure=0)
+    monitor = AxiMonitor(env)
+    await env.start()
+    await env.preload([(0x00000, random_bytes(env, 0x10000))])
+    write_if, read_if = env.axi.write_if, env.axi.read_if
+    write_if.b_channel.queue_occupancy_limit = 256
+    await env.sem_write(1, 0, 15)
+    await env.sem_write(2, 0, 15)
+
+    def long_transfer(store, tag):
+        return mm.dma(dir_store=store, axi_addr=0x100000 + 0x200000 * store + 0x10000 * (tag & 0xF),
+                      spad_addr=0x0 if store else 0x20000, row_bytes=512, rows=40, axi_stride=0x400, spad_stride=512,
+                      tag=tag)
+
+    def short_transfer(store, tag, semaphore):
+        return mm.dma(dir_store=store, axi_addr=0x180000 + 0x200000 * store + 0x4000 * (tag & 0xF),
+                      spad_addr=0x40000 if not store else 0x1000, row_bytes=1024, rows=4, axi_stride=0x800,
+                      spad_stride=1024, post_en=1, post_sem=semaphore, irq=1, tag=tag)
+
+    def finished(channel, mark):
+        return len(monitor.requests[channel]) - mark[channel] - len(monitor.outstanding[channel])
+
+    for held_name, held, earlier_store, semaphore in (("R", read_if.r_channel, 0, 1), ("B", write_if.b_channel, 1, 2)):
+        tag = 0x40 + 2 * semaphore
+        first = long_transfer(earlier_store, tag)
+        second = short_transfer(1 - earlier_store, tag + 1, semaphore)
+        channel = "AW" if second.dir_store else "AR"
+        bursts = len(expected_bursts(second))
+        await env.write_ok(reg("IRQ_STATUS"), IRQ_ALL)
+        hold_channel(held)
+        mark = monitor.mark()
+        await env.push(first)
+        await env.push(second)
+        done = await first_cycle(env, lambda: finished(channel, mark) == bursts, 5000)
+        await ClockCycles(dut.clk, 100)
+        waiting = len(monitor.outstanding["AW" if earlier_store else "AR"])
+        env.log.info("%s held: the later %s finished its %d bursts after %s cycles, %d bursts of the earlier command "
+                     "outstanding", held_name, "store" if second.dir_store else "load", bursts, done, waiting)
+        if done is None:
+            env.fail(f"{held_name} held: the later command answered {finished(channel, mark)} of its {bursts} bursts")
+        if waiting != MAX_OUTSTANDING:
+            env.fail(f"{held_name} held: {waiting} bursts of the earlier command outstanding, expected exactly "
+                     f"{MAX_OUTSTANDING}")
+        last = await env.read(reg("LAST_TAG", 0))
+        post = await env.read(reg("SEM", semaphore))
+        irq = await env.read(reg("IRQ_STATUS"))
+        if last & 0xFF in (first.tag, second.tag) or post & 0xF or irq & IRQ_DONE_DMA:
+            env.fail(f"{held_name} held: LAST_TAG[0] {last:#x}, SEM[{semaphore}] {post:#x}, IRQ_STATUS {irq:#x} "
+                     f"before the earlier command completed")
+        release_channel(held)
+        await env.wait_idle()
+        last = await env.read(reg("LAST_TAG", 0))
+        post = await env.read(reg("SEM", semaphore))
+        irq = await env.read(reg("IRQ_STATUS"))
+        if last != VALID | second.tag or post & 0xF != env.model.sem_value[semaphore] or not irq & IRQ_DONE_DMA:
+            env.fail(f"{held_name} released: LAST_TAG[0] {last:#x}, SEM[{semaphore}] {post:#x}, IRQ_STATUS {irq:#x}, "
+                     f"expected tag {second.tag:#x} and {env.model.sem_value[semaphore]} posts")
+        await env.check(f"directions_independent_{held_name}")
+
+    # both response channels held: each direction fills its own limit
+    hold_channel(read_if.r_channel)
+    hold_channel(write_if.b_channel)
+    await env.push(long_transfer(0, 0x50))
+    await env.push(long_transfer(1, 0x51))
+    full = await first_cycle(env, lambda: [len(monitor.outstanding[c]) for c in ("AR", "AW")] == [16, 16], 5000)
+    await ClockCycles(dut.clk, 100)
+    levels = [len(monitor.outstanding[c]) for c in ("AR", "AW")]
+    env.log.info("R and B held: %s bursts outstanding (AR, AW), both at the limit after %s cycles", levels, full)
+    if full is None or levels != [MAX_OUTSTANDING, MAX_OUTSTANDING]:
+        env.fail(f"R and B held: {levels} read and write bursts outstanding, expected {MAX_OUTSTANDING} each")
+    release_channel(read_if.r_channel)
+    release_channel(write_if.b_channel)
+    await env.check("directions_independent", final=True)
+    monitor.finish()
+    env.finish()
+
+
+# a load and a store on the same granules
+
+@cocotb.test()
+async def load_store_granules(dut):
+    """A store that reads granules a load is writing sends each granule whole, either its old or its new value."""
+    env = make_env(dut, "load_store_granules", backpressure=0)
+    monitor = AxiMonitor(env)
+    await env.start()
+    rng = env.np_rng
+    mixed = 0
+    for round_index in range(12):
+        rows = int(rng.integers(4, 13))
+        row_bytes = GRANULE * int(rng.integers(8, 49))
+        spad_stride = row_bytes + GRANULE * int(rng.integers(0, 5))
+        spad = 0x10000 * (round_index % 4) + GRANULE * int(rng.integers(0, 64))
+        source = 0x100000 + 0x20000 * (round_index % 4) + GRANULE * int(rng.integers(0, 64))
+        target = 0x300000 + 0x20000 * (round_index % 4) + GRANULE * int(rng.integers(0, 64))
+        axi_stride = row_bytes + 32 * int(rng.integers(0, 4))
+        load_first = bool(round_index % 2)
+        downwards = round_index % 4 >= 2
+        old = random_bytes(env, (rows - 1) * spad_stride + row_bytes)
+        await env.preload([(spad, old)])
+        new = random_bytes(env, (rows - 1) * axi_stride + row_bytes)
+        env.stage_axi(source, new)
+
+        # the command that starts first is slowed on its data channel, so the other one overtakes it
+        set_channel_pauses(env, [0.0, 0.0, 0.0, 0.0, 0.6] if load_first else [0.0, 0.6, 0.0, 0.0, 0.0])
+
+        # a store that walks downwards (a stride that wraps) meets the load from the other end
+        order = list(range(rows - 1, -1, -1)) if downwards else list(range(rows))
+        load = mm.dma(dir_store=0, axi_addr=source, spad_addr=spad, row_bytes=row_bytes, rows=rows,
+                      axi_stride=axi_stride, spad_stride=spad_stride, tag=2 * round_index)
+        store = mm.dma(dir_store=1, axi_addr=target, spad_addr=(spad + order[0] * spad_stride) % mm.SPAD_BYTES,
+                       row_bytes=row_bytes, rows=rows, axi_stride=row_bytes,
+                       spad_stride=(-spad_stride if downwards else spad_stride) % mm.SPAD_BYTES,
+                       tag=2 * round_index + 1)
+        await env.run_stream([load, store] if load_first else [store, load])
+        monitor.check_idle(f"round {round_index}")
+
+        image = env.axi.image()
+        counts = {"old": 0, "new": 0, "same": 0}
+        for position, r in enumerate(order):
+            for offset in range(0, row_bytes, GRANULE):
+                seen = bytes(image[target + position * row_bytes + offset:][:GRANULE])
+                before = old[r * spad_stride + offset:][:GRANULE]
+                after = new[r * axi_stride + offset:][:GRANULE]
+                if before == after:
+                    counts["same"] += 1
+                elif seen == before:
+                    counts["old"] += 1
+                elif seen == after:
+                    counts["new"] += 1
+                else:
+                    address = spad + r * spad_stride + offset
+                    env.fail(f"round {round_index} row {r} granule at spad {address:#x}: stored {seen.hex()}, neither "
+                             f"its old value {before.hex()} nor the loaded {after.hex()}")
+        env.log.info("round %d (%s first, store %s): %d rows of %d bytes, granules stored old %d, new %d",
+                     round_index, "load" if load_first else "store", "downwards" if downwards else "upwards", rows,
+                     row_bytes, counts["old"], counts["new"])
+        mixed += counts["old"] > 0 and counts["new"] > 0
+
+        # the store's bytes are checked above, since the model orders the two commands
+        env.model.axi_defined[target:target + rows * row_bytes] = False
+    env.log.info("%d of 12 rounds stored old and new granules together", mixed)
+    if mixed < 4:
+        env.fail(f"only {mixed} rounds stored old and new granules together, the case must race in at least 4")
+    set_channel_pauses(env, [0.0] * 5)
+    await env.check("load_store_granules", final=True)
+    monitor.finish()
+    env.finish()
+
+
+# unpack rates at every row stride
+
+def full_rate_strides(row_bytes, rows_together):
+    """(row_stride / 16) mod 32 values at which no two rows read together share a bank, from the bank rule."""
+    granules = row_bytes // GRANULE
+    result = set()
+    for value in range(BANKS):
+        shared = False
+        for distance in range(1, rows_together):
+            offset = distance * value % BANKS
+            if offset < granules or offset > BANKS - granules:
+                shared = True
+        if not shared:
+            result.add(value)
+    return result
+
+
+async def busy_and_conflicts(env, command, busy_index):
+    before = [await env.read(reg("PERF", n)) for n in (busy_index, PERF_CONFLICT)]
+    await env.push(command)
+    await env.wait_idle()
+    after = [await env.read(reg("PERF", n)) for n in (busy_index, PERF_CONFLICT)]
+    return [(b - a) % (1 << 32) for a, b in zip(before, after)]
+
+
+@cocotb.test()
+async def unpack_stride_rates(dut):
+    """Unpacker A alone at every row stride: full rate where the table allows it, never below one row per cycle,
+    and no scratchpad conflict."""
+    env = make_env(dut, "unpack_stride_rates", backpressure=0)
+    await env.start()
+    await env.preload([(0x00000, random_bytes(env, 0x10000))])
+    for in_fmt, rows_together in ROWS_PER_CYCLE.items():
+        derived = full_rate_strides(16 * mm.IN_BYTES[in_fmt], rows_together)
+        if derived != FULL_RATE[in_fmt]:
+            env.fail(f"{FORMAT_NAMES[in_fmt]}: the bank rule gives the full-rate values {sorted(derived)}, the table "
+                     f"{sorted(FULL_RATE[in_fmt])}")
+
+    steps = (1, 5)
+    cases = [(in_fmt, 16 * value, False) for in_fmt in (mm.IN_FP32, mm.IN_BF16, mm.IN_INT8) for value in range(BANKS)]
+    cases += [(in_fmt, stride, False) for in_fmt in (mm.IN_FP32, mm.IN_BF16, mm.IN_INT8) for stride in (0x200, 0x610)]
+    cases += [(mm.IN_FP16, 16 * value, True) for value in range(0, BANKS, 3)]
+    cases += [(mm.IN_FP32, 16 * value, True) for value in range(1, BANKS, 5)]
+    summary = []
+    for in_fmt, row_stride, transpose in cases:
+        row_bytes = 16 * mm.IN_BYTES[in_fmt]
+        step_bytes = 4 * 16 * row_bytes
+        busy = []
+        for k_steps in steps:
+            command = mm.unpack(unit_b=0, in_fmt=in_fmt, transpose=int(transpose), release_step=0, spad_addr=0x100,
+                                row_stride=row_stride, slot_stride=0x2000, step_stride=0x40, count=4, k_steps=k_steps,
+                                tag=k_steps)
+            cycles, conflicts = await busy_and_conflicts(env, command, PERF_BUSY_UNPACK_A)
+            busy.append(cycles)
+            if conflicts:
+                env.fail(f"{FORMAT_NAMES[in_fmt]} row stride {row_stride:#x}: {conflicts} scratchpad conflict cycles "
+                         f"with unpacker A alone")
+        added = busy[1] - busy[0]
+        extra_steps = steps[1] - steps[0]
+        value = row_stride // GRANULE % BANKS
+        full = value in FULL_RATE[in_fmt]
+        bound = extra_steps * step_bytes // UNPACK_BYTES_PER_CYCLE if full else extra_steps * 4 * 16
+        summary.append(f"{FORMAT_NAMES[in_fmt]}{' T' if transpose else ''} {row_stride:#x}: {added}")
+        if added > bound:
+            env.fail(f"{FORMAT_NAMES[in_fmt]}{' transposed' if transpose else ''} row stride {row_stride:#x}: "
+                     f"{extra_steps} more steps of {step_bytes} bytes took {added} more busy cycles, at most {bound} "
+                     f"{'at 128 bytes' if full else 'at one row'} per cycle")
+    env.log.info("busy cycles of four more steps: %s", ", ".join(summary))
+    env.finish()
+
+
+# a requester alone never meets a conflict
+
+@cocotb.test()
+async def requester_alone(dut):
+    """DMA, unpacker B and pack, each alone at row strides that share banks, count no scratchpad conflict, and two
+    requesters on the same banks do."""
+    env = make_env(dut, "requester_alone", backpressure=0.2)
+    await env.start()
+    await env.preload([(0x00000, random_bytes(env, 0x8000))])
+    await env.sem_write(3, 0, 15)
+
+    # a short MATMUL writes every block that the packs read, so their outputs are defined
+    a_bits = streams.float_bits(env.np_rng, (16, 64), mm.IN_BF16)
+    b_bits = streams.float_bits(env.np_rng, (8 * ROWS, 16), mm.IN_BF16)
+    gemm = streams.Gemm(8 * ROWS, 64, 16, a_addr=0x40000, a_stride=128, b_addr=0x44000, b_stride=32,
+                        c_addr=0x48000, c_stride=256)
+    await env.preload([(gemm.a_addr, gemm.a_image(a_bits)), (gemm.b_addr, gemm.b_image(b_bits))])
+    await env.run_stream(streams.gemm_stream(gemm, math_post=3, pack_wait=3))
+
+    def load(spad_addr, stride, tag):
+        return mm.dma(dir_store=0, axi_addr=0x100000 + 0x8000 * (tag & 7), spad_addr=spad_addr, row_bytes=64, rows=32,
+                      axi_stride=0x400, spad_stride=stride, tag=tag)
+
+    def store(spad_addr, stride, tag):
+        return mm.dma(dir_store=1, axi_addr=0x300000 + 0x8000 * (tag & 7), spad_addr=spad_addr, row_bytes=64,
+                      rows=32, axi_stride=0x400, spad_stride=stride, tag=tag)
+
+    def unpack_b(stride, tag):
+        return mm.unpack(unit_b=1, in_fmt=mm.IN_BF16, release_step=0, spad_addr=0x0, row_stride=stride,
+                         slot_stride=0x40, step_stride=0x20, count=8, k_steps=4, tag=tag)
+
+    def pack(stride, out_fmt, tag, spad_addr=0x20000):
+        return mm.pack(half=0, slot_fmt=mm.ACC_FP32, out_fmt=out_fmt, acc_base=0, m_count=8, n_count=4, m_stride=4,
+                       n_stride=1, spad_addr=spad_addr, row_stride=stride, tag=tag)
+
+    alone = [
+        ("load at 512 bytes", [load(0x10000, 0x200, 1)]),
+        ("store at 512 bytes", [store(0x0, 0x200, 2)]),
+        ("load and store at 512 bytes", [load(0x10000, 0x200, 3), store(0x0, 0x200, 4)]),
+        ("load and store at 0x210 bytes", [load(0x10000, 0x210, 5), store(0x0, 0x210, 6)]),
+        ("unpacker B at 512 bytes", [unpack_b(0x200, 7)]),
+        ("unpacker B at 0x210 bytes", [unpack_b(0x210, 8)]),
+        ("FP32 pack at 512 bytes", [pack(0x200, mm.OUT_FP32, 9)]),
+        ("BF16 pack at 0x210 bytes", [pack(0x210, mm.OUT_BF16, 10)]),
+        ("E4M3 pack at 1024 bytes", [pack(0x400, mm.OUT_E4M3, 11)]),
+    ]
+    together = [
+        ("pack and load at 512 bytes", [pack(0x200, mm.OUT_FP32, 12, spad_addr=0x30000), load(0x38000, 0x200, 13)]),
+        ("unpacker B and store at 512 bytes", [unpack_b(0x200, 14), store(0x0, 0x200, 15)]),
+    ]
+    for label, commands in alone + together:
+        before = await env.read(reg("PERF", PERF_CONFLICT))
+        await env.write_ok(reg("CTRL"), 0)
+        await env.push_all(commands)
+        await env.write_ok(reg("CTRL"), CTRL_RUN)
+        await env.wait_idle()
+        conflicts = (await env.read(reg("PERF", PERF_CONFLICT)) - before) % (1 << 32)
+        shared = (label, commands) in together
+        env.log.info("%s: %d conflict cycles", label, conflicts)
+        if shared and not conflicts:
+            env.fail(f"{label}: no scratchpad conflict counted for two requesters on the same banks")
+        if not shared and conflicts:
+            env.fail(f"{label}: {conflicts} scratchpad conflict cycles with one requester alone")
+    await env.check("requester_alone", final=True)
+    env.finish()
+
+
+# pytest entry points, on the build of test_top
+
+def run_spec(testcase):
+    run_top_level("test_datamove_spec", testcase, SEEDS[testcase], ROWS)
+
+
+def test_axi_handshake_rules():
+    run_spec("axi_handshake_rules")
+
+
+def test_directions_independent():
+    run_spec("directions_independent")
+
+
+def test_load_store_granules():
+    run_spec("load_store_granules")
+
+
+def test_unpack_stride_rates():
+    run_spec("unpack_stride_rates")
+
+
+def test_requester_alone():
+    run_spec("requester_alone")
