@@ -82,6 +82,7 @@ PKG = Package()
 P = PKG.params
 ROWS_DEFAULT = 8
 SPAD_BYTES = P["SPAD_BANKS"] * P["SPAD_DEPTH"] * P["GRANULE_BYTES"]
+AXI_SPACE = 1 << 48
 CMD_WORDS = P["CMD_WORDS"]
 
 OPC_DMA, OPC_UNPACK, OPC_MATH, OPC_PACK = P["OPC_DMA"], P["OPC_UNPACK"], P["OPC_MATH"], P["OPC_PACK"]
@@ -569,12 +570,17 @@ class MxuModel:
     # dma
 
     def _bursts(self, start, length):
-        """AXI bursts of one row: INCR, 32-byte beats, at most 16 beats, no 4 KiB crossing."""
+        """AXI bursts of one row: INCR, 32-byte beats, at most 16 beats, no 4 KiB crossing.
+
+        A row that runs past the top of the 48-bit space continues at address 0, and no burst
+        crosses that point, since it is a 4 KiB boundary.
+        """
         bursts = []
         address, end = start, start + length
         while address < end:
             limit = min(end, (address & ~31) + 32 * P["AXI_MAX_BEATS"], (address | 0xFFF) + 1)
-            bursts.append((address, limit))
+            wrap = address - address % AXI_SPACE
+            bursts.append((address - wrap, limit - wrap))
             address = limit
         return bursts
 
@@ -587,22 +593,25 @@ class MxuModel:
 
     def _dma(self, c):
         first_error = None
-        spad_index, axi_index = [], []
+        spad_index, axi_address = [], []
         for r in range(c.rows):
-            axi_start = c.axi_addr + r * c.axi_stride
+            axi_start = (c.axi_addr + r * c.axi_stride) % AXI_SPACE
             for start, end in self._bursts(axi_start, c.row_bytes):
                 resp = self._burst_error(start, end)
                 if resp != RESP_OKAY and first_error is None:
                     first_error = DmaError(c.tag, resp, start)
             offset = np.arange(c.row_bytes)
-            axi_index.append(axi_start + offset)
+            axi_address.append((axi_start + offset) % AXI_SPACE)
             spad_index.append((c.spad_addr + r * c.spad_stride + offset) % self.spad_bytes)
-        axi_index = np.concatenate(axi_index)
+        axi_address = np.concatenate(axi_address)
         spad_index = np.concatenate(spad_index)
+
+        # the model's AXI memory repeats every axi_size bytes, as the testbench's does
+        axi_index = axi_address % self.axi.size
         if c.dir_store:
             in_error = np.zeros(axi_index.shape, dtype=bool)
             for error_start, error_end, _ in self.axi_errors:
-                in_error |= (axi_index >= error_start) & (axi_index < error_end)
+                in_error |= (axi_address >= error_start) & (axi_address < error_end)
             keep = ~in_error
             self.axi[axi_index[keep]] = self.spad[spad_index[keep]]
             self.axi_defined[axi_index[keep]] = self.spad_defined[spad_index[keep]]
