@@ -23,6 +23,7 @@ SEEDS = {
     "load_store_granules": 9303,
     "unpack_stride_rates": 9404,
     "requester_alone": 9505,
+    "dma_wrap_records": 9606,
 }
 
 # rules of the Interface chapter
@@ -485,6 +486,55 @@ async def requester_alone(dut):
     env.finish()
 
 
+# rows past the top of the AXI space
+
+@cocotb.test()
+async def dma_wrap_records(dut):
+    """Rows that run past the top of the 48-bit AXI space, within a row or through the stride, continue at address 0,
+    and an error there is recorded with the wrapped AxADDR."""
+    env = make_env(dut, "dma_wrap_records")
+    monitor = AxiMonitor(env)
+    await env.start()
+    await env.preload([(0x00000, random_bytes(env, 0x4000))])
+    top = mm.AXI_SPACE
+    for start, end, resp in ((0x0020, 0x0040, mm.RESP_SLVERR), (0x1040, 0x1060, mm.RESP_DECERR)):
+        env.axi.errors.ranges.append((start, end, resp))
+        env.model.add_axi_error(start, end, resp)
+    commands = [
+        mm.dma(dir_store=0, axi_addr=top - 0x30, spad_addr=0x8000, row_bytes=0x80, rows=2, axi_stride=0x1000,
+               spad_stride=0x80, tag=0x61),
+        mm.dma(dir_store=0, axi_addr=top - 0x1FC0, spad_addr=0x9000, row_bytes=0x40, rows=4, axi_stride=0x1000,
+               spad_stride=0x40, tag=0x62),
+        mm.dma(dir_store=1, axi_addr=top - 0x40, spad_addr=0x0100, row_bytes=0x80, rows=1, tag=0x63),
+        mm.dma(dir_store=1, axi_addr=top - 0xF80, spad_addr=0x0200, row_bytes=0x40, rows=3, axi_stride=0x800,
+               spad_stride=0x40, tag=0x64),
+        mm.dma(dir_store=0, axi_addr=0x0080, spad_addr=0xA000, row_bytes=0x40, rows=1, tag=0x65),
+    ]
+    await env.run_stream(commands[:4])
+    await env.run_stream(commands[4:])
+    monitor.check_idle("dma_wrap_records")
+    expected = env.model.status.dma_errors
+    env.log.info("records expected: %s", [(hex(e.tag), e.resp, hex(e.addr)) for e in expected])
+    if [e.addr for e in expected] != [0x0, 0x1040, 0x0]:
+        env.fail(f"the model records the AxADDR {[hex(e.addr) for e in expected]}, the burst rules give 0x0, 0x1040 "
+                 f"and 0x0")
+    status = await env.read(reg("DMA_ERR_STATUS"))
+    if status != len(expected):
+        env.fail(f"DMA_ERR_STATUS {status:#x}, expected {len(expected)} records")
+    for index, record in enumerate(expected):
+        info = await env.read(reg("DMA_ERR_INFO"))
+        low = await env.read(reg("DMA_ERR_ADDR_LO"))
+        high = await env.read(reg("DMA_ERR_ADDR_HI"))
+        seen = (info & 0xFF, info >> 8 & 3, (high & 0xFFFF) << 32 | low)
+        if seen != (record.tag, record.resp, record.addr):
+            env.fail(f"error record {index}: tag {seen[0]:#x} resp {seen[1]} addr {seen[2]:#x}, expected tag "
+                     f"{record.tag:#x} resp {record.resp} addr {record.addr:#x}")
+        await env.write_ok(reg("DMA_ERR_POP"), 1)
+    await env.check("dma_wrap_records", final=True)
+    monitor.finish()
+    env.finish()
+
+
 # pytest entry points, on the build of test_top
 
 def run_spec(testcase):
@@ -509,3 +559,7 @@ def test_unpack_stride_rates():
 
 def test_requester_alone():
     run_spec("requester_alone")
+
+
+def test_dma_wrap_records():
+    run_spec("dma_wrap_records")
