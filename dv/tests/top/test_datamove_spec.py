@@ -375,7 +375,7 @@ async def busy_and_conflicts(env, command, busy_index):
 
 @cocotb.test()
 async def unpack_stride_rates(dut):
-    """Unpacker A alone at every row stride: full rate where the table allows it, never below one row per cycle,
+    """Each unpacker alone at every row stride: full rate where the table allows it, never below one row per cycle,
     and no scratchpad conflict."""
     env = make_env(dut, "unpack_stride_rates", backpressure=0)
     await env.start()
@@ -387,34 +387,37 @@ async def unpack_stride_rates(dut):
                      f"{sorted(FULL_RATE[in_fmt])}")
 
     steps = (1, 5)
-    cases = [(in_fmt, 16 * value, False) for in_fmt in (mm.IN_FP32, mm.IN_BF16, mm.IN_INT8) for value in range(BANKS)]
-    cases += [(in_fmt, stride, False) for in_fmt in (mm.IN_FP32, mm.IN_BF16, mm.IN_INT8) for stride in (0x200, 0x610)]
-    cases += [(mm.IN_FP16, 16 * value, True) for value in range(0, BANKS, 3)]
-    cases += [(mm.IN_FP32, 16 * value, True) for value in range(1, BANKS, 5)]
+    formats = (mm.IN_FP32, mm.IN_BF16, mm.IN_INT8)
+    cases = [(unit_b, in_fmt, 16 * value, False) for unit_b in (0, 1) for in_fmt in formats for value in range(BANKS)]
+    cases += [(unit_b, in_fmt, stride, False) for unit_b in (0, 1) for in_fmt in formats for stride in (0x200, 0x610)]
+    cases += [(0, mm.IN_FP16, 16 * value, True) for value in range(0, BANKS, 3)]
+    cases += [(0, mm.IN_FP32, 16 * value, True) for value in range(1, BANKS, 5)]
     summary = []
-    for in_fmt, row_stride, transpose in cases:
+    for unit_b, in_fmt, row_stride, transpose in cases:
+        # rows are read together only within one tile (16 rows) or block (ROWS rows)
+        rows, count = (ROWS, 8) if unit_b else (16, 4)
+        rows_together = min(ROWS_PER_CYCLE[in_fmt], rows)
         row_bytes = 16 * mm.IN_BYTES[in_fmt]
-        step_bytes = 4 * 16 * row_bytes
         busy = []
         for k_steps in steps:
-            command = mm.unpack(unit_b=0, in_fmt=in_fmt, transpose=int(transpose), release_step=0, spad_addr=0x100,
-                                row_stride=row_stride, slot_stride=0x2000, step_stride=0x40, count=4, k_steps=k_steps,
-                                tag=k_steps)
-            cycles, conflicts = await busy_and_conflicts(env, command, PERF_BUSY_UNPACK_A)
+            command = mm.unpack(unit_b=unit_b, in_fmt=in_fmt, transpose=int(transpose), release_step=0,
+                                spad_addr=0x100, row_stride=row_stride, slot_stride=0x2000 if unit_b else 0x3000,
+                                step_stride=0x40, count=count, k_steps=k_steps, tag=k_steps)
+            cycles, conflicts = await busy_and_conflicts(env, command, PERF_BUSY_UNPACK_A + unit_b)
             busy.append(cycles)
             if conflicts:
-                env.fail(f"{FORMAT_NAMES[in_fmt]} row stride {row_stride:#x}: {conflicts} scratchpad conflict cycles "
-                         f"with unpacker A alone")
+                env.fail(f"unpacker {'AB'[unit_b]} {FORMAT_NAMES[in_fmt]} row stride {row_stride:#x}: {conflicts} "
+                         f"scratchpad conflict cycles with the unpacker alone")
         added = busy[1] - busy[0]
         extra_steps = steps[1] - steps[0]
-        value = row_stride // GRANULE % BANKS
-        full = value in FULL_RATE[in_fmt]
-        bound = extra_steps * step_bytes // UNPACK_BYTES_PER_CYCLE if full else extra_steps * 4 * 16
-        summary.append(f"{FORMAT_NAMES[in_fmt]}{' T' if transpose else ''} {row_stride:#x}: {added}")
+        full = row_stride // GRANULE % BANKS in FULL_RATE[in_fmt]
+        per_step = count * -(-rows // rows_together) if full else count * rows
+        bound = extra_steps * per_step
+        name = f"unpacker {'AB'[unit_b]} {FORMAT_NAMES[in_fmt]}{' transposed' if transpose else ''}"
+        summary.append(f"{'AB'[unit_b]} {FORMAT_NAMES[in_fmt]}{' T' if transpose else ''} {row_stride:#x}: {added}")
         if added > bound:
-            env.fail(f"{FORMAT_NAMES[in_fmt]}{' transposed' if transpose else ''} row stride {row_stride:#x}: "
-                     f"{extra_steps} more steps of {step_bytes} bytes took {added} more busy cycles, at most {bound} "
-                     f"{'at 128 bytes' if full else 'at one row'} per cycle")
+            env.fail(f"{name} row stride {row_stride:#x}: {extra_steps} more steps of {count * rows * row_bytes} bytes "
+                     f"took {added} more busy cycles, at most {bound} at {rows_together if full else 1} rows per cycle")
     env.log.info("busy cycles of four more steps: %s", ", ".join(summary))
     env.finish()
 
