@@ -269,8 +269,18 @@ async def directions_independent(dut):
     env.log.info("R and B held: %s bursts outstanding (AR, AW), both at the limit after %s cycles", levels, full)
     if full is None or levels != [MAX_OUTSTANDING, MAX_OUTSTANDING]:
         env.fail(f"R and B held: {levels} read and write bursts outstanding, expected {MAX_OUTSTANDING} each")
+
+    # with run clear the engine is quiet only once no burst is outstanding
+    await env.write_ok(reg("CTRL"), 0)
+    status = await env.read(reg("STATUS"))
+    if status & (env_module.STATUS_IDLE | env_module.STATUS_QUIET):
+        env.fail(f"R and B held, run clear: STATUS {status:#x} reads idle or quiet with bursts outstanding")
     release_channel(read_if.r_channel)
     release_channel(write_if.b_channel)
+    await env.wait_idle(mask=env_module.STATUS_QUIET)
+    if any(monitor.outstanding[c] for c in ("AR", "AW")):
+        env.fail(f"STATUS reads quiet with {[len(monitor.outstanding[c]) for c in ('AR', 'AW')]} bursts outstanding")
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
     await env.check("directions_independent", final=True)
     monitor.finish()
     env.finish()
