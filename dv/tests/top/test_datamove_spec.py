@@ -24,6 +24,7 @@ SEEDS = {
     "unpack_stride_rates": 9404,
     "requester_alone": 9505,
     "dma_wrap_records": 9606,
+    "dma_random_stream": 9707,
 }
 
 # rules of the Interface chapter
@@ -548,6 +549,58 @@ async def dma_wrap_records(dut):
     env.finish()
 
 
+# a long stream of short transfers
+
+@cocotb.test()
+async def dma_random_stream(dut):
+    """Loads and stores of random shapes and alignments, queued with run clear so that they run back to back, under
+    random stalls, with every burst and every byte compared with the model."""
+    env = make_env(dut, "dma_random_stream", backpressure=0)
+    monitor = AxiMonitor(env)
+    await env.start()
+    rng = env.np_rng
+    await env.preload([(0x00000, random_bytes(env, 0x20000))])
+    for batch in range(4):
+        set_channel_pauses(env, [float(p) for p in rng.choice([0.0, 0.2, 0.5, 0.8], 5)])
+
+        # every load writes scratchpad bytes of its own and every store AXI bytes of its own
+        load_spad, store_axi = 0x40000, 0x300000 + 0x40000 * batch
+        commands = []
+        for index in range(24):
+            store = bool(rng.integers(0, 2))
+            rows = int(rng.integers(1, 7))
+            row_bytes = GRANULE * int(rng.integers(1, 49))
+            if store:
+                axi_stride = row_bytes + GRANULE * int(rng.integers(0, 260))
+                spad_stride = GRANULE * int(rng.integers(0, 80))
+                axi_addr = store_axi + GRANULE * int(rng.integers(0, 300))
+                spad_addr = GRANULE * int(rng.integers(0, 0x1800))
+                store_axi = axi_addr + (rows - 1) * axi_stride + row_bytes
+            else:
+                axi_stride = GRANULE * int(rng.integers(0, 300))
+                spad_stride = row_bytes + GRANULE * int(rng.integers(0, 40))
+                axi_addr = 0x100000 + GRANULE * int(rng.integers(0, 0x8000))
+                spad_addr = load_spad + GRANULE * int(rng.integers(0, 40))
+                load_spad = spad_addr + (rows - 1) * spad_stride + row_bytes
+            commands.append(mm.dma(dir_store=int(store), axi_addr=axi_addr, spad_addr=spad_addr, row_bytes=row_bytes,
+                                   rows=rows, axi_stride=axi_stride, spad_stride=spad_stride,
+                                   tag=0x20 * batch + index))
+        if load_spad > mm.SPAD_BYTES or store_axi > 0x300000 + 0x40000 * (batch + 1):
+            env.fail(f"batch {batch}: the transfers run past their areas")
+        await env.write_ok(reg("CTRL"), 0)
+        await env.push_all(commands)
+        await env.write_ok(reg("CTRL"), CTRL_RUN)
+        cycles = await env.wait_idle()
+        monitor.check_idle(f"batch {batch}")
+        env.log.info("batch %d: %d loads and %d stores in %d cycles", batch,
+                     sum(1 for c in commands if not c.dir_store), sum(1 for c in commands if c.dir_store), cycles)
+        await env.check(f"dma_random_stream_{batch}")
+    set_channel_pauses(env, [0.0] * 5)
+    await env.check("dma_random_stream", final=True)
+    monitor.finish()
+    env.finish()
+
+
 # pytest entry points, on the build of test_top
 
 def run_spec(testcase):
@@ -576,3 +629,7 @@ def test_requester_alone():
 
 def test_dma_wrap_records():
     run_spec("dma_wrap_records")
+
+
+def test_dma_random_stream():
+    run_spec("dma_random_stream")
