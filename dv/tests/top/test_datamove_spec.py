@@ -25,11 +25,13 @@ SEEDS = {
     "requester_alone": 9505,
     "dma_wrap_records": 9606,
     "dma_random_stream": 9707,
+    "unpack_random_layouts": 9808,
 }
 
 # rules of the Interface chapter
 GRANULE = 16
 BANKS = 32
+BANK_BYTES = GRANULE * BANKS
 MAX_OUTSTANDING = 16
 UNPACK_BYTES_PER_CYCLE = 128
 VALID = 1 << 31
@@ -46,7 +48,9 @@ FULL_RATE = {
     mm.IN_INT8: {value for value in range(BANKS) if value % 8},
 }
 ROWS_PER_CYCLE = {mm.IN_FP32: 2, mm.IN_BF16: 4, mm.IN_FP16: 4, mm.IN_INT8: 8}
-FORMAT_NAMES = {mm.IN_FP32: "FP32", mm.IN_BF16: "BF16", mm.IN_FP16: "FP16", mm.IN_INT8: "INT8"}
+FORMAT_NAMES = {mm.IN_FP32: "FP32", mm.IN_BF16: "BF16", mm.IN_FP16: "FP16", mm.IN_INT8: "INT8", mm.IN_E4M3: "E4M3",
+                mm.IN_E5M2: "E5M2"}
+ACC_OF_OPERAND = {mm.OPND_EXP8: mm.ACC_FP32, mm.OPND_FP16: mm.ACC_FP32, mm.OPND_INT8: mm.ACC_INT32}
 
 # AXI payload signals that must hold while VALID waits for READY
 PAYLOADS = {
@@ -601,6 +605,84 @@ async def dma_random_stream(dut):
     env.finish()
 
 
+# unpack addressing with random fields
+
+# bytes whose every reading (BF16, FP16, FP32, E4M3, E5M2) is a finite value of moderate exponent
+MODERATE_BYTES = np.concatenate([np.arange(0x38, 0x47), np.arange(0xB8, 0xC7)]).astype(np.uint8)
+SCALE_AREA = 0x70000
+
+
+def random_stride(rng, limit):
+    """0, a multiple of 512, a short stride or any stride below limit, all multiples of 16."""
+    kind = int(rng.integers(0, 4))
+    if kind == 0:
+        return 0
+    if kind == 1:
+        return min(BANK_BYTES * int(rng.integers(1, 4)), limit - GRANULE)
+    if kind == 2:
+        return GRANULE * int(rng.integers(1, 9))
+    return GRANULE * int(rng.integers(1, limit // GRANULE))
+
+
+@cocotb.test()
+async def unpack_random_layouts(dut):
+    """Both unpackers in every input format with random addresses, strides, slots, steps and transposition, read
+    back element by element through ELWADD and compared with the model."""
+    env = make_env(dut, "unpack_random_layouts", backpressure=0.2)
+    await env.start()
+    rng = env.np_rng
+    image = MODERATE_BYTES[rng.integers(0, len(MODERATE_BYTES), mm.SPAD_BYTES)]
+    image[SCALE_AREA:SCALE_AREA + 0x1000] = rng.integers(0x71, 0x7F, 0x1000)
+    env.stage_axi(0x100000, image.tobytes())
+    await env.dma_copy(0x100000, 0, mm.SPAD_BYTES, store=False)
+    await env.wait_idle()
+    env.model.spad_written[:] = False
+
+    groups = 64 // ROWS
+    formats = (mm.IN_BF16, mm.IN_FP16, mm.IN_FP32, mm.IN_E4M3, mm.IN_E5M2, mm.IN_INT8)
+    for round_index in range(12):
+        in_fmt = formats[round_index % len(formats)]
+        opnd_fmt = streams.OPND_OF_INPUT[in_fmt]
+        fp8 = in_fmt in (mm.IN_E4M3, mm.IN_E5M2)
+        k_steps = int(rng.integers(1, 3))
+        commands, shown = [], []
+        for unit_b in (0, 1):
+            slots = 8 if unit_b else 4
+            count = int(rng.integers(1, slots + 1))
+            first_slot = int(rng.integers(0, slots - count + 1))
+            transpose = int(not unit_b and rng.integers(0, 2))
+
+            # FP8 offsets stay within the scale area, other formats take any stride
+            row_stride = random_stride(rng, 0x400 if fp8 else 0x8000)
+            slot_stride = random_stride(rng, 0x2000 if fp8 else mm.SPAD_BYTES)
+            step_stride = random_stride(rng, 0x4000 if fp8 else mm.SPAD_BYTES)
+            fields = dict(spad_addr=GRANULE * int(rng.integers(0, mm.SPAD_BYTES // GRANULE)), row_stride=row_stride,
+                          slot_stride=slot_stride, step_stride=step_stride,
+                          scale_addr=SCALE_AREA + GRANULE * int(rng.integers(0, 0x80)))
+            commands.append(mm.unpack(unit_b=unit_b, in_fmt=in_fmt, transpose=transpose, release_step=1,
+                                      count=count, first_slot=first_slot, k_steps=k_steps,
+                                      tag=0x10 * unit_b + round_index, **fields))
+            shown.append(f"{'AB'[unit_b]} slots {first_slot}+{count}{' transposed' if transpose else ''} "
+                         + " ".join(f"{name} {value:#x}" for name, value in fields.items()))
+
+        # every row group of A and every B block, one step per accumulator half
+        per_command = min(8, groups)
+        for step in range(k_steps):
+            for first in range(0, groups, per_command):
+                commands.append(mm.math(op=mm.ELWADD, opnd_fmt=opnd_fmt, acc_fmt=ACC_OF_OPERAND[opnd_fmt], clear=1,
+                                        release_step=int(first + per_command >= groups), passes=1, m_count=per_command,
+                                        n_count=1, half=step, k_steps=1, acc_base=first, m_stride=1, a_base=first,
+                                        a_stride=1, b_base=first % 8, b_stride=1, tag=0x40 + round_index))
+        env.log.info("round %d, %s, %d steps: %s", round_index, FORMAT_NAMES[in_fmt], k_steps, "; ".join(shown))
+        await env.run_stream(commands)
+        defined = int(np.count_nonzero(env.model.acc_defined[:k_steps]))
+        if defined < 16 * ROWS:
+            env.fail(f"round {round_index}: only {defined} accumulator slots hold defined results to compare")
+        await env.check(f"unpack_random_layouts_{round_index}")
+    await env.check("unpack_random_layouts", final=True)
+    env.finish()
+
+
 # pytest entry points, on the build of test_top
 
 def run_spec(testcase):
@@ -633,3 +715,7 @@ def test_dma_wrap_records():
 
 def test_dma_random_stream():
     run_spec("dma_random_stream")
+
+
+def test_unpack_random_layouts():
+    run_spec("unpack_random_layouts")
