@@ -263,7 +263,7 @@ async def directions_independent(dut):
                      f"expected tag {second.tag:#x} and {env.model.sem_value[semaphore]} posts")
         await env.check(f"directions_independent_{held_name}")
 
-    # both response channels held: each direction fills its own limit
+    # each direction fills its own limit with both response channels held
     hold_channel(read_if.r_channel)
     hold_channel(write_if.b_channel)
     await env.push(long_transfer(0, 0x50))
