@@ -268,7 +268,8 @@ async def directions_independent(dut):
     hold_channel(write_if.b_channel)
     await env.push(long_transfer(0, 0x50))
     await env.push(long_transfer(1, 0x51))
-    full = await first_cycle(env, lambda: [len(monitor.outstanding[c]) for c in ("AR", "AW")] == [16, 16], 5000)
+    full = await first_cycle(env, lambda: [len(monitor.outstanding[c]) for c in ("AR", "AW")] == [MAX_OUTSTANDING] * 2,
+                             5000)
     await ClockCycles(dut.clk, 100)
     levels = [len(monitor.outstanding[c]) for c in ("AR", "AW")]
     env.log.info("R and B held: %s bursts outstanding (AR, AW), both at the limit after %s cycles", levels, full)
