@@ -124,6 +124,12 @@ class HandshakeCheck:
             self.env.fail(f"{len(self.errors)} handshake faults, first: {self.errors[0]}")
 
 
+async def expect_register(env, name, expected, index=0):
+    value = await env.read(reg(name, index))
+    if value != expected:
+        env.fail(f"{name}[{index}] {value:#x}, expected {expected:#x}")
+
+
 async def first_cycle(env, predicate, limit):
     """Cycles until predicate() holds at a falling edge, or None after limit cycles."""
     for count in range(limit):
@@ -262,6 +268,48 @@ async def directions_independent(dut):
             env.fail(f"{held_name} released: LAST_TAG[0] {last:#x}, SEM[{semaphore}] {post:#x}, IRQ_STATUS {irq:#x}, "
                      f"expected tag {second.tag:#x} and {env.model.sem_value[semaphore]} posts")
         await env.check(f"directions_independent_{held_name}")
+
+    # stores that finish behind a held load complete, post and log their errors after it, in queue order
+    await env.sem_write(3, 0, 15)
+    errors = ((0x160000, 0x160020, mm.RESP_SLVERR), (0x3A1000, 0x3A1020, mm.RESP_DECERR),
+              (0x3A30E0, 0x3A3100, mm.RESP_SLVERR))
+    for start, end, resp in errors:
+        env.axi.errors.ranges.append((start, end, resp))
+        env.model.add_axi_error(start, end, resp)
+    load = mm.dma(dir_store=0, axi_addr=0x160000, spad_addr=0x48000, row_bytes=0x400, rows=2, axi_stride=0x1000,
+                  spad_stride=0x400, post_en=1, post_sem=3, tag=0x70)
+    stores = [mm.dma(dir_store=1, axi_addr=0x3A0000 + 0x1000 * index, spad_addr=0x2000 + 0x100 * index, row_bytes=0x100,
+                     rows=1, post_en=1, post_sem=3, tag=0x71 + index) for index in range(4)]
+    hold_channel(read_if.r_channel)
+    mark = monitor.mark()
+    await env.push_all([load] + stores)
+    done = await first_cycle(env, lambda: finished("AW", mark) == len(stores), 3000)
+    posts = await env.read(reg("SEM", 3))
+    records = await env.read(reg("DMA_ERR_STATUS"))
+    last = await env.read(reg("LAST_TAG", 0))
+    env.log.info("R held: %d of %d later stores answered (after %s cycles), SEM[3] %#x, DMA_ERR_STATUS %#x, "
+                 "LAST_TAG[0] %#x", finished("AW", mark), len(stores), done, posts, records, last)
+    if posts & 0xF or records or last & 0xFF >= 0x70:
+        env.fail(f"R held: SEM[3] {posts:#x}, DMA_ERR_STATUS {records:#x}, LAST_TAG[0] {last:#x} before the held load "
+                 f"completed")
+    release_channel(read_if.r_channel)
+    await env.wait_idle()
+    expected = env.model.status.dma_errors[-3:]
+    if [record.tag for record in expected] != [0x70, 0x72, 0x74]:
+        env.fail(f"the model logs the tags {[hex(record.tag) for record in expected]}, the case means 0x70, 0x72, 0x74")
+    status = await env.read(reg("DMA_ERR_STATUS"))
+    if status != len(expected):
+        env.fail(f"DMA_ERR_STATUS {status:#x}, expected {len(expected)} records")
+    for index, record in enumerate(expected):
+        info = await env.read(reg("DMA_ERR_INFO"))
+        low = await env.read(reg("DMA_ERR_ADDR_LO"))
+        if (info & 0x3FF, low) != (record.tag | record.resp << 8, record.addr):
+            env.fail(f"record {index}: INFO {info:#x} ADDR_LO {low:#x}, expected tag {record.tag:#x} resp "
+                     f"{record.resp} addr {record.addr:#x}")
+        await env.write_ok(reg("DMA_ERR_POP"), 1)
+    await expect_register(env, "SEM", env.model.sem_value[3] | 15 << 8, 3)
+    await expect_register(env, "LAST_TAG", VALID | stores[-1].tag, 0)
+    await env.check("directions_independent_held")
 
     # each direction fills its own limit with both response channels held
     hold_channel(read_if.r_channel)
