@@ -490,8 +490,8 @@ async def unpack_stride_rates(dut):
 
 @cocotb.test()
 async def requester_alone(dut):
-    """DMA, unpacker B and pack, each alone at row strides that share banks, count no scratchpad conflict, and two
-    requesters on the same banks do."""
+    """DMA, unpacker B and pack, each alone at row strides that share banks, count no scratchpad conflict, two
+    requesters on the same banks do, and a load and a store share the DMA's requester in turns."""
     env = make_env(dut, "requester_alone", backpressure=0.2)
     await env.start()
     await env.preload([(0x00000, random_bytes(env, 0x8000))])
@@ -549,6 +549,36 @@ async def requester_alone(dut):
             env.fail(f"{label}: no scratchpad conflict counted for two requesters on the same banks")
         if not shared and conflicts:
             env.fail(f"{label}: {conflicts} scratchpad conflict cycles with one requester alone")
+
+    # a load and a store that both have beats take turns at the requester, one beat per cycle between them
+    set_channel_pauses(env, [0.0] * 5)
+    beats = []
+
+    async def count_beats():
+        while True:
+            await FallingEdge(dut.clk)
+            beats.append((int(dut.m_axi_rvalid.value) & int(dut.m_axi_rready.value),
+                          int(dut.m_axi_wvalid.value) & int(dut.m_axi_wready.value)))
+
+    await env.write_ok(reg("CTRL"), 0)
+    await env.push(mm.dma(dir_store=0, axi_addr=0x100000, spad_addr=0x50000, row_bytes=0x800, rows=16,
+                          axi_stride=0x800, spad_stride=0x800, tag=16))
+    await env.push(mm.dma(dir_store=1, axi_addr=0x3C0000, spad_addr=0x0, row_bytes=0x800, rows=16, axi_stride=0x800,
+                          spad_stride=0x800, tag=17))
+    counter = cocotb.start_soon(count_beats())
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await env.wait_idle()
+    counter.cancel()
+    reads = [cycle for cycle, (read, _) in enumerate(beats) if read]
+    writes = [cycle for cycle, (_, write) in enumerate(beats) if write]
+    first, last = max(reads[0], writes[0]) + 20, min(reads[-1], writes[-1]) - 20
+    window = beats[first:last]
+    read_beats, write_beats = sum(read for read, _ in window), sum(write for _, write in window)
+    env.log.info("load and store together: %d R and %d W beats in %d cycles", read_beats, write_beats, len(window))
+    if len(window) < 400 or min(read_beats, write_beats) < 0.48 * len(window) or \
+            read_beats + write_beats > len(window) + 1:
+        env.fail(f"load and store together: {read_beats} R and {write_beats} W beats in {len(window)} cycles, "
+                 f"expected about one beat per cycle, half of them each")
     await env.check("requester_alone", final=True)
     env.finish()
 
