@@ -46,8 +46,9 @@ FULL_RATE = {
     mm.IN_BF16: set(range(BANKS)) - {0, 1, 11, 16, 21, 31},
     mm.IN_FP16: set(range(BANKS)) - {0, 1, 11, 16, 21, 31},
     mm.IN_INT8: {value for value in range(BANKS) if value % 8},
+    mm.IN_E4M3: set(range(BANKS)) - {0, 16},
 }
-ROWS_PER_CYCLE = {mm.IN_FP32: 2, mm.IN_BF16: 4, mm.IN_FP16: 4, mm.IN_INT8: 8}
+ROWS_PER_CYCLE = {mm.IN_FP32: 2, mm.IN_BF16: 4, mm.IN_FP16: 4, mm.IN_INT8: 8, mm.IN_E4M3: 4}
 FORMAT_NAMES = {mm.IN_FP32: "FP32", mm.IN_BF16: "BF16", mm.IN_FP16: "FP16", mm.IN_INT8: "INT8", mm.IN_E4M3: "E4M3",
                 mm.IN_E5M2: "E5M2"}
 ACC_OF_OPERAND = {mm.OPND_EXP8: mm.ACC_FP32, mm.OPND_FP16: mm.ACC_FP32, mm.OPND_INT8: mm.ACC_INT32}
@@ -429,6 +430,24 @@ def full_rate_strides(row_bytes, rows_together):
     return result
 
 
+def clear_scale_addr(spad_addr, row_stride, search=0x60000):
+    """A scale_addr that puts no FP8 scale granule in the bank of a row read with it, nor two granules of one read in
+    one bank, for groups of four consecutive rows of a tile, or None."""
+    rows_together = ROWS_PER_CYCLE[mm.IN_E4M3]
+    for scale_addr in range(search, search + BANK_BYTES, GRANULE):
+        clear = True
+        for first in range(0, 16, rows_together):
+            banks = []
+            for row in range(first, first + rows_together):
+                offset = row * row_stride
+                granules = {(scale_addr + ((offset + byte) >> 5)) >> 4 for byte in range(GRANULE)}
+                banks += [(spad_addr + offset) // GRANULE % BANKS] + [granule % BANKS for granule in granules]
+            clear &= len(set(banks)) == len(banks)
+        if clear:
+            return scale_addr
+    return None
+
+
 async def busy_and_conflicts(env, command, busy_index):
     before = [await env.read(reg("PERF", n)) for n in (busy_index, PERF_CONFLICT)]
     await env.push(command)
@@ -452,12 +471,25 @@ async def unpack_stride_rates(dut):
 
     steps = (1, 5)
     formats = (mm.IN_FP32, mm.IN_BF16, mm.IN_INT8)
-    cases = [(unit_b, in_fmt, 16 * value, False) for unit_b in (0, 1) for in_fmt in formats for value in range(BANKS)]
-    cases += [(unit_b, in_fmt, stride, False) for unit_b in (0, 1) for in_fmt in formats for stride in (0x200, 0x610)]
-    cases += [(0, mm.IN_FP16, 16 * value, True) for value in range(0, BANKS, 3)]
-    cases += [(0, mm.IN_FP32, 16 * value, True) for value in range(1, BANKS, 5)]
+    cases = [(unit_b, in_fmt, 16 * value, False, 0) for unit_b in (0, 1) for in_fmt in formats
+             for value in range(BANKS)]
+    cases += [(unit_b, in_fmt, stride, False, 0) for unit_b in (0, 1) for in_fmt in formats
+              for stride in (0x200, 0x610)]
+    cases += [(0, mm.IN_FP16, 16 * value, True, 0) for value in range(0, BANKS, 3)]
+    cases += [(0, mm.IN_FP32, 16 * value, True, 0) for value in range(1, BANKS, 5)]
+
+    # FP8 rows of the full-rate table, each at the shortest stride of its bank offset whose scale granules can be
+    # kept clear of the rows read with them
+    for value in sorted(FULL_RATE[mm.IN_E4M3]):
+        for row_stride in range(BANK_BYTES + GRANULE * value, 8 * BANK_BYTES, BANK_BYTES):
+            scale_addr = clear_scale_addr(0x100, row_stride)
+            if scale_addr is not None:
+                cases.append((0, mm.IN_E4M3, row_stride, False, scale_addr))
+                break
+        else:
+            env.fail(f"no E4M3 row stride with (row_stride / 16) mod 32 = {value} keeps its scale granules clear")
     summary = []
-    for unit_b, in_fmt, row_stride, transpose in cases:
+    for unit_b, in_fmt, row_stride, transpose, scale_addr in cases:
         # rows are read together only within one tile (16 rows) or block (ROWS rows)
         rows, count = (ROWS, 8) if unit_b else (16, 4)
         rows_together = min(ROWS_PER_CYCLE[in_fmt], rows)
@@ -465,8 +497,9 @@ async def unpack_stride_rates(dut):
         busy = []
         for k_steps in steps:
             command = mm.unpack(unit_b=unit_b, in_fmt=in_fmt, transpose=int(transpose), release_step=0,
-                                spad_addr=0x100, row_stride=row_stride, slot_stride=0x2000 if unit_b else 0x3000,
-                                step_stride=0x40, count=count, k_steps=k_steps, tag=k_steps)
+                                spad_addr=0x100, row_stride=row_stride, scale_addr=scale_addr,
+                                slot_stride=0 if scale_addr else 0x2000 if unit_b else 0x3000,
+                                step_stride=0 if scale_addr else 0x40, count=count, k_steps=k_steps, tag=k_steps)
             cycles, conflicts = await busy_and_conflicts(env, command, PERF_BUSY_UNPACK_A + unit_b)
             busy.append(cycles)
             if conflicts:
