@@ -41,7 +41,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - DMA round trips of random 2-D shapes and strides with random stalls on every AXI channel, the burst split of every request (INCR, 32-byte beats, at most 16 beats, 4 KiB splits, WSTRB and WLAST) checked by a monitor at the ports, exactly 16 bursts outstanding per direction with responses held, loads and stores in flight together, errors on concurrent loads and stores up to a log overflow, and pack outcomes at the format edges (NaN, infinity, FP16 exponent 31, a BF16 slot with a nonzero low half) against ml-dtypes.
    * - dv/tests/top/test_datamove_spec.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Rules of the DMA, AXI manager and Scratchpad banks sections, each checked against the Interface chapter or the model. A monitor checks in every cycle that a VALID on AR, AW or W that waits for READY stays high with its payload unchanged. test_axi_handshake_rules pushes stores while AWREADY is held low, which must not keep W beats back, and while WREADY is held low, which must not keep AW requests back, and then holds each channel in turn for 300 cycles amid random stalls. test_directions_independent holds R while a store follows a load, and B while a load follows a store. The later command must answer all its bursts while the earlier one keeps exactly 16 outstanding, and it must not post, set LAST_TAG or raise done before the earlier one completes. Four stores behind a held load that fails, two of them failing too, must post, set LAST_TAG and log nothing until the load completes, and the records must then follow in queue order. With R and B held together, both directions must reach 16, and with run cleared STATUS must not read quiet until every burst is answered. test_load_store_granules runs a load and a store of the same granules in twelve rounds without a semaphore, one of them slowed and the store walking upwards or downwards. Every stored granule must hold its old value or the loaded one, and at least four rounds must store both. test_unpack_stride_rates runs each unpacker alone in FP32, BF16 and INT8 at every value of (row_stride / 16) mod 32, some of them transposed, and unpacker A in E4M3 at every value of the full-rate table, with a scale_addr that keeps the scale granules of each group of four rows clear of the banks of the group, for 1 and 5 steps. The four extra steps must take no more busy cycles than the full-rate table allows, or one row per cycle at the other strides, and PERF[12] must stay 0. The table itself is checked against the bank rule. test_requester_alone runs loads, stores, both together, unpacker B and packs alone at row strides that share banks, which must count no conflict, and two requesters on the same banks, which must count some. A long load and a long store started together without AXI stalls must then move about one beat per cycle between them, at least 0.48 beats per cycle each, as the DMA's requester serves them in turns. test_dma_wrap_records runs loads and stores whose rows pass 2^48 within a row or through the stride, with errors after the wrap, and every record must hold the wrapped AxADDR. test_dma_random_stream queues four batches of 24 loads and stores of random shapes, alignments and strides with run clear, each on bytes of its own, under random stalls per channel, and compares every burst and every byte with the model. test_unpack_random_layouts fills the scratchpad with bytes that read as finite values in every format, and then runs twelve rounds of both unpackers in every input format with random addresses, row, slot and step strides (0, multiples of 512 bytes and any other), slots, one or two steps and transposition, each step read back element by element through ELWADD into an accumulator half of its own and compared with the model.
+     - Rules of the DMA, AXI manager and Scratchpad banks sections, each checked against the Interface chapter or the model. A monitor checks in every cycle that a VALID on AR, AW or W that waits for READY stays high with its payload unchanged. test_axi_handshake_rules pushes stores while AWREADY is held low, which must not keep W beats back, and while WREADY is held low, which must not keep AW requests back, and then holds each channel in turn for 300 cycles amid random stalls. test_directions_independent holds R while a store follows a load, and B while a load follows a store. The later command must answer all its bursts while the earlier one keeps exactly 16 outstanding, and it must not post, set LAST_TAG or raise done before the earlier one completes. Four stores behind a held load that fails, two of them failing too, must post, set LAST_TAG and log nothing until the load completes, and the records must then follow in queue order. With R and B held together, both directions must reach 16, and with run cleared STATUS must not read quiet until every burst is answered. test_load_store_granules runs a load and a store of the same granules in twelve rounds without a semaphore, one of them slowed and the store walking upwards or downwards. Every stored granule must hold its old value or the loaded one, and at least four rounds must store both. test_unpack_stride_rates runs each unpacker alone in FP32, BF16 and INT8 at every value of (row_stride / 16) mod 32, some of them transposed, and unpacker A in E4M3 at every value of the full-rate table, with a scale_addr that keeps the scale granules of each group of four rows clear of the banks of the group, for 1 and 5 steps. The four extra steps must take no more busy cycles than the full-rate table allows, or one row per cycle at the other strides, and PERF[12] must stay 0. The table itself is checked against the bank rule. test_requester_alone runs loads, stores, both together, unpacker B and packs alone at row strides that share banks, which must count no conflict, and two requesters on the same banks, which must count some. A long load and a long store started together without AXI stalls must then move about one beat per cycle between them, at least 0.48 beats per cycle each, as the DMA's requester serves them in turns. test_dma_wrap_records runs loads and stores whose rows pass 2^48 within a row or through the stride, with errors after the wrap, and every record must hold the wrapped AxADDR. test_dma_random_stream queues four batches of 24 loads and stores of random shapes, alignments and strides with run clear, each on bytes of its own, under random stalls per channel. About a sixth of them answer SLVERR or DECERR on one beat, and every burst, every byte and every error record is compared with the model. test_unpack_random_layouts fills the scratchpad with bytes that read as finite values in every format, and then runs twelve rounds of both unpackers in every input format with random addresses, row, slot and step strides (0, multiples of 512 bytes and any other), slots, one or two steps and transposition, each step read back element by element through ELWADD into an accumulator half of its own and compared with the model.
    * - dv/tests/top/test_soak.py
      - mxu_top in mxu_tb_top
      - A double-buffered tile program of random MATMUL and element-wise jobs on all four engines at once, in four shards with their own seeds and stall rates per AXI channel. DMA loads K chunks of A and B into one of two scratchpad buffers while the unpackers read the other, math accumulates the chunks in alternating accumulator halves, and pack and a DMA store drain each job while the next one computes. Every dependency is carried by a semaphore. Formats, passes, accumulator formats (changed between the chunks of some jobs), output formats, transposition, slots, row groups, strides and shapes are random. The lists are first filled with run clear up to the first refused push, which the pool rule must predict together with every QUEUE and POOL reading. Every later push must be accepted whenever QUEUE.room read at least 1 just before it. Semaphore maxima are random (1, 2 or 15), so completions also wait for their posts. Run is also cleared every sixteen pushes, and the list counts must then stay still. STATUS.quiet must follow unless a DMA post may find its semaphore at max, which a consumer could only relieve after run is set again. LAST_TAG of every list is sampled throughout and must move forwards in list order. Results, STICKY and the overflow and flush counts are compared with the model, and STATUS, every SEM, LAST_TAG, IRQ_STATUS, irq, PERF[0], PERF[2], PERF[11] and the order of the busy counters are checked after the program. test_compute_0 and test_compute_1 run the same checks on a program that unpacks straight from preloaded operand images, so that math issues back to back. Each job has one to four math commands into the same blocks, each with its own operand format, accumulator format and pass count, and DMA loads and stores run beside them on scratchpad areas of their own. The first fifteen loads each wait on a semaphore that the host posts at random times. test_register_rules checks writes refused for their strobes (DOORBELL, SEM_POST, STICKY, IRQ_STATUS, PERF_CLEAR and DMA_ERR_POP), which must have no effect, and unaligned reads, which must return 0. It pushes illegal commands to full lists and to a full pool, and 400 fuzzed commands whose reasons must match the model's checks, with the capture rule of ILLEGAL, PUSH_STATUS and the illegal interrupt checked after each. It also raises the numeric interrupt again while its STICKY bit is set, and checks PERF_CLEAR. test_perf_dma_bytes checks PERF[11] after loads and stores with half-used beats and 4 KiB splits.

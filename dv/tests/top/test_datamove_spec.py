@@ -669,8 +669,9 @@ async def dma_wrap_records(dut):
 
 @cocotb.test()
 async def dma_random_stream(dut):
-    """Loads and stores of random shapes and alignments, queued with run clear so that they run back to back, under
-    random stalls, with every burst and every byte compared with the model."""
+    """Loads and stores of random shapes and alignments, a sixth of them failing on one beat, queued with run clear so
+    that they run back to back, under random stalls, with every burst, byte and error record compared with the
+    model."""
     env = make_env(dut, "dma_random_stream", backpressure=0)
     monitor = AxiMonitor(env)
     await env.start()
@@ -679,38 +680,68 @@ async def dma_random_stream(dut):
     for batch in range(4):
         set_channel_pauses(env, [float(p) for p in rng.choice([0.0, 0.2, 0.5, 0.8], 5)])
 
-        # every load writes scratchpad bytes of its own and every store AXI bytes of its own
-        load_spad, store_axi = 0x40000, 0x300000 + 0x40000 * batch
+        # every load writes scratchpad bytes of its own, and every store and every failing load uses AXI bytes of
+        # its own, with a beat to spare on either side
+        load_spad, store_axi, failing_axi = 0x40000, 0x300000 + 0x40000 * batch, 0x180000 + 0x10000 * batch
         commands = []
+        records = len(env.model.status.dma_errors)
         for index in range(24):
             store = bool(rng.integers(0, 2))
+            failing = rng.random() < 1 / 6
             rows = int(rng.integers(1, 7))
             row_bytes = GRANULE * int(rng.integers(1, 49))
             if store:
                 axi_stride = row_bytes + GRANULE * int(rng.integers(0, 260))
                 spad_stride = GRANULE * int(rng.integers(0, 80))
-                axi_addr = store_axi + GRANULE * int(rng.integers(0, 300))
+                axi_addr = store_axi + 32 + GRANULE * int(rng.integers(0, 300))
                 spad_addr = GRANULE * int(rng.integers(0, 0x1800))
-                store_axi = axi_addr + (rows - 1) * axi_stride + row_bytes
+                store_axi = axi_addr + (rows - 1) * axi_stride + row_bytes + 32
             else:
                 axi_stride = GRANULE * int(rng.integers(0, 300))
                 spad_stride = row_bytes + GRANULE * int(rng.integers(0, 40))
-                axi_addr = 0x100000 + GRANULE * int(rng.integers(0, 0x8000))
+                if failing:
+                    axi_addr = failing_axi + 32 + GRANULE * int(rng.integers(0, 8))
+                    failing_axi = axi_addr + (rows - 1) * axi_stride + row_bytes + 32
+                else:
+                    axi_addr = 0x100000 + GRANULE * int(rng.integers(0, 0x8000))
                 spad_addr = load_spad + GRANULE * int(rng.integers(0, 40))
                 load_spad = spad_addr + (rows - 1) * spad_stride + row_bytes
+            if failing:
+                row = int(rng.integers(0, rows))
+                beat = (axi_addr + row * axi_stride + GRANULE * int(rng.integers(0, row_bytes // GRANULE))) & ~31
+                resp = mm.RESP_SLVERR if rng.integers(0, 2) else mm.RESP_DECERR
+                env.axi.errors.ranges.append((beat, beat + 32, resp))
+                env.model.add_axi_error(beat, beat + 32, resp)
             commands.append(mm.dma(dir_store=int(store), axi_addr=axi_addr, spad_addr=spad_addr, row_bytes=row_bytes,
                                    rows=rows, axi_stride=axi_stride, spad_stride=spad_stride,
                                    tag=0x20 * batch + index))
-        if load_spad > mm.SPAD_BYTES or store_axi > 0x300000 + 0x40000 * (batch + 1):
+        if load_spad > mm.SPAD_BYTES or store_axi > 0x300000 + 0x40000 * (batch + 1) or \
+                failing_axi > 0x180000 + 0x10000 * (batch + 1):
             env.fail(f"batch {batch}: the transfers run past their areas")
         await env.write_ok(reg("CTRL"), 0)
         await env.push_all(commands)
         await env.write_ok(reg("CTRL"), CTRL_RUN)
         cycles = await env.wait_idle()
         monitor.check_idle(f"batch {batch}")
-        env.log.info("batch %d: %d loads and %d stores in %d cycles", batch,
-                     sum(1 for c in commands if not c.dir_store), sum(1 for c in commands if c.dir_store), cycles)
+
+        # a record past the eighth is dropped and counted
+        expected = env.model.status.dma_errors[records:]
+        env.log.info("batch %d: %d loads and %d stores in %d cycles, %d failing", batch,
+                     sum(1 for c in commands if not c.dir_store), sum(1 for c in commands if c.dir_store), cycles,
+                     len(expected))
+        status = await env.read(reg("DMA_ERR_STATUS"))
+        if status != min(len(expected), 8) | (len(expected) > 8) << 8 | max(0, len(expected) - 8) << 16:
+            env.fail(f"batch {batch}: DMA_ERR_STATUS {status:#x} after {len(expected)} failing commands")
+        for index, record in enumerate(expected[:8]):
+            info = await env.read(reg("DMA_ERR_INFO"))
+            low = await env.read(reg("DMA_ERR_ADDR_LO"))
+            if (info & 0x3FF, low) != (record.tag | record.resp << 8, record.addr):
+                env.fail(f"batch {batch} record {index}: INFO {info:#x} ADDR_LO {low:#x}, expected tag {record.tag:#x} "
+                         f"resp {record.resp} addr {record.addr:#x}")
+            await env.write_ok(reg("DMA_ERR_POP"), 3)
         await env.check(f"dma_random_stream_{batch}")
+    if len(env.model.status.dma_errors) < 8:
+        env.fail(f"only {len(env.model.status.dma_errors)} failing commands in the stream")
     set_channel_pauses(env, [0.0] * 5)
     await env.check("dma_random_stream", final=True)
     monitor.finish()
