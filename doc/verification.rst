@@ -41,7 +41,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - DMA round trips of random 2-D shapes and strides with random stalls on every AXI channel, the burst split of every request (INCR, 32-byte beats, at most 16 beats, 4 KiB splits, WSTRB and WLAST) checked by a monitor at the ports, exactly 16 bursts outstanding per direction with responses held, loads and stores in flight together, errors on concurrent loads and stores up to a log overflow, and pack outcomes at the format edges (NaN, infinity, FP16 exponent 31, a BF16 slot with a nonzero low half) against ml-dtypes.
    * - dv/tests/top/test_datamove_spec.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Rules of the DMA, AXI manager and Scratchpad banks sections, each checked against the Interface chapter or the model. A monitor checks in every cycle that a VALID on AR, AW or W that waits for READY stays high with its payload unchanged. test_axi_handshake_rules pushes stores while AWREADY is held low, which must not keep W beats back, and while WREADY is held low, which must not keep AW requests back, and then holds each channel in turn for 300 cycles amid random stalls. test_directions_independent holds R while a store follows a load, and B while a load follows a store. The later command must answer all its bursts while the earlier one keeps exactly 16 outstanding, and it must not post, set LAST_TAG or raise done before the earlier one completes. Four stores behind a held load that fails, two of them failing too, must post, set LAST_TAG and log nothing until the load completes, and the records must then follow in queue order. With R and B held together, both directions must reach 16, and with run cleared STATUS must not read quiet until every burst is answered. test_load_store_granules runs a load and a store of the same granules in twelve rounds without a semaphore, one of them slowed and the store walking upwards or downwards. Every stored granule must hold its old value or the loaded one, and at least four rounds must store both. test_unpack_stride_rates runs each unpacker alone in FP32, BF16 and INT8 at every value of (row_stride / 16) mod 32, some of them transposed, and unpacker A in E4M3 at every value of the full-rate table, with a scale_addr that keeps the scale granules of each group of four rows clear of the banks of the group, for 1 and 5 steps. The four extra steps must take no more busy cycles than the full-rate table allows, or one row per cycle at the other strides, and PERF[12] must stay 0. The table itself is checked against the bank rule. test_requester_alone runs loads, stores, both together, unpacker B and packs alone at row strides that share banks, which must count no conflict, and two requesters on the same banks, which must count some. A long load and a long store started together without AXI stalls must then move about one beat per cycle between them, at least 0.48 beats per cycle each, as the DMA's requester serves them in turns. test_dma_wrap_records runs loads and stores whose rows pass 2^48 within a row or through the stride, with errors after the wrap, and every record must hold the wrapped AxADDR. test_dma_random_stream queues four batches of 24 loads and stores of random shapes, alignments and strides with run clear, each on bytes of its own, under random stalls per channel. About a sixth of them answer SLVERR or DECERR on one beat, and every burst, every byte and every error record is compared with the model. test_unpack_random_layouts fills the scratchpad with bytes that read as finite values in every format, and then runs twelve rounds of both unpackers in every input format with random addresses, row, slot and step strides (0, multiples of 512 bytes and any other), slots, one or two steps and transposition, each step read back element by element through ELWADD into an accumulator half of its own and compared with the model.
+     - Rules of the DMA, AXI manager and Scratchpad banks sections, each checked against the Interface chapter or the model. A monitor checks in every cycle that a VALID on AR, AW or W that waits for READY stays high with its payload unchanged. test_axi_handshake_rules pushes stores while AWREADY is held low, which must not keep W beats back, and while WREADY is held low, which must not keep AW requests back, and then holds each channel in turn for 300 cycles amid random stalls. test_directions_independent holds R while a store follows a load, and B while a load follows a store. The later command must answer all its bursts while the earlier one keeps exactly 16 outstanding, and it must not post, set LAST_TAG or raise done before the earlier one completes. Four stores behind a held load that fails, two of them failing too, must post, set LAST_TAG and log nothing until the load completes, and the records must then follow in queue order. With R and B held together, both directions must reach 16, and with run cleared STATUS must not read quiet until every burst is answered. test_load_store_granules runs a load and a store of the same granules in twelve rounds without a semaphore, one of them slowed and the store walking upwards or downwards. Every stored granule must hold its old value or the loaded one, and at least four rounds must store both. test_unpack_stride_rates runs each unpacker alone in FP32, BF16 and INT8 at every value of (row_stride / 16) mod 32, some of them transposed, and unpacker A in E4M3 at every value of the full-rate table, with a scale_addr that keeps the scale granules of each group of four rows clear of the banks of the group, for 1 and 5 steps. The four extra steps must take no more busy cycles than the full-rate table allows, or one row per cycle at the other strides, and PERF[12] must stay 0. The table itself is checked against the bank rule. test_requester_alone runs loads, stores, both together, unpacker B and packs alone at row strides that share banks, which must count no conflict, and two requesters on the same banks, which must count some. A long load and a long store started together without AXI stalls must then move about one beat per cycle between them, at least 0.48 beats per cycle each, as the DMA's requester serves them in turns. test_dma_wrap_records runs loads and stores whose rows pass 2^48 within a row or through the stride, with errors after the wrap, and every record must hold the wrapped AxADDR. test_dma_random_stream queues four batches of 24 loads and stores of random shapes, alignments and strides with run clear, each on bytes of its own, under random stalls per channel. About a sixth of them answer SLVERR or DECERR on one beat. Every burst, every byte and every error record is compared with the model, and PERF[11] must grow by the bytes of each batch, failed commands included. test_unpack_random_layouts fills the scratchpad with bytes that read as finite values in every format, and then runs twelve rounds of both unpackers in every input format with random addresses, row, slot and step strides (0, multiples of 512 bytes and any other), slots, one or two steps and transposition, each step read back element by element through ELWADD into an accumulator half of its own and compared with the model.
    * - dv/tests/top/test_soak.py
      - mxu_top in mxu_tb_top
      - A double-buffered tile program of random MATMUL and element-wise jobs on all four engines at once, in four shards with their own seeds and stall rates per AXI channel. DMA loads K chunks of A and B into one of two scratchpad buffers while the unpackers read the other, math accumulates the chunks in alternating accumulator halves, and pack and a DMA store drain each job while the next one computes. Every dependency is carried by a semaphore. Formats, passes, accumulator formats (changed between the chunks of some jobs), output formats, transposition, slots, row groups, strides and shapes are random. The lists are first filled with run clear up to the first refused push, which the pool rule must predict together with every QUEUE and POOL reading. Every later push must be accepted whenever QUEUE.room read at least 1 just before it. Semaphore maxima are random (1, 2 or 15), so completions also wait for their posts. Run is also cleared every sixteen pushes, and the list counts must then stay still. STATUS.quiet must follow unless a DMA post may find its semaphore at max, which a consumer could only relieve after run is set again. LAST_TAG of every list is sampled throughout and must move forwards in list order. Results, STICKY and the overflow and flush counts are compared with the model, and STATUS, every SEM, LAST_TAG, IRQ_STATUS, irq, PERF[0], PERF[2], PERF[11] and the order of the busy counters are checked after the program. test_compute_0 and test_compute_1 run the same checks on a program that unpacks straight from preloaded operand images, so that math issues back to back. Each job has one to four math commands into the same blocks, each with its own operand format, accumulator format and pass count, and DMA loads and stores run beside them on scratchpad areas of their own. The first fifteen loads each wait on a semaphore that the host posts at random times. test_register_rules checks writes refused for their strobes (DOORBELL, SEM_POST, STICKY, IRQ_STATUS, PERF_CLEAR and DMA_ERR_POP), which must have no effect, and unaligned reads, which must return 0. It pushes illegal commands to full lists and to a full pool, and 400 fuzzed commands whose reasons must match the model's checks, with the capture rule of ILLEGAL, PUSH_STATUS and the illegal interrupt checked after each. It also raises the numeric interrupt again while its STICKY bit is set, and checks PERF_CLEAR. test_perf_dma_bytes checks PERF[11] after loads and stores with half-used beats and 4 KiB splits.
@@ -616,7 +616,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_cmd_flow.py
      - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The six tests passed in the CI run of commit 4bd0c9b.
    * - dv/tests/top/test_datamove_spec.py
-     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, on a loaded machine, in 67 s of processor time at ROWS = 2 and 113 s at ROWS = 8, the longest being test_unpack_stride_rates and test_unpack_random_layouts with 31 s each at ROWS = 8. At ROWS = 2 they also passed with MXU_SEED set to 1 to 4, and test_dma_random_stream and test_directions_independent with 1 to 8. No design fault was found. With AWREADY held low the DMA sent its first W beat within 9 cycles of the push of every store, and up to 20 beats of several bursts before any AW request was accepted. Every unpack case took exactly the cycles of its bound, 128 bytes per cycle at the full-rate strides (64 for E4M3, at all 30 values) and one row per cycle at multiples of 512 bytes, and strides outside the table took cycles in between, for example 128 busy cycles for four BF16 steps of unpacker B at a row stride of 0xB0 (ROWS = 8) against 64 at full rate. All twelve rounds of test_load_store_granules stored old and new granules together, and the load and the store of test_requester_alone moved half a beat per cycle each (998 R and 998 W beats in 1,996 cycles at ROWS = 8). A trace of the same transfers at ROWS = 2 showed them alternating cycle by cycle. A reading of the model against the DMA section found the model, not the design, wrong: it did not take AXI addresses modulo 2^48, and it indexed its memory image with the whole address, so a row past the top of the AXI space or above the image failed in the model. test_address_wrap and test_dma_error_beats therefore push equivalent commands to the model. The model now wraps row and burst addresses modulo 2^48 and repeats its memory image as the testbench memory does, and test_dma_wrap_records pushes such rows to both. Four deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: one bit flipped in the first byte of every loaded granule, 15 instead of 16 outstanding bursts, one bit flipped in each expected record address, and every unpack bound one cycle lower, which failed 240 of the 252 cases. The other twelve are unpacker B cases at ROWS = 2 outside the table, where a block of two rows is read faster than one row per cycle.
+     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, on a loaded machine, in 67 s of processor time at ROWS = 2 and 113 s at ROWS = 8, the longest being test_unpack_stride_rates and test_unpack_random_layouts with 31 s each at ROWS = 8. At ROWS = 2 they also passed with MXU_SEED set to 1 to 4, and test_dma_random_stream with 1 to 8. No design fault was found. With AWREADY held low the DMA sent its first W beat within 9 cycles of the push of every store, and up to 20 beats of several bursts before any AW request was accepted. Every unpack case took exactly the cycles of its bound, 128 bytes per cycle at the full-rate strides (64 for E4M3, at all 30 values) and one row per cycle at multiples of 512 bytes, and strides outside the table took cycles in between, for example 128 busy cycles for four BF16 steps of unpacker B at a row stride of 0xB0 (ROWS = 8) against 64 at full rate. All twelve rounds of test_load_store_granules stored old and new granules together, and the load and the store of test_requester_alone moved half a beat per cycle each (998 R and 998 W beats in 1,996 cycles at ROWS = 8). A trace of the same transfers at ROWS = 2 showed them alternating cycle by cycle. A reading of the model against the DMA section found the model, not the design, wrong: it did not take AXI addresses modulo 2^48, and it indexed its memory image with the whole address, so a row past the top of the AXI space or above the image failed in the model. test_address_wrap and test_dma_error_beats therefore push equivalent commands to the model. The model now wraps row and burst addresses modulo 2^48 and repeats its memory image as the testbench memory does, and test_dma_wrap_records pushes such rows to both. Four deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: one bit flipped in the first byte of every loaded granule, 15 instead of 16 outstanding bursts, one bit flipped in each expected record address, and every unpack bound one cycle lower, which failed 240 of the 252 cases. The other twelve are unpacker B cases at ROWS = 2 outside the table, where a block of two rows is read faster than one row per cycle.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 116 instrumented top-level test runs, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit 565a570 timed above:
 

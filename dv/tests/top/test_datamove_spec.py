@@ -718,11 +718,16 @@ async def dma_random_stream(dut):
         if load_spad > mm.SPAD_BYTES or store_axi > 0x300000 + 0x40000 * (batch + 1) or \
                 failing_axi > 0x180000 + 0x10000 * (batch + 1):
             env.fail(f"batch {batch}: the transfers run past their areas")
+        moved = await env.read(reg("PERF", env_module.PERF_DMA_BYTES))
         await env.write_ok(reg("CTRL"), 0)
         await env.push_all(commands)
         await env.write_ok(reg("CTRL"), CTRL_RUN)
         cycles = await env.wait_idle()
         monitor.check_idle(f"batch {batch}")
+        moved = (await env.read(reg("PERF", env_module.PERF_DMA_BYTES)) - moved) % (1 << 32)
+        if moved != sum(c.rows * c.row_bytes for c in commands):
+            env.fail(f"batch {batch}: PERF[11] counted {moved} bytes, the commands move "
+                     f"{sum(c.rows * c.row_bytes for c in commands)}")
 
         # a record past the eighth is dropped and counted
         expected = env.model.status.dma_errors[records:]
