@@ -138,11 +138,12 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     stem = "-".join([name, test_module, *cases])
     if os.environ.get("MXU_SEED"):
         stem += f"-seed{seed}"
+    configs = {}
     if coverage:
         # toggle coverage stays off: it is not part of the sign-off figures
         build_dir.mkdir(parents=True, exist_ok=True)
         off = build_dir / "coverage_off.vlt"
-        off.write_text("`verilator_config\n" + "".join(f'coverage_off -file "{glob}"\n' for glob in coverage_off))
+        configs[off] = "`verilator_config\n" + "".join(f'coverage_off -file "{glob}"\n' for glob in coverage_off)
         coverage_args = ["--coverage-line", "--coverage-user", str(off)]
         data = COVERAGE_DIR / f"{stem}.dat"
         COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
@@ -155,8 +156,8 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     # the lanes; only the toplevel's ports are needed, so the rest is turned back off
     build_dir.mkdir(parents=True, exist_ok=True)
     public = build_dir / "public.vlt"
-    public.write_text("`verilator_config\n" + "".join(f'public_flat_rw -module "{module}" -var "*"\n'
-                                                      for module in (toplevel, *public_modules)))
+    configs[public] = "`verilator_config\n" + "".join(f'public_flat_rw -module "{module}" -var "*"\n'
+                                                       for module in (toplevel, *public_modules))
     build_args = [
         "--no-public-flat-rw",
         str(public),
@@ -176,6 +177,10 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     times = {} if times is None else times
     started = time.time()
     with build_lock(build_dir):
+        # a configuration file rewritten with the same text would make a model in use look stale
+        for path, text in configs.items():
+            if not path.exists() or path.read_text() != text:
+                path.write_text(text)
         runner.build(
             sources=[str(s) for s in sources],
             includes=[str(REPO / "rtl" / "common")],
