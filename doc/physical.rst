@@ -384,6 +384,7 @@ The runs on the earlier RTL took place before the last changes to the RTL, which
    :widths: 24 18 22 36
    :delim: |
 
+   ``mxu_csr_r2`` | 9,708 | 28 s | Passed, 6 outputs
    ``mxu_cmd_r2`` | 28,622 (8 macros) | | Passed, 12 outputs
    ``mxu_dma`` | 40,867 | 67 s | Passed, 12 outputs
    ``mxu_pack_ctrl_r2`` | 17,503 | 99 s (75 s synthesis) | Passed, 6 outputs
@@ -420,11 +421,13 @@ Build covers the hierarchical blocks, Verilator and the compiler, and Run the si
    :widths: 13 49 10 8 20
    :delim: |
 
+   ``csr`` | ``mxu_csr_r2`` (9,708) | 82 s | 2 s | Passed
    ``cmd`` | ``mxu_cmd_r2`` (28,622, 8 macros) | 483 s | 7 s | Passed
    ``dma`` | ``mxu_dma`` (40,867) | 185 s | 4 s | Passed
    ``pack`` | ``mxu_pack_ctrl_r2`` (17,503), ``mxu_pack_ring_r2`` (37,530), ``mxu_pack_wq`` (23,127), 64 x ``mxu_pack_conv`` (6,826), 515,024 in all, ``mxu_pack`` as RTL | 375 s | 7 s | Passed
    ``spad`` | ``mxu_spad_bb`` (64,887), 32 x ``mxu_spad_bank`` (1,466), 34 x ``mxu_spad_read_return`` (7,929) | 459 s | 5 s | Passed
+   ``math_array`` | ``mxu_math_array_r2`` (14,491), lanes and combiners RTL | 109 s | 3 s | Passed
 
-The ``spad`` run is of the scratchpad after its split into parts and its renames, 9 min 53 s with synthesis. In the ``pack`` run the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator were equal to the model, in 254 cycles of GEMM as before the split.
+The ``spad`` run is of the scratchpad after its split into parts and its renames, 9 min 53 s with synthesis. The ``csr`` and ``math_array`` runs are of the run bit that follows a halt in its own cycle and of the registered overflow and flush counts. In the ``pack`` run the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator were equal to the model, in 254 cycles of GEMM as before the split.
 
 A fault put into a netlist is found by the run. With one AOI21 cell of ``mxu_acc_r2``, in the logic of bit 5 of the packer's read data, changed to an OAI21, the ``acc`` run (flat build) failed with 10 mismatching words of the result, each with bit 5 set where the model has it clear. With one XOR2 cell of ``mxu_lane`` changed to an XNOR2, the ``lanes`` run with its hierarchical blocks failed with 362 mismatching words. Both faulty netlists were copies run by hand with ``syn/gls/test_gls_top.py``, and the target runs none of them.
