@@ -5,10 +5,7 @@ module mxu_combine_align
   import mxu_math_pkg::*;
 (
   input  logic          clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input  logic          rst_ni,
-  // verilator lint_on SYNCASYNCNET
   input  logic          valid_i,
   input  combine_ctrl_t ctrl_i,
   input  lane_sum_t     r0_i,

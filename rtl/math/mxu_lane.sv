@@ -5,10 +5,7 @@ module mxu_lane
   import mxu_math_pkg::*;
 (
   input  logic                          clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input  logic                          rst_ni,
-  // verilator lint_on SYNCASYNCNET
   input  logic                          valid_i,
   input  math_op_e                      op_i,
   input  opnd_fmt_e                     opnd_fmt_i,

@@ -7,10 +7,7 @@ module mxu_math_array
   parameter int unsigned ROWS = 8
 ) (
   input  logic                                       clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input  logic                                       rst_ni,
-  // verilator lint_on SYNCASYNCNET
   input  math_issue_t                                issue_i,
   input  operand_t    [          KDIM-1:0][COLS-1:0] a_tile_i,
   input  operand_t    [          ROWS-1:0][COLS-1:0] b_block_i,

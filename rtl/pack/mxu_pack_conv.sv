@@ -5,10 +5,7 @@ module mxu_pack_conv
   import mxu_pack_pkg::*;
 (
   input  logic            clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input  logic            rst_ni,
-  // verilator lint_on SYNCASYNCNET
   input  logic            en_i,
   input  logic            valid_i,
   input  slot_t           slot_i,

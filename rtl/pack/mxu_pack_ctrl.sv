@@ -9,10 +9,7 @@ module mxu_pack_ctrl
   localparam int unsigned LANES     = PACK_LANES
 ) (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   // command
   input  cmd_t  cmd_i,

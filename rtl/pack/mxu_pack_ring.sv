@@ -9,10 +9,7 @@ module mxu_pack_ring
   localparam int unsigned LANES = PACK_LANES
 ) (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   // accumulator read data
   input logic              acc_rvalid_i,

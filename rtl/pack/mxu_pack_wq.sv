@@ -9,10 +9,7 @@ module mxu_pack_wq
   localparam int unsigned PAIRS    = GRANULES * (GRANULES - 1) / 2
 ) (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   // beat from the first pipeline stage and the conversion lanes
   input  logic                          stage_valid_i,

@@ -11,10 +11,7 @@ module mxu_unpack
   parameter int unsigned BUF_BEATS = 6
 ) (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   // commands, index 0 for unpacker A and 1 for unpacker B
   input  cmd_t  [1:0] cmd_i,

@@ -13,10 +13,7 @@ module mxu_unpack_addr
   localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS)
 ) (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   // command
   input  cmd_t cmd_i,

@@ -7,10 +7,7 @@ module mxu_unpack_conv
   localparam int unsigned ROW_BYTES = 4 * COLS
 ) (
   input  logic                          clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input  logic                          rst_ni,
-  // verilator lint_on SYNCASYNCNET
   input  logic                          load_i,
   input  in_fmt_e                       fmt_i,
   input  logic        [8*ROW_BYTES-1:0] raw_i,

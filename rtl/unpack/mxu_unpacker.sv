@@ -11,10 +11,7 @@ module mxu_unpacker
   parameter int unsigned BUF_BEATS = 6
 ) (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // the reset also disables the concurrent assertions, which counts as a synchronous use
   input logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   // command
   input  cmd_t  cmd_i,
