@@ -60,7 +60,7 @@ module mxu_combine
     .flush_o   (flush_o)
   );
 
-  // a forwarded Dst equals the slot stage F writes for the same result
+  // forwarded Dst check
 `ifndef SYNTHESIS
   logic  fwd_float;
   logic  fwd_int;

@@ -14,8 +14,8 @@ module mxu_combine_accum
   output accum_t accum_o
 );
 
-  // the Dst term is placed by one shift of a window: index 23 leaves it in place,
-  // lower indices shift it left and higher ones right, 54 clears it
+  // one window shift places the Dst term. index 23 keeps it in place, lower indices shift it
+  // left, higher ones right, and 54 clears it
   localparam int unsigned WIN_LOW = FRAME_FRAC_FP32;
   localparam int unsigned WIN_HIGH = 31;
   localparam int unsigned WIN_W = WIN_HIGH + MAG_W + WIN_LOW;
@@ -34,7 +34,7 @@ module mxu_combine_accum
   logic               valid_q;
   accum_t             accum_q;
 
-  // mode
+  // mode decode
   logic               fp32;
   logic               bf16;
   logic               fp16;
@@ -47,7 +47,7 @@ module mxu_combine_accum
   assign is_int = (prep_i.ctrl.acc_fmt == ACC_INT32);
   assign frac   = frame_frac(prep_i.ctrl.acc_fmt);
 
-  // previous result: round position, round bit and the carry of an all-ones significand
+  // previous result rounding
   logic [MAG_W-1:0] fwd_mag;
   logic [MAG_W-1:0] fwd_ones;
   logic [MAG_W-1:0] below_lsb;
@@ -90,7 +90,7 @@ module mxu_combine_accum
   assign fwd_kept       = fwd_mag & ~below_lsb;
   assign fwd_next_power = (fwd_ones << 1) & ~fwd_ones;
 
-  // forwarded result: exponent distances, all from registers
+  // forwarded exponent distances
   diff_t fwd_to_exp;
   diff_t fwd_to_lanes;
   diff_t fwd_minor_shift;
@@ -108,7 +108,7 @@ module mxu_combine_accum
     end
   endfunction
 
-  // window index for a Dst aligned to the lane exponent
+  // window index at lane exponent
   function automatic logic [INDEX_W-1:0] minor_index(diff_t shift);
     if (shift < -diff_t'(WIN_LOW)) begin
       return '0;
@@ -119,10 +119,8 @@ module mxu_combine_accum
     end
   endfunction
 
-  // with topc the position of the leading one after the round carry, the Dst exponent is
-  // topc - fwd_to_exp and lies above the lanes' when topc > fwd_to_lanes; each compare
-  // picks a bit of the smeared magnitude at a position known early, for both values of
-  // the carry, so the carry only selects at the end
+  // compares read the smeared magnitude at positions known early for both carry values, so
+  // the late round carry only selects at the end
   function automatic logic at_least(logic [MAG_W-1:0] ones, diff_t position);
     if (position <= 0) begin
       return ones[0];
@@ -159,7 +157,7 @@ module mxu_combine_accum
     end
   end
 
-  // amounts for both carries, from the binary leading-one position
+  // shift amounts for both carries
   logic [   SHIFT_W-1:0] fwd_shift_base;
   logic [   SHIFT_W-1:0] fwd_shift;
   logic [   INDEX_W-1:0] fwd_index_base;
@@ -176,8 +174,7 @@ module mxu_combine_accum
   assign fwd_exp_base = LANE_EXP_W'(fwd_top) - LANE_EXP_W'($unsigned(fwd_to_exp));
   assign fwd_major_exp = fwd_exp_base + LANE_EXP_W'(fwd_carry);
 
-  // the significand with its round bit still to add at the lsb; a carry leaves the
-  // power of two above
+  // significand and pending round bit
   logic [MAG_W-1:0] fwd_sig;
   logic             fwd_round;
   logic [MAG_W-1:0] fwd_round_pos;
@@ -188,8 +185,8 @@ module mxu_combine_accum
   assign fwd_round_pos = fwd_round ? lsb_onehot : '0;
   assign fwd_round_neg = fwd_round ? ~below_lsb : '0;
 
-  // shifted right below its round position, the pending round bit and the alignment
-  // round together: ties away on the rounded magnitude
+  // below its round position, the pending round bit and the alignment round are applied
+  // together, ties away on the rounded magnitude
   logic               fwd_right;
   logic [SHIFT_W-1:0] fwd_count;
   logic [  POS_W-1:0] fwd_sig_pos;
@@ -214,8 +211,7 @@ module mxu_combine_accum
   assign fwd_dst_carry   = fwd_right && (fwd_guard || fwd_round_up);
   assign fwd_round_kill  = fwd_right && fwd_above_lsb;
 
-  // Dst read from the accumulator, widened; its leading one sits at frac, it has no
-  // pending round bit and no special value
+  // accumulator Dst
   logic [LANE_EXP_W-1:0] ram_exp;
   logic [     MAG_W-1:0] ram_sig;
 
@@ -301,7 +297,7 @@ module mxu_combine_accum
     end
   end
 
-  // special values of a forwarded result, from the exponent after the round carry
+  // forwarded special values
   logic dst_zero;
   logic special;
   logic dst_major;
@@ -334,10 +330,8 @@ module mxu_combine_accum
   assign lane0_halves = $unsigned($signed({prep_i.lane0, 1'b0}) >>> lane_shift);
   assign lane1_halves = $unsigned($signed({prep_i.lane1, 1'b0}) >>> lane_shift);
 
-  // one shift both normalizes the previous result and aligns it, to the Dst's own
-  // exponent when it dominates and else to the lane exponent; the significand and its
-  // pending round bit go in as two vectors, negated as ones' complements with the
-  // missing ones added as carries
+  // one shift both normalizes and aligns the previous result. it is negated as ones'
+  // complements, with the missing ones added as carries
   logic [WIN_W-1:0] sig_window;
   logic [WIN_W-1:0] round_window;
   logic [MAG_W-1:0] sig_placed;
@@ -357,8 +351,7 @@ module mxu_combine_accum
 
   assign int_dst = prep_i.ctrl.clear ? '0 : (dst_fwd_i ? accum_q.value : dst_i);
 
-  // four terms and three carries, where the lanes enter as their sum, or as two terms when
-  // they are integers or are rounded again at the exponent of a dominant Dst
+  // adder terms and carries
   sum_t lanes_term;
   sum_t lane1_term;
   sum_t dst_term;
@@ -401,7 +394,7 @@ module mxu_combine_accum
     end
   end
 
-  // 4:2 compression, then the sum and its negation side by side
+  // 4:2 compression and negation
   sum_t             sum1;
   logic [SUM_W-2:0] major1;
   sum_t             carry1;
@@ -420,8 +413,7 @@ module mxu_combine_accum
   assign carry2 = {major2, lane1_carry};
   assign total = sum2 + carry2 + sum_t'(dst_term_carry);
 
-  // the magnitude of a negative sum: -(sum2 + carry2 + dst_term_carry) is
-  // ~sum2 + ~carry2 + 2 - dst_term_carry, of which only the magnitude bits are kept
+  // negative sum magnitude, as ~sum2 + ~carry2 + 2 - dst_term_carry
   logic [MAG_W-1:0] inv_sum2;
   logic [MAG_W-1:0] inv_carry2;
   logic [MAG_W-1:0] neg_const;
@@ -469,7 +461,7 @@ module mxu_combine_accum
     end
   end
 
-  // the loop register loads every cycle to keep the enable off the critical path; its
+  // the loop register loads every cycle to keep the enable off the critical path, and its
   // readers qualify it with valid_q
   always_ff @(posedge clk_i) begin
     accum_q <= accum_d;

@@ -20,7 +20,7 @@ module mxu_combine_align
   typedef logic [FRAME_W-1:0] frame_t;
   typedef logic [LANE_PART_W-1:0] part_t;
 
-  // P1: lane common exponent and each lane sum aligned to it
+  // P1 common lane exponent
   logic                    sum_of_products;
   logic                    fp32;
   logic   [LANE_EXP_W-1:0] exp0;
@@ -32,12 +32,12 @@ module mxu_combine_align
   assign sum_of_products = (ctrl_i.op == MOP_MATMUL);
   assign fp32            = is_fp32(ctrl_i.acc_fmt);
 
-  // element-wise ops use lane r0 alone
+  // element-wise uses r0 only
   assign exp0            = r0_i.exp;
   assign exp1            = sum_of_products ? r1_i.exp : '0;
   assign lane_exp        = (exp1 > exp0) ? exp1 : exp0;
 
-  // lane sums carry 10 fractional bits, the fp32 frame 23
+  // lane sum in frame units
   function automatic frame_t lane_frame(logic [LANE_SUM_W-1:0] sum, logic to_fp32);
     frame_t wide;
     wide = {{(FRAME_W - LANE_SUM_W) {sum[LANE_SUM_W-1]}}, sum};
@@ -55,7 +55,7 @@ module mxu_combine_align
     return (distance > LANE_EXP_W'(MAX_SHIFT)) ? MAX_SHIFT : distance[SHIFT_W-1:0];
   endfunction
 
-  // floor of the lane term in the lane frame and the bit just below it
+  // lane floor and round bit
   logic [FRAME_W:0] shifted0;
   logic [FRAME_W:0] shifted1;
 
@@ -89,15 +89,14 @@ module mxu_combine_align
     end
   end
 
-  // P2: lane part at the lane exponent, rounded with ties towards +inf
+  // P2 rounded lane part
   part_t lane_part;
 
   assign lane_part = {{(LANE_PART_W - FRAME_W){p1_lane0_q[FRAME_W-1]}}, p1_lane0_q}
                    + {{(LANE_PART_W - FRAME_W){p1_lane1_q[FRAME_W-1]}}, p1_lane1_q}
                    + part_t'(p1_round0_q) + part_t'(p1_round1_q);
 
-  // P2: the accumulator's special values (infinity, largest fp16) as a Dst datum
-  // depend on the lane exponent only, so their alignment is prepared here
+  // special Dst values depend only on the lane exponent, so their alignment is prepared in P2
   logic                  p2_fp32;
   logic                  p2_fp16;
   logic [LANE_EXP_W-1:0] special_exp;

@@ -31,7 +31,7 @@ module mxu_combine_round
   assign is_int = (accum_i.ctrl.acc_fmt == ACC_INT32);
   assign frac   = frame_frac(accum_i.ctrl.acc_fmt);
 
-  // normalize, implicit one at bit 28
+  // normalize to bit 28
   logic [ MAG_W-1:0] magnitude;
   logic [ TOP_W-1:0] top;
   logic [NORM_W-1:0] normalized;
@@ -42,7 +42,7 @@ module mxu_combine_round
   assign normalized = NORM_W'(magnitude << (TOP_W'(NORM_W - 1) - top));
   assign is_zero    = (accum_i.exp == '0) || (magnitude == '0);
 
-  // round to 23, 7 or 10 fractional bits, ties away from zero
+  // round, ties away from zero
   logic [ROUNDED_W-1:0] kept;
   logic                 round_bit;
   logic [ROUNDED_W-1:0] rounded;
@@ -77,7 +77,7 @@ module mxu_combine_round
     end
   end
 
-  // result exponent after the round carry, and the special results
+  // result exponent and specials
   diff_t result_exp;
   logic  flush;
   logic  overflow;
@@ -88,7 +88,7 @@ module mxu_combine_round
   assign overflow   = !is_zero && !fp16 && (result_exp >= diff_t'(255));
   assign clamp      = !is_zero && fp16 && (result_exp >= diff_t'(32));
 
-  // fp32 layout, then narrowing into the slot
+  // fp32 layout and narrowing
   logic  [31:0] wide;
   slot_t        slot_d;
 

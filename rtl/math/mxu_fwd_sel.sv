@@ -5,9 +5,9 @@ module mxu_fwd_sel
   import mxu_math_pkg::*;
 #(
   parameter  type         data_t    = slot_t,
-  // cycles from the request inputs to the dst
+  // request to dst cycles
   parameter  int unsigned DELAY     = ACC_RD_LATENCY + 1,
-  // copies of the select registers, each serving an equal share of the bits
+  // select register copies
   parameter  int unsigned GROUPS    = 1,
   localparam int unsigned DISTANCES = FWD_DISTANCES,
   localparam int unsigned DIST_W    = FWD_DIST_W,
@@ -16,7 +16,7 @@ module mxu_fwd_sel
   input logic clk_i,
   input logic rst_ni,
 
-  // instruction at the request stage and the writes ahead of it, by distance
+  // request stage and writes ahead
   input  logic                            rd_valid_i,
   input  logic                            rd_clear_i,
   input  logic [WHERE_W-1:0]              rd_where_i,
@@ -37,10 +37,10 @@ module mxu_fwd_sel
 
   typedef logic [WIDTH-1:0] bits_t;
 
-  // one-hot source, bit 0 for the RAM, none for a cleared or empty stage
+  // one-hot source pick
   typedef logic [DISTANCES:0] pick_t;
 
-  // nearest write in flight to the same block
+  // nearest write to the block
   logic  [DISTANCES:1] match;
   logic                dst_needed;
   pick_t               pick_rd;
@@ -64,7 +64,7 @@ module mxu_fwd_sel
 
   assign ram_rd_o = pick_rd[0];
 
-  // source travels with the RAM read
+  // source delayed with the read
   pick_t [DELAY-1:0] pick_q;
   pick_t             pick;
 
@@ -90,7 +90,7 @@ module mxu_fwd_sel
     end
   end
 
-  // result of the cycle before the write stage
+  // result before the write stage
   data_t written_q;
 
   always_ff @(posedge clk_i) begin
@@ -99,9 +99,8 @@ module mxu_fwd_sel
     end
   end
 
-  // distances 3 and 4 share one held register, loaded a cycle before stage A, and every
-  // group of bits has its own select registers, which keeps the dst mux at one and-or level,
-  // while distance 1 is the combiner's own result and is not selected here
+  // distances 3 and 4 share a held register and each bit group has its own selects, for a
+  // one-level dst mux. distance 1 stays in the combiner
   localparam int unsigned GROUP_W = WIDTH / GROUPS;
 
   typedef logic [GROUP_W-1:0] group_t;
@@ -122,7 +121,7 @@ module mxu_fwd_sel
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     localparam int unsigned LOW = g * GROUP_W;
 
-    // keep stops synthesis from merging the copies back into one register
+    // keep the copies from merging
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -43,7 +43,7 @@ module mxu_lane
   assign is_add         = (op_i == MOP_ELWADD) || (op_i == MOP_ELWSUB);
   assign is_sub         = (op_i == MOP_ELWSUB);
 
-  // operand pairs; element-wise ops present SrcA * 1 and 1 * SrcB on pairs 0 and 1
+  // element-wise ops present SrcA * 1 and 1 * SrcB on pairs 0 and 1
   operand_t         one;
   operand_t [N-1:0] pair_a;
   operand_t [N-1:0] pair_b;
@@ -68,7 +68,7 @@ module mxu_lane
     end
   end
 
-  // multipliers, 8x8 signed; floating point uses 5x7 of them
+  // 8x8 signed multipliers, of which floating point uses 5x7
   logic     [N-1:0]      pair_zero;
   logic     [N-1:0]      pair_neg;
   logic     [N-1:0][7:0] mul_a;
@@ -98,7 +98,7 @@ module mxu_lane
       assign pair_neg[k] = !is_int && (pair_a[k].sign ^ pair_b[k].sign);
     end
 
-    // the add path bypasses the multiplier with the full significand
+    // add bypasses the multiplier
     if (k == 0) begin : g_add_a
       assign add_sig = {1'b1, pair_a[k].man};
     end else if (k == 1) begin : g_add_b
@@ -123,8 +123,7 @@ module mxu_lane
                            : (EXP_SUM_W'(pair_a[k].exp) + EXP_SUM_W'(pair_b[k].exp));
   end
 
-  // rebias for Dst, modulo 1024: the bias once (fp16 into fp32 converts it to fp32's)
-  // and the phase scaling
+  // Dst rebias modulo 1024, made of the bias (fp32's for fp16 into fp32) and the phase scaling
   typedef logic [REBIAS_W-1:0] rebias_t;
 
   localparam rebias_t REBIAS_EXP8 = rebias_t'(1024 - 127);
@@ -176,7 +175,7 @@ module mxu_lane
     end
   end
 
-  // L2: max tree, shift amounts, rebias and underflow
+  // L2 max tree and shifts
   exp_sum_t [3:0] max_level1;
   exp_sum_t [1:0] max_level2;
   exp_sum_t       max_exp_sum;
@@ -246,7 +245,7 @@ module mxu_lane
     end
   end
 
-  // L3: align each product to the maximum, ties away from zero, and apply its sign
+  // L3 alignment and sign
   term_t [N-1:0] l3_term_d;
 
   for (genvar k = 0; k < N; k++) begin : g_align
@@ -283,7 +282,7 @@ module mxu_lane
     end
   end
 
-  // L4: sum tree; an underflowed lane reads as exponent 0, sum 0
+  // L4 sum tree
   term_t [3:0] sum_level1;
   term_t [1:0] sum_level2;
   term_t       lane_sum;

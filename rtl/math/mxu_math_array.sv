@@ -29,7 +29,7 @@ module mxu_math_array
   localparam int unsigned STAGE_W = MATH_LATENCY;
   localparam int unsigned DIST_W = FWD_DIST_W;
 
-  // control pipeline, stage s holds the instruction issued s cycles ago
+  // control pipeline
   logic        [STAGE_W:1] stage_valid_q;
   math_stage_t [STAGE_W:1] stage_q;
   math_stage_t             issue_stage;
@@ -71,8 +71,8 @@ module mxu_math_array
     assign where[st] = {stage_q[st].half, stage_q[st].block};
   end
 
-  // forwarding from the nearest write in flight, decided a cycle ahead of the read with the
-  // accumulator request, in one selector per row so that no select drives more than a row
+  // forwarding is decided a cycle ahead of the read, in one selector per row so that no
+  // select drives more than a row
   localparam int unsigned DISTANCES = STAGE_W - STAGE_RD;
 
   typedef slot_t [COLS-1:0] row_t;
@@ -128,19 +128,18 @@ module mxu_math_array
     acc_rd_o.block = stage_q[STAGE_REQ].block;
   end
 
-  // stage A reads a dst, also a testbench probe
+  // dst read, a testbench probe
   // verilator lint_off UNUSEDSIGNAL
   logic dst_read;
   // verilator lint_on UNUSEDSIGNAL
 
   assign dst_read = stage_valid_q[STAGE_A] && !stage_q[STAGE_A].clear;
 
-  // lanes hand their sums to the combiners at the read stage, with one copy of the
   // combiner controls per row
   combine_ctrl_t [ROWS-1:0] combine_ctrl_q;
 
   for (genvar i = 0; i < ROWS; i++) begin : g_combine_ctrl
-    // keep stops synthesis from merging the copies back into one register
+    // keep the copies from merging
     (* keep *)
     always_ff @(posedge clk_i) begin
       if (stage_valid_q[STAGE_RD-1]) begin
@@ -157,13 +156,13 @@ module mxu_math_array
                      stage_q[STAGE_RD].clear})))
   end
 
-  // lane controls, one copy per row so that each drives only the row's lanes
+  // lane controls per row
   logic       [ROWS-1:0] lane_valid_q;
   lane_ctrl_t [ROWS-1:0] lane_ctrl_q;
   logic       [ROWS-1:0] lane_elementwise_q;
 
   for (genvar i = 0; i < ROWS; i++) begin : g_lane_ctrl
-    // keep stops synthesis from merging the copies back into one register
+    // keep the copies from merging
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -208,7 +207,7 @@ module mxu_math_array
       operand_t [LANE_PRODUCTS-1:0] b1;
 
       for (genvar k = 0; k < LANE_PRODUCTS; k++) begin : g_k
-        // element-wise lane 0 reads the element-wise A rows and the B block at (i, j)
+        // element-wise lane 0 reads the element-wise A rows
         if (k == 0) begin : g_first
           assign a0[k] = lane_elementwise_q[i] ? a_elementwise_i[i][j] : a_tile_i[k][j];
           assign b0[k] = lane_elementwise_q[i] ? b_block_i[i][j] : b_block_i[i][k];
@@ -268,7 +267,7 @@ module mxu_math_array
     end
   end
 
-  // accumulator write request a cycle ahead of its data at stage W
+  // accumulator write request
   always_comb begin
     acc_wr_o         = '0;
     acc_wr_o.valid   = stage_valid_q[STAGE_W-1];
@@ -278,7 +277,7 @@ module mxu_math_array
     acc_wr_o.last    = stage_q[STAGE_W-1].last;
   end
 
-  // status counts, as adder trees over the result flags
+  // status count adder trees
   localparam int unsigned LEVELS = unsigned'($clog2(SLOTS));
   localparam int unsigned LEAVES = 2 ** LEVELS;
 
@@ -310,7 +309,7 @@ module mxu_math_array
   assign ovf_count_o   = stage_valid_q[STAGE_W] ? ovf_tree[LEVELS][0] : '0;
   assign flush_count_o = stage_valid_q[STAGE_W] ? flush_tree[LEVELS][0] : '0;
 
-  // checks
+  // build checks
   if (SLOTS >= 2 ** COUNT_W) begin : g_too_many_rows
     $error("the status counts are too narrow for %0d slots", SLOTS);
   end
@@ -386,8 +385,7 @@ module mxu_math_array
   `MXU_ASSERT(array_lanes_in_step, lanes_in_step)
   `MXU_ASSERT(array_results_in_step, result_valid == {SLOTS{stage_valid_q[STAGE_W]}})
 
-  // every dst comes from the newest earlier write to its block, and the combiner's own
-  // result only in the same accumulator format
+  // dst source checks
   `MXU_ASSERT(array_dst_newest, nearest == (DISTANCES + 1)'(dst_read) << dst_dist)
   `MXU_ASSERT(array_self_distance, row_self[0][0] == (dst_dist == DIST_W'(1'b1)))
   `MXU_ASSERT(array_self_same_format,
@@ -396,7 +394,7 @@ module mxu_math_array
   `MXU_ASSERT(array_rows_agree_self, {row_self} == {SLOTS{row_self[0][0]}})
   `MXU_ASSERT(array_rows_agree_distance, {row_dist} == {ROWS{dst_dist}})
 
-  // every write still in flight at the read is forwarded instead
+  // in-flight writes are forwarded
   for (genvar d = 1; d <= DISTANCES; d++) begin : g_read_check
     `MXU_ASSERT(
         array_read_not_stale,

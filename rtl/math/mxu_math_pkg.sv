@@ -6,12 +6,12 @@ package mxu_math_pkg;
   localparam int unsigned LANE_LATENCY = 4;
   localparam int unsigned COMBINE_PREP_STAGES = 2;
   localparam int unsigned COMBINE_LATENCY = COMBINE_PREP_STAGES + 2;
-  // issue (stage I) to the accumulator write (stage W)
+  // stage I to stage W
   localparam int unsigned MATH_LATENCY = 1 + LANE_LATENCY + COMBINE_LATENCY;
-  // issue to the accumulator read, so that the read data meets stage A
+  // issue to accumulator read
   localparam int unsigned ACC_RD_OFFSET = 1 + LANE_LATENCY + COMBINE_PREP_STAGES - ACC_RD_LATENCY;
 
-  // Dst forwarding from the writes 1 to 4 stages ahead of the read
+  // forwarding distances
   localparam int unsigned FWD_DISTANCES = 4;
   localparam int unsigned FWD_DIST_W = $clog2(FWD_DISTANCES + 1);
 
@@ -22,8 +22,7 @@ package mxu_math_pkg;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned LANE_EXP_W = 9;
 
-  // combiner widths: lane terms in frame units (2^-23 with an fp32 accumulator,
-  // 2^-10 otherwise), magnitudes below 2^29, integer sums below 2^33
+  // combiner widths
   localparam int unsigned FRAME_W = 30;
   localparam int unsigned LANE_PART_W = 32;
   localparam int unsigned MAG_W = 30;
@@ -32,18 +31,18 @@ package mxu_math_pkg;
   localparam int unsigned ACC_VALUE_W = 32;
   localparam int unsigned EXP_DIFF_W = 11;
 
-  // frame fraction bits and kept significand bits per accumulator format
+  // frame and significand bits
   localparam int unsigned FRAME_FRAC_FP32 = 23;
   localparam int unsigned FRAME_FRAC_16 = 10;
   localparam int unsigned SIG_BITS_FP32 = 24;
   localparam int unsigned SIG_BITS_BF16 = 8;
   localparam int unsigned SIG_BITS_FP16 = 11;
 
-  // exponent of the special result fed back as a Dst datum
+  // special Dst exponents
   localparam logic [LANE_EXP_W-1:0] INF_EXP = 9'd255;
   localparam logic [LANE_EXP_W-1:0] FP16_MAX_EXP = 9'd31;
 
-  // control a combiner carries through its stages
+  // combiner control
   typedef struct packed {
     math_op_e  op;
     opnd_fmt_e opnd_fmt;
@@ -51,8 +50,7 @@ package mxu_math_pkg;
     logic      clear;
   } combine_ctrl_t;
 
-  // lane part and Dst-independent values handed from the P stages to stage A; the lane
-  // part and the two lane terms are two's complement
+  // P stages to stage A
   typedef struct packed {
     combine_ctrl_t          ctrl;
     logic [LANE_EXP_W-1:0]  lane_exp;
@@ -74,7 +72,7 @@ package mxu_math_pkg;
     logic [PHASE_W-1:0] phase;
   } lane_ctrl_t;
 
-  // Dst select, the held register's load and the source of each group of bits
+  // forward select controls
   typedef struct packed {
     logic any;
     logic fresh;
@@ -86,7 +84,7 @@ package mxu_math_pkg;
     logic ram;
   } sel_t;
 
-  // one instruction in the math control pipeline, its valid bit kept apart
+  // control pipeline entry
   typedef struct packed {
     math_op_e               op;
     opnd_fmt_e              opnd_fmt;
@@ -98,8 +96,7 @@ package mxu_math_pkg;
     logic                   last;
   } math_stage_t;
 
-  // stage A result: unnormalized sign and magnitude in the frame of exp, or the
-  // saturated integer
+  // stage A result
   typedef struct packed {
     combine_ctrl_t          ctrl;
     logic                   sign;
@@ -116,7 +113,7 @@ package mxu_math_pkg;
     return (fmt == ACC_FP32) ? TOP_W'(FRAME_FRAC_FP32) : TOP_W'(FRAME_FRAC_16);
   endfunction
 
-  // prefix or from the top: ones at and below the leading one
+  // smear below the leading one
   function automatic logic [MAG_W-1:0] smear(logic [MAG_W-1:0] value);
     logic [MAG_W-1:0] result;
     result = value;
@@ -126,7 +123,7 @@ package mxu_math_pkg;
     return result;
   endfunction
 
-  // position of the leading one, as a balanced tree; zero for a zero input
+  // leading one position
   function automatic logic [TOP_W-1:0] lead_one(logic [MAG_W-1:0] value);
     logic [31:0]      padded;
     logic [15:0]      any1;
