@@ -10,7 +10,7 @@ module mxu_pack
   input logic clk_i,
   input logic rst_ni,
 
-  // command
+  // command handshake
   input  cmd_t  cmd_i,
   input  logic  cmd_start_i,
   output logic  cmd_ready_o,
@@ -54,7 +54,7 @@ module mxu_pack
   logic                                       stage_valid;
   pack_stage_t                                stage;
 
-  // command records, accumulator reader, beat generator, int8 scales and first stage
+  // control and first stage
   mxu_pack_ctrl #(
     .ROWS(ROWS)
   ) u_ctrl (
@@ -85,7 +85,7 @@ module mxu_pack
     .stage_o      (stage)
   );
 
-  // block ring, lane select and first slot registers
+  // block ring and lane select
   mxu_pack_ring #(
     .ROWS(ROWS)
   ) u_ring (
@@ -116,7 +116,7 @@ module mxu_pack
     );
   end
 
-  // granule packing and scratchpad write queue
+  // packing and write queue
   mxu_pack_wq u_wq (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -134,7 +134,7 @@ module mxu_pack
     .spad_gnt_i   (spad_gnt_i)
   );
 
-  // checks
+  // output checks
   `MXU_ASSERT_KNOWN(pack_ctrl_known, {spad_valid_o, acc_rd_o.valid, done_valid_o, cmd_ready_o})
 
 endmodule

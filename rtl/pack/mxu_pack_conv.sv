@@ -26,6 +26,25 @@ module mxu_pack_conv
   localparam logic [30:0] E4M3_MAX = 31'h43e0_0000;
   localparam logic [30:0] E5M2_MAX = 31'h4760_0000;
 
+  // fp32 exponent fields and rebias
+  localparam logic [7:0] FP16_REBIAS = 8'd127 - 8'd15;
+  localparam logic [7:0] BF16_MIN_EXPONENT = 8'd1;
+  localparam logic [7:0] FP16_MIN_EXPONENT = 8'd127 - 8'd14;
+  localparam logic [7:0] E4M3_MIN_EXPONENT = 8'd127 - 8'd6;
+  localparam logic [7:0] BIT31_EXPONENT = 8'd127 + 8'd31;
+
+  // output encodings without sign
+  localparam logic [18:0] BF16_OVERFLOW = 19'd255 << 7;
+  localparam logic [18:0] FP16_OVERFLOW = 19'd31 << 10;
+  localparam logic [14:0] BF16_NAN = 15'h7fc0;
+  localparam logic [14:0] BF16_INFINITY = 15'h7f80;
+  localparam logic [14:0] FP16_NAN = 15'h7e00;
+  localparam logic [14:0] FP16_INFINITY = 15'h7c00;
+  localparam logic [6:0] E4M3_NAN = 7'h7f;
+  localparam logic [6:0] E4M3_LARGEST = 7'h7e;
+  localparam logic [6:0] E5M2_NAN = 7'h7e;
+  localparam logic [6:0] E5M2_LARGEST = 7'h7b;
+
   function automatic logic [3:0] man_bits(out_fmt_e fmt);
     case (fmt)
       OUT_BF16:                                    return 4'd7;
@@ -36,13 +55,13 @@ module mxu_pack_conv
     endcase
   endfunction
 
-  // smallest fp32 exponent field that is normal in the output format
+  // smallest normal fp32 exponent
   function automatic logic [7:0] min_normal(out_fmt_e fmt);
     case (fmt)
-      OUT_BF16:                                              return 8'd1;
-      OUT_FP8_E4M3:                                          return 8'd121;
-      OUT_FP16, OUT_FP8_E5M2, OUT_FP32, OUT_INT8, OUT_INT32: return 8'd113;
-      default:                                               return 8'd113;
+      OUT_BF16:                                              return BF16_MIN_EXPONENT;
+      OUT_FP8_E4M3:                                          return E4M3_MIN_EXPONENT;
+      OUT_FP16, OUT_FP8_E5M2, OUT_FP32, OUT_INT8, OUT_INT32: return FP16_MIN_EXPONENT;
+      default:                                               return FP16_MIN_EXPONENT;
     endcase
   endfunction
 
@@ -57,7 +76,7 @@ module mxu_pack_conv
     return count;
   endfunction
 
-  // stage 1: relu, slot reading, alignment, integer magnitude and the int8 product
+  // stage 1 alignment and product
   slot_t                    x;
   logic              [31:0] widened;
   logic              [31:0] high_half;
@@ -80,7 +99,7 @@ module mxu_pack_conv
     sig       = '0;
     magnitude = '0;
     x         = (relu_i && slot_i[31]) ? '0 : slot_i;
-    widened   = (x[30:26] == '0) ? '0 : {x[31], 8'(x[30:26]) + 8'd112, x[25:16], 13'd0};
+    widened   = (x[30:26] == '0) ? '0 : {x[31], 8'(x[30:26]) + FP16_REBIAS, x[25:16], 13'd0};
     high_half = {x[31:16], 16'd0};
     f         = (slot_fmt_i == ACC_FP16) ? widened : (slot_fmt_i == ACC_BF16) ? high_half : x;
 
@@ -118,7 +137,7 @@ module mxu_pack_conv
           s1_d.sat = !s1_d.nan && (f[30:0] > E5M2_MAX);
         end
 
-        // shift the significand so that its lsb is the output lsb, denormal outputs included
+        // align to the output lsb
         exp_eff = (f[30:23] == '0) ? 8'd1 : f[30:23];
         sig     = {f[30:23] != '0, f[22:0]};
         under   = (exp_eff < min_normal(out_fmt_i)) ? min_normal(out_fmt_i) - exp_eff : '0;
@@ -163,7 +182,7 @@ module mxu_pack_conv
     end
   end
 
-  // stage 2: rounding and packing, and the int8 rounding offset
+  // stage 2 rounding and packing
   pack_conv_stage2_t s2_d;
   pack_conv_stage2_t s2_q;
   logic              s2_valid_q;
@@ -194,7 +213,7 @@ module mxu_pack_conv
               + (KEPT_W + 1)'(s1_q.data.narrow.guard
                               && (s1_q.data.narrow.sticky || s1_q.data.narrow.kept[0]));
     magnitude = (19'(s1_q.data.narrow.base) << mbits) + 19'(rounded);
-    overflow = (s1_q.out_fmt == OUT_BF16) ? (19'd255 << 7) : (19'd31 << 10);
+    overflow = (s1_q.out_fmt == OUT_BF16) ? BF16_OVERFLOW : FP16_OVERFLOW;
 
     case (s1_q.kind)
       PACK_COPY: begin
@@ -207,34 +226,34 @@ module mxu_pack_conv
         case (s1_q.out_fmt)
           OUT_BF16: begin
             if (s1_q.nan) begin
-              half = {s1_q.sign, 15'h7fc0};
+              half = {s1_q.sign, BF16_NAN};
             end else if (s1_q.infinite || magnitude >= overflow) begin
-              half = {s1_q.sign, 15'h7f80};
+              half = {s1_q.sign, BF16_INFINITY};
             end
             s2_d.value = SUM_W'(half);
           end
           OUT_FP16: begin
             if (s1_q.nan) begin
-              half = {s1_q.sign, 15'h7e00};
+              half = {s1_q.sign, FP16_NAN};
             end else if (s1_q.infinite || magnitude >= overflow) begin
-              half = {s1_q.sign, 15'h7c00};
+              half = {s1_q.sign, FP16_INFINITY};
             end
             s2_d.value = SUM_W'(half);
           end
           OUT_FP8_E4M3: begin
             if (s1_q.nan) begin
-              byte_out = {s1_q.sign, 7'h7f};
+              byte_out = {s1_q.sign, E4M3_NAN};
             end else if (s1_q.sat) begin
-              byte_out = {s1_q.sign, 7'h7e};
+              byte_out = {s1_q.sign, E4M3_LARGEST};
             end
             s2_d.value = SUM_W'(byte_out);
             s2_d.sat   = s1_q.sat;
           end
           OUT_FP8_E5M2: begin
             if (s1_q.nan) begin
-              byte_out = {s1_q.sign, 7'h7e};
+              byte_out = {s1_q.sign, E5M2_NAN};
             end else if (s1_q.sat) begin
-              byte_out = {s1_q.sign, 7'h7b};
+              byte_out = {s1_q.sign, E5M2_LARGEST};
             end
             s2_d.value = SUM_W'(byte_out);
             s2_d.sat   = s1_q.sat;
@@ -251,7 +270,7 @@ module mxu_pack_conv
       PACK_ITOF: begin
         norm = s1_q.data.itof.magnitude << s1_q.data.itof.zeros;
         sig  = {1'b0, norm[31:8]} + (SIG_W + 1)'(norm[7] && (norm[6:0] != '0 || norm[8]));
-        exp  = 8'd158 - 8'(s1_q.data.itof.zeros) + 8'(sig[SIG_W]);
+        exp  = BIT31_EXPONENT - 8'(s1_q.data.itof.zeros) + 8'(sig[SIG_W]);
         if (s1_q.data.itof.magnitude == '0) begin
           s2_d.value = '0;
         end else begin
@@ -286,7 +305,7 @@ module mxu_pack_conv
     end
   end
 
-  // output: the int8 shift and saturation
+  // int8 shift and saturation
   always_comb begin
     logic signed [SUM_W-1:0] scaled;
     scaled   = $signed(s2_q.value) >>> s2_q.shift;

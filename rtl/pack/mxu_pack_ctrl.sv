@@ -11,7 +11,7 @@ module mxu_pack_ctrl
   input logic clk_i,
   input logic rst_ni,
 
-  // command
+  // command handshake
   input  cmd_t  cmd_i,
   input  logic  cmd_start_i,
   output logic  cmd_ready_o,
@@ -32,7 +32,7 @@ module mxu_pack_ctrl
   input granule_t [PACK_GRANULES-1:0] spad_rdata_i,
   // verilator lint_on UNUSEDSIGNAL
 
-  // pipeline
+  // pipeline control
   input  logic                                 pipe_en_i,
   input  logic                                 last_done_i,
   // verilator lint_off UNUSEDSIGNAL
@@ -85,7 +85,7 @@ module mxu_pack_ctrl
   logic                          done_pop;
   logic                          complete;
 
-  // each walker reads only its own fields of the shared command record
+  // each walker reads only its own fields
   // verilator lint_off UNUSEDSIGNAL
   pack_job_t                     rd_job;
   pack_job_t                     bg_job;
@@ -170,7 +170,7 @@ module mxu_pack_ctrl
     endcase
   end
 
-  // command records, freed when their completion is taken
+  // command records
   assign cmd_ready_o  = (job_count_q < JOB_CNT_W'(JOBS));
   assign busy_o       = (job_count_q != '0);
   assign done_valid_o = (done_count_q != '0);
@@ -209,7 +209,7 @@ module mxu_pack_ctrl
     end
   end
 
-  // accumulator reader: one block per grant, in (m, n) order, while the ring has room
+  // accumulator reader
   assign rd_job    = jobs_q[reader_ptr_q[JOB_IDX_W-1:0]];
   assign rd_active = (reader_ptr_q != job_wr_ptr_q);
   assign ring_free = RING_CNT_W'(RING) - ring_alloc_q;
@@ -249,7 +249,7 @@ module mxu_pack_ctrl
     end
   end
 
-  // beat generator: column-adjacent blocks go in pairs, four block rows per beat
+  // beat generator
   assign bg_job = jobs_q[beat_ptr_q[JOB_IDX_W-1:0]];
   assign bg_active = (beat_ptr_q != job_wr_ptr_q);
   assign bg_blocks = bg_pair ? RING_CNT_W'(2'd2) : RING_CNT_W'(1'b1);
@@ -299,7 +299,7 @@ module mxu_pack_ctrl
       end
     end
 
-    // the scale read takes four words per granule, one per output column
+    // scale read beat
     if (bg_emit_read) begin
       bg_rows = '0;
       for (int unsigned p = 0; p < GRANULES; p++) begin
@@ -364,7 +364,7 @@ module mxu_pack_ctrl
     end
   end
 
-  // int8 scale words: multiplier in bits 15:0, shift in bits 21:16
+  // int8 scale words
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < GRANULES; p++) begin
       if (spad_rvalid_i[p]) begin
@@ -395,8 +395,7 @@ module mxu_pack_ctrl
     end
   end
 
-  // first pipeline stage, whose registers all hold while the write queue may fill, with the
-  // hold taken from registered state so that the scratchpad grant never reaches the lanes
+  // first pipeline stage
   assign pipe_en = pipe_en_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -430,7 +429,7 @@ module mxu_pack_ctrl
   assign stage_valid_o = p0_valid_q;
   assign stage_o       = p0_q;
 
-  // checks
+  // handshake checks
   `MXU_ASSERT(pack_start_when_ready, cmd_start_i |-> cmd_ready_o)
   `MXU_ASSERT(pack_done_stable, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
   `MXU_ASSERT(pack_rd_held, acc_rd_o.valid && !acc_gnt_i |=> acc_rd_o.valid && $stable(acc_rd_o))

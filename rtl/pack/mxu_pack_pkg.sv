@@ -35,7 +35,7 @@ package mxu_pack_pkg;
     logic [5:0]  shift;
   } pack_scale_t;
 
-  // beat of granules on its way to the scratchpad
+  // scratchpad write beat
   typedef struct packed {
     logic                       we;
     logic                       last;
@@ -48,7 +48,7 @@ package mxu_pack_pkg;
     pack_beat_t               beat;
   } pack_stage_t;
 
-  // ring entry and rows that the lanes read
+  // lane select
   typedef struct packed {
     logic [PACK_RING_IDX_W-1:0] read;
     logic                       pair;

@@ -57,7 +57,7 @@ module mxu_pack_ring
     end
   end
 
-  // lane select: column-adjacent blocks go in pairs, four block rows per beat
+  // lane select
   assign bg_rows_log = ring_sel_i.pair ? PAIR_ROWS_LOG : SINGLE_ROWS_LOG;
 
   always_comb begin
@@ -71,9 +71,8 @@ module mxu_pack_ring
       block   = ring_sel_i.pair ? 2'(br % 2) : 2'd0;
       row     = ring_sel_i.pair ? 3'(br >> 1) : 3'(br);
 
-      // a block is read from the accumulator port in the cycle it lands, because waiting
-      // for the ring write would leave a dense output a cycle short of its rate, and a
-      // block that lands has not started, so only the rows of the first beat are selected
+      // a landing block is read from the accumulator port, because waiting for the ring write
+      // would cost dense outputs a cycle. only its first beat is selected
       entry   = ring_sel_i.read + block;
       landing = acc_rvalid_i && (entry == ring_land_ptr_q);
       for (int unsigned j = 0; j < COLS; j++) begin
@@ -83,7 +82,7 @@ module mxu_pack_ring
     end
   end
 
-  // first pipeline register of the slots, held with the rest of the pipeline
+  // first slot register
   assign pipe_en = pipe_en_i;
 
   always_ff @(posedge clk_i) begin
@@ -95,7 +94,7 @@ module mxu_pack_ring
   assign slot_o     = p0_slot_q;
   assign land_ptr_o = ring_land_ptr_q;
 
-  // checks
+  // ring checks
   `MXU_ASSERT_KNOWN(pack_ring_known, {ring_land_ptr_q, pipe_en_i})
 
 endmodule

@@ -11,7 +11,7 @@ module mxu_pack_wq
   input logic clk_i,
   input logic rst_ni,
 
-  // beat from the first pipeline stage and the conversion lanes
+  // first stage and lanes
   input  logic                          stage_valid_i,
   input  pack_stage_t                   stage_i,
   input  logic        [LANES-1:0][31:0] result_i,
@@ -72,8 +72,8 @@ module mxu_pack_wq
   logic        [GRANULES-1:0] present;
   logic        [GRANULES-1:0] granted;
 
-  // conversion pipeline, whose stages all hold while the write queue may fill, with the hold
-  // taken from registered state so that the scratchpad grant never reaches the lanes
+  // the pipeline holds whenever the queue may fill, so the enable comes from flops and the
+  // scratchpad grant stays off the lane paths
   assign pipe_en   = !full;
   assign pipe_en_o = pipe_en;
 
@@ -94,7 +94,7 @@ module mxu_pack_wq
     end
   end
 
-  // lane results packed into output granules, four granules per block row
+  // granule packing
   always_comb begin
     p2_data = '0;
     for (int unsigned br = 0; br < BEAT_ROWS; br++) begin
@@ -135,7 +135,7 @@ module mxu_pack_wq
   end
 
   assign sat_o = sat_q;
-  // granule pairs of a beat that share a bank, found before the beat enters the queue
+  // bank pairs per beat
   always_comb begin
     int unsigned pair;
     pair = 0;
@@ -147,8 +147,7 @@ module mxu_pack_wq
     end
   end
 
-  // requests come from the head's flops, and a lower pending granule of the same bank
-  // holds a granule back
+  // a granule waits behind a lower pending granule of its bank
   always_comb begin
     int unsigned pair;
     pair = 0;
@@ -172,8 +171,7 @@ module mxu_pack_wq
   assign full            = tail_valid_q;
   assign last_done_o     = pop && head_we_q && head_last_q;
 
-  // a push goes to the head when it is free or leaves in this cycle, and a push only
-  // happens while the tail is free
+  // head and tail loads
   assign head_from_input = push && (!head_valid_q || pop);
   assign head_from_tail  = pop && tail_valid_q;
   assign tail_from_input = push && head_valid_q && !pop;
@@ -225,7 +223,7 @@ module mxu_pack_wq
     end
   end
 
-  // checks
+  // queue checks
   logic bank_clash;
 
   always_comb begin
