@@ -30,7 +30,7 @@ module mxu_cmd
   output logic [CMD_COUNT_W-1:0]                  pool_free_o,
   output logic                                    queues_empty_o,
 
-  // engines
+  // engine commands
   output logic  [ENGINES-1:0] eng_cmd_valid_o,
   output cmd_t  [ENGINES-1:0] eng_cmd_o,
   input  logic  [ENGINES-1:0] eng_cmd_ready_i,
@@ -45,7 +45,7 @@ module mxu_cmd
   output done_t [ENGINES-1:0] done_o
 );
 
-  // push check, one cycle
+  // push check
   logic    check_valid;
   refuse_e check_reason;
   engine_e check_list;
@@ -62,7 +62,7 @@ module mxu_cmd
     .list_o  (check_list)
   );
 
-  // room decision in the next cycle, while the staging registers hold the command
+  // room is decided a cycle later, while the staging registers still hold the command
   logic                                       push;
   refuse_e                                    push_reason;
   logic    [    ENGINES-1:0][CMD_COUNT_W-1:0] queue_room;

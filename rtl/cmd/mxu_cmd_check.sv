@@ -21,7 +21,7 @@ module mxu_cmd_check
   localparam int unsigned PACK_INT8_N_MAX = 4;
 
   // verilator lint_off UNUSEDSIGNAL
-  // every layout overlays the same 256 bits, and reserved fields are ignored
+  // command layouts
   cmd_head_t    head;
   dma_cmd_t     dma;
   unpack_cmd_t  unpack;
@@ -42,7 +42,7 @@ module mxu_cmd_check
   assign math_spec   = math.head.spec;
   assign pack_spec   = pack.head.spec;
 
-  // dma
+  // dma checks
   logic dma_count_bad;
   logic dma_align_bad;
 
@@ -51,7 +51,7 @@ module mxu_cmd_check
                            dma.row_bytes[ALIGN_W-1:0], dma.axi_stride[ALIGN_W-1:0],
                            dma.spad_stride[ALIGN_W-1:0]};
 
-  // unpack
+  // unpack checks
   logic                  unpack_format_bad;
   logic                  unpack_count_bad;
   logic                  unpack_align_bad;
@@ -70,7 +70,7 @@ module mxu_cmd_check
                               unpack.slot_stride[ALIGN_W-1:0], unpack.step_stride[ALIGN_W-1:0],
                               unpack.scale_addr[ALIGN_W-1:0]};
 
-  // math
+  // math checks
   logic math_format_bad;
   logic math_count_bad;
   logic math_elementwise;
@@ -101,7 +101,7 @@ module mxu_cmd_check
                        || (!math_elementwise && (32'(math.a_base) >= A_TILES))
                        || (math_elementwise && (32'(math.a_base) >= ELW_SUBBLOCKS));
 
-  // pack
+  // pack checks
   logic pack_format_bad;
   logic pack_count_bad;
   logic pack_align_bad;
@@ -123,7 +123,7 @@ module mxu_cmd_check
   assign pack_align_bad = |{pack.spad_addr[ALIGN_W-1:0], pack.row_stride[ALIGN_W-1:0],
                             pack.scale_addr[ALIGN_W-1:0]};
 
-  // reason and list, first failing class wins
+  // first failing class wins
   refuse_e reason;
   engine_e list;
   logic    format_bad;

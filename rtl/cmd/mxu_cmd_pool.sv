@@ -25,8 +25,8 @@ module mxu_cmd_pool
   typedef logic [CMD_PTR_W-1:0] ptr_t;
   typedef logic [CMD_COUNT_W-1:0] count_t;
 
-  // linked lists through the command ram, where a row returns to the free list when it is
-  // read, while the pool count keeps it on its list until it reaches the decode register
+  // a row returns to the free list when it is read, but counts on its list until it
+  // reaches the decode register
   ptr_t [CMD_DEPTH-1:0] next_d, next_q;
   ptr_t [ENGINES-1:0] head_d, head_q;
   ptr_t [ENGINES-1:0] tail_d, tail_q;
@@ -37,7 +37,7 @@ module mxu_cmd_pool
   count_t free_linked_d, free_linked_q;
   count_t free_d, free_q;
 
-  // prefetch: decode register, two stages and the ram read in flight
+  // prefetch stages
   logic [ENGINES-1:0] dec_valid_d, dec_valid_q;
   logic [ENGINES-1:0] stage_valid_d, stage_valid_q;
   logic [ENGINES-1:0] spare_valid_d, spare_valid_q;
@@ -71,7 +71,7 @@ module mxu_cmd_pool
     .wr_data_i(push_cmd_i)
   );
 
-  // math's own copy, written by every push, so its refill never waits for the round robin
+  // math has its own copy, written by every push, so its refill never waits for the round robin
   mxu_ram_1r1w #(
     .DEPTH(CMD_DEPTH),
     .WIDTH(CMD_W)
@@ -86,8 +86,8 @@ module mxu_cmd_pool
     .wr_data_i(push_cmd_i)
   );
 
-  // refill requests use registered state only, which keeps the engines' ready out of the
-  // read arbiter and the free list. The spare stage holds a read for an engine that stalls.
+  // refills are requested from flops, to keep the engines' ready out of the arbiter and free
+  // list. a spare stage catches a stalled engine's read
   logic [ENGINES-1:0] dec_free;
   logic [ENGINES-1:0] dec_load;
   logic [ENGINES-1:0] stage_load;
@@ -108,8 +108,7 @@ module mxu_cmd_pool
     end
   end
 
-  // math reads its own copy whenever it needs a refill, the other lists share the first
-  // copy in round-robin order
+  // refill reads
   logic [ENGINES-1:0] read;
   logic [ENGINES-1:0] shared_need;
   logic [ LIST_W-1:0] rd_list;
@@ -149,8 +148,8 @@ module mxu_cmd_pool
   assign rd_addr = head_q[rd_list];
   assign rd_next = next_q[rd_addr];
 
-  // decode registers and stages, fed by a read only while fewer than three commands are
-  // held or in flight, so the spare stage and a read in flight never meet
+  // a read is issued only while fewer than three commands are held or in flight, so the
+  // spare stage and a read in flight never meet
   assign dec_valid_d = ~dec_free | dec_load;
   assign stage_valid_d = (dec_free & stage_valid_q & (spare_valid_q | inflight_q))
                        | (~dec_free & (stage_valid_q | inflight_q));
@@ -200,8 +199,7 @@ module mxu_cmd_pool
     free_linked_d = free_linked_q + count_t'(rd_en) + count_t'(math_rd_en) - count_t'(push_i);
     returned      = free_q;
 
-    // the free list pops one row per push and takes back the rows read this cycle, math's
-    // row first because its address is known early
+    // rows read this cycle return with math's row first, because its address is known early
     if (push_i) begin
       free_head_d = next_q[free_head_q];
     end
@@ -212,8 +210,8 @@ module mxu_cmd_pool
       end
     end
 
-    // the free tail link is written even when a push takes that row, because the row then
-    // becomes a list tail, whose link is never read, and the push stays out of the select
+    // write the free tail link even if a push takes the row, to keep the push out of the
+    // select. that link is never read
     if ((math_rd_en || rd_en) && (free_linked_q != '0)) begin
       next_d[free_tail_q] = first_freed;
     end
@@ -223,8 +221,8 @@ module mxu_cmd_pool
       next_d[math_rd_addr] = rd_addr;
     end
 
-    // list links last, so the late push selects at the end of the link multiplexers,
-    // which is safe because a written list tail is never one of the rows linked above
+    // list links go last, so the late push selects at the end of the link multiplexers. the
+    // rows linked above are never a written list tail
     for (int unsigned l = 0; l < ENGINES; l++) begin
       push_here[l] = push_i && (32'(push_list_i) == l);
       returned     = returned + count_t'(dec_load[l]);
@@ -244,7 +242,7 @@ module mxu_cmd_pool
       held_d[l]   = held_q[l] + count_t'(push_here[l]) - count_t'(dec_load[l]);
     end
 
-    // the push, which follows from the room outputs, only selects the decrement
+    // the late push only selects the decrement
     free_d = push_i ? returned - count_t'(1) : returned;
   end
 

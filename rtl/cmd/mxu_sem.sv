@@ -36,7 +36,7 @@ module mxu_sem
   assign host_write = host_valid_i && (host_req_i.op == SEM_OP_WRITE) && !host_write_bad;
   assign host_post = host_valid_i && (host_req_i.op == SEM_OP_POST);
 
-  // starting value and post room, taken from a host write in its own cycle
+  // starting value and post room
   logic [SEM_COUNT-1:0]            write_here;
   logic [SEM_COUNT-1:0][SEM_W-1:0] base_value;
   logic [SEM_COUNT-1:0][SEM_W-1:0] post_room;
@@ -57,7 +57,7 @@ module mxu_sem
     end
   end
 
-  // engine grants in priority order, bounded by the room of the cycle
+  // engine grants by priority
   always_comb begin
     for (int unsigned e = 0; e < ENGINES; e++) begin
       logic [GRANT_W-1:0] waits_ahead;
@@ -116,7 +116,7 @@ module mxu_sem
     end
   end
 
-  // host answer, one cycle after the request
+  // host answer
   logic host_refused;
   logic host_ack_q;
   logic host_refused_q;
