@@ -66,7 +66,7 @@ module mxu_dma
   input  logic                  axi_rvalid_i,
   output logic                  axi_rready_o,
 
-  // status
+  // status outputs
   output dma_err_t                         err_o,
   output logic                             axi_idle_o,
   output logic     [1:0][DMA_GRANULES-1:0] moved_o
@@ -80,7 +80,7 @@ module mxu_dma
     $error("mxu_dma: an axi beat must be the two granules of the dma requester port");
   end
 
-  // command tracking, one burst split per direction
+  // command tracking
   dma_cmd_t     cmd;
   // verilator lint_off UNUSEDSIGNAL
   dma_spec_t    spec;  // reserved bits ignored
@@ -152,7 +152,7 @@ module mxu_dma
     .burst_o  (wr_burst)
   );
 
-  // scratchpad port, shared by the write stage of loads and the read stage of stores
+  // shared scratchpad port
   logic   [DMA_GRANULES-1:0] rd_spad_valid;
   gaddr_t [DMA_GRANULES-1:0] rd_spad_addr;
   logic   [DMA_GRANULES-1:0] rd_spad_gnt;
@@ -166,8 +166,7 @@ module mxu_dma
   logic                      rd_turn_q;
   logic                      sel_served;
 
-  // both presenting: the turn passes once the selected path has every granule it presents
-  // granted, and a path that is not selected holds its granules
+  // load and store port select
   assign rd_port_req  = (rd_spad_valid != '0);
   assign wr_port_req  = (wr_spad_valid != '0);
   assign rd_port_sel  = rd_port_req && (!wr_port_req || rd_turn_q);
@@ -179,9 +178,8 @@ module mxu_dma
   assign rd_spad_gnt  = rd_port_sel ? spad_gnt_i : '0;
   assign wr_spad_gnt  = wr_port_sel ? spad_gnt_i : '0;
 
-  // The turn stays with a path until its beat is granted, also when the other path arrives
-  // while a beat presented alone waits. A beat withdrawn every other cycle can stay out of step
-  // with a bank's round robin for as long as the other traffic lasts.
+  // keep the turn until the beat is granted. a beat withdrawn every other cycle can still
+  // miss a bank's round robin while other traffic lasts
   assign sel_served   = (spad_valid_o & ~spad_gnt_i) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,7 +192,7 @@ module mxu_dma
     end
   end
 
-  // loads
+  // load path
   logic [  AXI_ADDR_W-1:0] araddr;
   logic [             7:0] arlen;
   logic                    arvalid;
@@ -227,7 +225,7 @@ module mxu_dma
     .moved_o     (rd_moved)
   );
 
-  // stores
+  // store path
   logic [AXI_ADDR_W-1:0] awaddr;
   logic [           7:0] awlen;
   logic                  awvalid;
@@ -263,7 +261,7 @@ module mxu_dma
     .fail_o       (wr_fail)
   );
 
-  // axi
+  // axi ports
   assign axi_arid_o    = '0;
   assign axi_araddr_o  = araddr;
   assign axi_arlen_o   = arlen;
@@ -290,13 +288,13 @@ module mxu_dma
   assign axi_wlast_o   = wlast;
   assign axi_bready_o  = bready;
 
-  // status
+  // status outputs
   logic [1:0][DMA_GRANULES-1:0] moved_d;
   logic [1:0][DMA_GRANULES-1:0] moved_q;
 
   assign axi_idle_o = rd_split_idle && wr_split_idle && rd_empty && wr_empty;
 
-  // granules moved on AXI, registered for the byte counter
+  // registered moved granules
   always_comb begin
     moved_d[0] = rd_moved;
     for (int unsigned g = 0; g < DMA_GRANULES; g++) begin
@@ -323,8 +321,7 @@ module mxu_dma
   `MXU_ASSERT(dma_start_load_idle, rd_start |-> rd_split_idle)
   `MXU_ASSERT(dma_start_store_idle, wr_start |-> wr_split_idle)
 
-  // port sharing: an unserved path holds its request, and is served once the other path's
-  // beat is granted, within the four cycles of a bank's round robin
+  // port sharing checks
   `MXU_ASSERT(dma_port_rd_held, (rd_port_req && !rd_port_sel) |=> (rd_port_req && $stable
                                 ({rd_spad_valid, rd_spad_addr, spad_wdata_o})))
   `MXU_ASSERT(dma_port_wr_held, (wr_port_req && !wr_port_sel) |=> (wr_port_req && $stable

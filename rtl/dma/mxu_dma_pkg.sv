@@ -20,8 +20,8 @@ package mxu_dma_pkg;
 
   typedef logic [DMA_CMD_IDX_W-1:0] dma_cmd_idx_t;
 
-  // one burst, where gaddr is the granule of the low half of its first beat, and skip_lo and
-  // skip_hi mark the unused halves of the first and the last beat
+  // gaddr is the low half of the first beat, and skip_lo and skip_hi mark the unused halves
+  // of the first and last beat
   typedef struct packed {
     logic [DMA_BEAT_ADDR_W-1:0] beat_addr;
     logic [DMA_LEN_W-1:0]       len;
@@ -32,7 +32,7 @@ package mxu_dma_pkg;
     logic                       cmd_last;
   } dma_burst_t;
 
-  // one beat on the scratchpad side: granule of its low half and the halves it moves
+  // scratchpad beat
   typedef struct packed {
     logic [DMA_GRANULES-1:0] need;
     gaddr_t                  gaddr;
@@ -45,7 +45,7 @@ package mxu_dma_pkg;
     dma_cmd_idx_t cmd;
   } dma_cmd_evt_t;
 
-  // error response seen by a path, with the address of its burst
+  // path error record
   typedef struct packed {
     logic                  valid;
     dma_cmd_idx_t          cmd;

@@ -38,7 +38,7 @@ module mxu_dma_rd
   localparam int unsigned BUF_IDX_W = $clog2(BUF_DEPTH);
   localparam int unsigned BUF_PTR_W = BUF_IDX_W + 1;
 
-  // bursts from the split to the last r beat
+  // burst ring
   dma_burst_t             ring_q     [DMA_RING_DEPTH];
   logic       [PTR_W-1:0] push_ptr_q;
   logic       [PTR_W-1:0] ar_ptr_q;
@@ -141,7 +141,7 @@ module mxu_dma_rd
     end
   end
 
-  // beat buffer between r and the scratchpad
+  // r beat buffer
   dma_beat_t                    buf_beat_q     [BUF_DEPTH];
   granule_t  [DMA_GRANULES-1:0] buf_data_q     [BUF_DEPTH];
   logic      [   BUF_PTR_W-1:0] buf_wr_ptr_q;
@@ -181,7 +181,7 @@ module mxu_dma_rd
 
   assign rready_o = rready_q;
 
-  // scratchpad write stage, ungranted halves retried
+  // scratchpad write stage
   logic         [DMA_GRANULES-1:0] stage_pending_q;
   gaddr_t                          stage_gaddr_lo_q;
   gaddr_t                          stage_gaddr_hi_q;
@@ -221,7 +221,7 @@ module mxu_dma_rd
   assign spad_addr_o  = {stage_gaddr_hi_q, stage_gaddr_lo_q};
   assign spad_wdata_o = stage_data_q;
 
-  // a load completes when the last granule of its last beat is granted
+  // load completion
   assign done_o.valid = (stage_pending_q != '0) && stage_clear && stage_last_q;
   assign done_o.cmd   = stage_cmd_q;
 

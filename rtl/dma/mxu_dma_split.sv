@@ -29,14 +29,14 @@ module mxu_dma_split
   logic   [DMA_AXI_STRIDE_W-1:0] axi_stride_q;
   gaddr_t                        spad_stride_q;
 
-  // position in the current row and the start of the next row
+  // row position
   logic [AXI_ADDR_W-1:0] addr_d, addr_q;
   logic [DMA_ROW_BYTES_W-1:0] left_d, left_q;
   gaddr_t gaddr_d, gaddr_q;
   logic [AXI_ADDR_W-1:0] next_addr_d, next_addr_q;
   gaddr_t next_gaddr_d, next_gaddr_q;
 
-  // burst size: the rest of the row, cut at 16 beats and at the 4 KiB page
+  // burst size
   localparam int unsigned BURST_OFFSET_W = DMA_BURST_BYTES_W - 1;
 
   logic                         half;
@@ -60,8 +60,8 @@ module mxu_dma_split
   assign span = bytes + (half ? DMA_BURST_BYTES_W'(GRANULE_BYTES) : '0);
   assign cmd_end = row_end && (rows_q == DMA_ROWS_W'(1'b1));
 
-  // a burst ends at the page boundary at most, so the address advances within the page and
-  // the page number is incremented in parallel with the burst size
+  // bursts never cross a page, so the page number is incremented in parallel with the burst
+  // size
   logic [             DMA_PAGE_W:0] page_sum;
   logic [AXI_ADDR_W-DMA_PAGE_W-1:0] page_next;
 
@@ -83,7 +83,7 @@ module mxu_dma_split
   assign push_o = emit;
   assign idle_o = !active_q;
 
-  // next burst, next row or next command
+  // burst, row and command steps
   always_comb begin
     active_d     = active_q;
     primed_d     = primed_q;

@@ -29,7 +29,7 @@ module mxu_dma_track
 
   localparam int unsigned PTR_W = DMA_CMD_IDX_W + 1;
 
-  // commands in start order, each until its completion is accepted
+  // command slots in start order
   logic         [     PTR_W-1:0] wr_ptr_q;
   logic         [     PTR_W-1:0] rd_ptr_q;
   logic         [     PTR_W-1:0] count;
@@ -84,7 +84,7 @@ module mxu_dma_track
     end
   end
 
-  // first failing burst of each command
+  // first failing burst per command
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < DMA_CMD_SLOTS; e++) begin
       if (!entry_done_q[e].error) begin
@@ -102,7 +102,7 @@ module mxu_dma_track
   assign done_valid_o = busy_o && entry_complete_q[head_idx];
   assign done_o       = entry_done_q[head_idx];
 
-  // one error record per failed command, as its completion is accepted
+  // error record per command
   dma_err_t err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,7 +120,7 @@ module mxu_dma_track
 
   assign err_o = err_q;
 
-  // events only name commands in flight
+  // in-flight command check
   function automatic logic in_flight(logic [PTR_W-1:0] wr_ptr, logic [PTR_W-1:0] rd_ptr,
                                      dma_cmd_idx_t idx);
     dma_cmd_idx_t             offset;

@@ -41,7 +41,7 @@ module mxu_dma_wr
   localparam int unsigned BUF_PTR_W = BUF_IDX_W + 1;
   localparam int unsigned HALF_STRB_W = AXI_STRB_W / DMA_GRANULES;
 
-  // bursts from the split to their b response
+  // bursts until the b response
   dma_burst_t             ring_q     [DMA_RING_DEPTH];
   logic       [PTR_W-1:0] push_ptr_q;
   logic       [PTR_W-1:0] aw_ptr_q;
@@ -88,7 +88,7 @@ module mxu_dma_wr
   assign awaddr_o  = {aw_beat_addr_q, aw_skip_lo_q, DMA_HALF_BIT'(0)};
   assign awlen_o   = 8'(aw_len_q);
 
-  // walk the beats of each burst in order
+  // beat walk
   logic   [DMA_RING_IDX_W-1:0] walk_idx;
   logic                        walk_valid;
   logic   [     DMA_LEN_W-1:0] walk_beat_q;
@@ -107,7 +107,7 @@ module mxu_dma_wr
   assign walk_need[1] = !(walk_last && ring_q[walk_idx].skip_hi);
   assign walk_gaddr   = ring_q[walk_idx].gaddr + GADDR_W'({walk_beat_q, 1'b0});
 
-  // w data buffer, one entry per beat, filled by the scratchpad read data
+  // w data buffer
   logic     [DMA_GRANULES-1:0] buf_need_q      [BUF_DEPTH];
   logic     [DMA_GRANULES-1:0] buf_fill_q      [BUF_DEPTH];
   logic                        buf_last_q      [BUF_DEPTH];
@@ -123,7 +123,7 @@ module mxu_dma_wr
   assign buf_alloc_idx = buf_alloc_ptr_q[BUF_IDX_W-1:0];
   assign buf_head_idx  = buf_head_ptr_q[BUF_IDX_W-1:0];
 
-  // scratchpad read stage, ungranted halves retried
+  // scratchpad read stage
   logic   [DMA_GRANULES-1:0] stage_pending_q;
   gaddr_t                    stage_gaddr_lo_q;
   gaddr_t                    stage_gaddr_hi_q;
@@ -152,7 +152,7 @@ module mxu_dma_wr
   assign spad_valid_o = stage_pending_q;
   assign spad_addr_o  = {stage_gaddr_hi_q, stage_gaddr_lo_q};
 
-  // granted reads, tracked to their data
+  // granted read tracking
   logic [SPAD_RD_LATENCY-1:0][DMA_GRANULES-1:0] return_mask_q;
   logic [SPAD_RD_LATENCY-1:0][   BUF_IDX_W-1:0] return_idx_q;
   logic [      BUF_IDX_W-1:0]                   return_idx;
@@ -252,7 +252,7 @@ module mxu_dma_wr
   assign wstrb_o  = wstrb_q;
   assign wlast_o  = wlast_q;
 
-  // b responses, in burst order
+  // b responses
   logic                      bready_q;
   logic                      b_accept;
   logic [DMA_RING_IDX_W-1:0] b_idx;
