@@ -113,13 +113,13 @@ module mxu_csr
   localparam int unsigned STICKY_FLUSH = 7;
   localparam int unsigned STICKY_PACK_SAT = 8;
 
-  // interrupt bits above the per-list done bits
+  // interrupt bits
   localparam int unsigned IRQ_DMA_ERR = 5;
   localparam int unsigned IRQ_ILLEGAL = 6;
   localparam int unsigned IRQ_NUMERIC = 7;
   localparam int unsigned IRQ_LOG_OVERFLOW = 8;
 
-  // perf counters with their own meaning
+  // fixed perf counters
   localparam int unsigned PERF_CYCLES = 0;
   localparam int unsigned PERF_MATH_ACTIVE = 1;
   localparam int unsigned PERF_ISSUE = 2;
@@ -198,8 +198,8 @@ module mxu_csr
                                 REG_OVF_COUNT, REG_FLUSH_COUNT, REG_IRQ_ENABLE, REG_IRQ_STATUS,
                                 REG_DMA_ERR_POP, REG_PERF_CLEAR};
 
-  // apb accesses are decided in the setup cycle and complete in the first access cycle,
-  // except doorbell and semaphore writes, which wait for the command path's answer
+  // doorbell and semaphore writes wait for the command path's answer, and every other
+  // access completes in its first access cycle
   logic busy_q;
   logic pready_q;
   logic setup;
@@ -211,8 +211,8 @@ module mxu_csr
   logic answer;
   logic answer_error;
 
-  // a transfer is taken in its setup cycle, or in its first access cycle when the setup
-  // cycle fell in the last cycle of reset, so the first access after reset is served
+  // a setup cycle in the last cycle of reset is missed, so such a transfer is taken in its
+  // first access cycle instead
   assign setup        = psel_i && !busy_q && !pready_q;
   assign access_error = (sel == REG_NONE) || (pwrite_i && (!writable || (pstrb_i != 4'hF)));
   assign write_ok     = setup && pwrite_i && !access_error;
@@ -308,7 +308,7 @@ module mxu_csr
 
   assign push_cmd_o = cmd_t'(cmd_q);
 
-  // events
+  // command events
   logic                     illegal_event;
   logic                     refused_event;
   logic                     dma_err_event;

@@ -2,7 +2,7 @@ package mxu_csr_pkg;
 
   import mxu_pkg::*;
 
-  // register selected by the address decode
+  // decoded register
   typedef enum logic [4:0] {
     REG_NONE,
     REG_ID,
