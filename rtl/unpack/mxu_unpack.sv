@@ -5,15 +5,14 @@ module mxu_unpack
 #(
   parameter int unsigned ROWS      = 8,
   parameter int unsigned WR_ROWS   = UNPACK_WR_ROWS,
-  // more ports than rows only where the unit drives an operand file of more ports, as in
-  // the engine testbench at the sizes of the layout build
+  // more ports than rows only for an operand file with more ports
   parameter int unsigned WR_PORTS  = WR_ROWS,
   parameter int unsigned BUF_BEATS = 6
 ) (
   input logic clk_i,
   input logic rst_ni,
 
-  // commands, index 0 for unpacker A and 1 for unpacker B
+  // unpacker A and B commands
   input  cmd_t  [1:0] cmd_i,
   input  logic  [1:0] cmd_start_i,
   output logic  [1:0] cmd_ready_o,
@@ -76,7 +75,7 @@ module mxu_unpack
     assign spec[u] = unpack_spec_t'(cmd[u].head.spec);
   end
 
-  // a command reaches the unpacker its unit field names
+  // unit field routing
   `MXU_ASSERT(unpack_a_unit, cmd_start_i[0] |-> !spec[0].unit_b)
   `MXU_ASSERT(unpack_b_unit, cmd_start_i[1] |-> spec[1].unit_b)
   `MXU_ASSERT(unpack_b_no_transpose, cmd_start_i[1] |-> !spec[1].transpose)

@@ -7,7 +7,7 @@ module mxu_unpack_addr
   parameter int unsigned ROWS = 8,
   parameter bit UNIT_B = 1'b0,
   parameter int unsigned WR_ROWS = UNPACK_WR_ROWS,
-  // the unpacker's beat record, whose widths follow WR_ROWS
+  // beat record type
   parameter type beat_t = logic,
   localparam int unsigned SLOTS = unpack_slots(WR_ROWS),
   localparam int unsigned FP8_ROWS = unpack_fp8_rows(WR_ROWS)
@@ -15,7 +15,7 @@ module mxu_unpack_addr
   input logic clk_i,
   input logic rst_ni,
 
-  // command
+  // command handshake
   input  cmd_t cmd_i,
   input  logic cmd_start_i,
   output logic next_valid_o,
@@ -35,7 +35,7 @@ module mxu_unpack_addr
   localparam int unsigned SCALE_SLOT = SLOTS - FP8_ROWS;
   localparam int unsigned BANK_W = SPAD_BANK_W;
 
-  // what the generator keeps of a job while walking it
+  // walked job fields
   typedef struct packed {
     in_fmt_e                          fmt;
     logic                             transpose;
@@ -49,8 +49,7 @@ module mxu_unpack_addr
     unpack_offset_t [SCALE_OFFSETS:1] scale_offset;
   } walk_t;
 
-  // rows per beat: the largest power of two whose rows land in distinct banks; rows d
-  // apart start d * stride mod 32 banks apart and each covers granules consecutive banks
+  // rows per beat, the largest power of two whose rows land in distinct banks
   function automatic logic [1:0] beat_rate(in_fmt_e fmt,
                                            unpack_offset_t [UNPACK_OFFSETS-1:0] row_offset);
     logic [       1:0] rate;
@@ -80,8 +79,7 @@ module mxu_unpack_addr
   endfunction
 
   // command capture
-  // reserved command bits and the unit field (the list already names the unpacker) are
-  // ignored
+  // reserved bits and the unit field are ignored
   // verilator lint_off UNUSEDSIGNAL
   unpack_cmd_t    cmd;
   unpack_spec_t   spec;
@@ -148,7 +146,7 @@ module mxu_unpack_addr
   unpack_offset_t [FP8_ROWS-1:0] scale_position;
   gaddr_t         [FP8_ROWS-1:0] scale_addr;
 
-  // next command register, emptied when the walk is idle or leaves its last beat
+  // next command register
   assign address_load = next_valid_q && (!address_valid_q || (beat_take_i && beat.cmd_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,7 +219,7 @@ module mxu_unpack_addr
       beat_addr[p] = address_row_base_q + address_slot_offset_q[p];
     end
 
-    // one scale granule per fp8 row, requested once when rows share it
+    // fp8 scale granules
     for (int unsigned d = 0; d < FP8_ROWS; d++) begin
       scale_position[d]  = address_row_position_q + ((d == 0) ? '0 : address_job_q.scale_offset[d]);
       scale_addr[d]      = scale_position[d][OFFSET_W-1:5];
@@ -309,7 +307,7 @@ module mxu_unpack_addr
   assign beat_o       = beat;
   assign beat_addr_o  = beat_addr;
 
-  // checks
+  // walk checks
   `MXU_ASSERT(unpack_addr_take_valid, beat_take_i |-> address_valid_q)
   `MXU_ASSERT(unpack_addr_start_empty, cmd_start_i |-> !next_valid_q)
   `MXU_ASSERT(unpack_addr_job_shape,

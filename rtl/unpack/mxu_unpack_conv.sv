@@ -40,7 +40,7 @@ module mxu_unpack_conv
     return result;
   endfunction
 
-  // tf32 rounding; exponent 255 keeps its truncated mantissa and never carries
+  // tf32 rounding, where exponent 255 keeps its truncated mantissa and never carries
   function automatic unpack_conv_t convert_fp32(logic [31:0] x);
     unpack_conv_t        result;
     logic         [ 7:0] exp;
@@ -65,7 +65,7 @@ module mxu_unpack_conv
     return result;
   endfunction
 
-  // fp8 with an e8m0 scale; subnormal inputs are normalized before scaling
+  // fp8 with an e8m0 scale
   function automatic unpack_conv_t convert_fp8(logic [7:0] x, logic e5m2, logic [7:0] scale);
     unpack_conv_t       result;
     logic               sign;
@@ -93,7 +93,7 @@ module mxu_unpack_conv
       infinite = 1'b0;
     end
 
-    // normalize; man is left-aligned in three bits for both formats
+    // man is left-aligned in three bits for both formats
     frac     = {man, 7'd0};
     unbiased = signed'({5'd0, exp}) - signed'({5'd0, bias});
     if (exp == '0) begin

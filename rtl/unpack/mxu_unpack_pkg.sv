@@ -2,7 +2,7 @@ package mxu_unpack_pkg;
 
   import mxu_pkg::*;
 
-  // row offsets of a job, for beats of up to 2^UNPACK_MAX_RATE rows
+  // job row offsets
   localparam int unsigned UNPACK_MAX_RATE = 3;
   localparam int unsigned UNPACK_OFFSETS = (1 << UNPACK_MAX_RATE) + 1;
   localparam int unsigned UNPACK_OFFSET_W = SPAD_ADDR_W + 1;
@@ -27,13 +27,13 @@ package mxu_unpack_pkg;
     unpack_offset_t [UNPACK_OFFSETS-1:0] row_offset;
   } unpack_job_t;
 
-  // one converted operand and its status
+  // converted operand and status
   typedef struct packed {
     operand_t    operand;
     unpack_evt_t evt;
   } unpack_conv_t;
 
-  // granule slots of the widest beat
+  // widest beat slots
   function automatic int unsigned unpack_slots(int unsigned wr_rows);
     return (UNPACK_FP32_GRANULES * wr_rows < UNPACK_GRANULES) ? UNPACK_FP32_GRANULES * wr_rows
                                                               : UNPACK_GRANULES;
@@ -43,7 +43,7 @@ package mxu_unpack_pkg;
     return (wr_rows < UNPACK_FP8_MAX_ROWS) ? wr_rows : UNPACK_FP8_MAX_ROWS;
   endfunction
 
-  // log2 of the most rows a beat can carry
+  // beat rate cap
   function automatic int unsigned unpack_rate_cap(int unsigned tile_rows, int unsigned wr_rows);
     int unsigned tile_rows_log;
     int unsigned wr_rows_log;

@@ -13,7 +13,7 @@ module mxu_unpacker
   input logic clk_i,
   input logic rst_ni,
 
-  // command
+  // command handshake
   input  cmd_t  cmd_i,
   input  logic  cmd_start_i,
   output logic  cmd_ready_o,
@@ -70,7 +70,7 @@ module mxu_unpacker
     logic [FP8_ROWS-1:0][3:0]  scale_byte;
   } beat_t;
 
-  // command, whose head goes to the completion record
+  // only the head reaches the completion record
   // verilator lint_off UNUSEDSIGNAL
   unpack_cmd_t cmd;
   // verilator lint_on UNUSEDSIGNAL
@@ -129,7 +129,7 @@ module mxu_unpacker
   operand_t    [UNPACK_WR_ROWS-1:0][       COLS-1:0] row_operand;
   unpack_evt_t [UNPACK_WR_ROWS-1:0]                  row_evt;
 
-  // completion
+  // completion queue
   done_t       [    DONE_DEPTH-1:0]                  done_q;
   logic        [    DONE_IDX_W-1:0]                  done_wr_ptr_q;
   logic        [    DONE_IDX_W-1:0]                  done_rd_ptr_q;
@@ -161,9 +161,8 @@ module mxu_unpacker
     .beat_take_i (beat_take)
   );
 
-  // The generator sets these fields alike in every beat of the unpacker's sizes. They are
-  // set again here because synthesis keeps the generator as a module of its own, and
-  // would otherwise keep them in the beat buffer.
+  // set these constant beat fields again here, because synthesis keeps the generator apart
+  // and would otherwise store them in the beat buffer
   always_comb begin
     beat_in               = beat;
     beat_in.need[0]       = 1'b1;
@@ -177,8 +176,8 @@ module mxu_unpacker
     end
   end
 
-  // a slot waits while a lower pending slot uses its bank, which only happens for fp8
-  // scale granules because the data granules of a beat are in distinct banks
+  // a slot waits while a lower pending slot uses its bank, which only fp8 scale granules can
+  // cause
   always_comb begin
     for (int unsigned p = 0; p < SLOTS; p++) begin
       present[p] = req_pending_q[p];
@@ -229,8 +228,8 @@ module mxu_unpacker
     end
   end
 
-  // beat buffer; read data returns in beat order because a beat is fully granted
-  // before the next one is presented
+  // read data returns in beat order, because a beat is fully granted before the next is
+  // presented
   assign got_all   = got_q | slot_rvalid;
   assign fill_done = (slot_rvalid != '0) && (got_all == buf_beat_q[fill_ptr_q].need);
 
@@ -271,8 +270,8 @@ module mxu_unpacker
     end
   end
 
-  // operand file write; in the cycle of a step_done pulse the free flag still names the
-  // region just filled, so the next region's flag is used in that cycle
+  // in the cycle of a step_done pulse the free flag still names the region just filled, so
+  // the next region's flag is used
   assign head             = buf_beat_q[read_ptr_q];
   assign head_data        = buf_data_q[read_ptr_q];
   assign head_granule_log = granule_log(head.fmt);
@@ -280,8 +279,8 @@ module mxu_unpacker
   assign pop              = (ready_count_q != '0) && can_write;
   assign step_end         = pop && head.step_last && head.release_step;
 
-  // write ports; a beat of 2^n rows starts at a multiple of 2^n, and its operand row i
-  // leaves on port i mod WR_PORTS, so the operand file decodes each row from one port only
+  // a beat of 2^n rows starts at a multiple of 2^n, so its row i leaves on port i mod
+  // WR_PORTS
   if (WR_PORTS > 1) begin : g_head_mask
     always_comb begin
       for (int unsigned b = 0; b < PORT_NUMBER_W; b++) begin
@@ -325,7 +324,7 @@ module mxu_unpacker
     end
   end
 
-  // row data by element width; fp8 rows take their scale from a granule of the same beat
+  // row data by element width
   always_comb begin
     for (int unsigned d = 0; d < WR_ROWS; d++) begin
       row_raw[d]   = '0;
@@ -396,7 +395,7 @@ module mxu_unpacker
 
   assign srf_step_done_o = step_done_q;
 
-  // completion records, in command order
+  // in-order completion records
   assign done_valid_o    = (done_ready_count_q != '0);
   assign done_o          = done_q[done_rd_ptr_q];
   assign done_pop        = done_valid_o && done_ready_i;
@@ -432,7 +431,7 @@ module mxu_unpacker
     end
   end
 
-  // checks
+  // parameter checks
   if (WR_ROWS == 0 || (WR_ROWS & (WR_ROWS - 1)) != 0 || WR_ROWS > UNPACK_WR_ROWS) begin : g_wr_rows_check
     $error("WR_ROWS must be a power of two no larger than %0d", UNPACK_WR_ROWS);
   end
