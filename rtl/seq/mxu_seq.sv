@@ -29,7 +29,7 @@ module mxu_seq
   input  logic               srf_rd_ready_i,
   output logic               srf_release_o,
 
-  // math pipeline, the write request arrives a cycle before the write lands
+  // math pipeline
   output math_issue_t issue_o,
   // the write's format is kept per block at issue instead
   // verilator lint_off UNUSEDSIGNAL
@@ -38,8 +38,8 @@ module mxu_seq
   output math_perf_t  perf_o
 );
 
-  // one-instruction commands started in every cycle hold 13 slots, each for 2 cycles to
-  // issue, 9 in the math pipeline and 2 until its completion is accepted
+  // sized for one-instruction commands started every cycle, which hold 13 slots (2 cycles to
+  // issue, 9 in the pipeline and 2 until accepted)
   localparam int unsigned DONE_DEPTH = 16;
   localparam int unsigned DONE_PTR_W = $clog2(DONE_DEPTH);
   localparam int unsigned DONE_COUNT_W = DONE_PTR_W + 1;
@@ -73,7 +73,7 @@ module mxu_seq
     .advance_i   (fire)
   );
 
-  // accumulator writes in flight, landing a cycle after their request
+  // landing accumulator writes
   logic                   land_q;
   logic                   land_half_q;
   logic [ACC_BLOCK_W-1:0] land_block_q;
@@ -114,7 +114,7 @@ module mxu_seq
     .any_inflight_o    (any_inflight)
   );
 
-  // issue, holding only a dst read across a change of accumulator format
+  // only a dst read is held across a change of accumulator format
   logic bank_wait;
   logic hazard_wait;
 
@@ -133,7 +133,7 @@ module mxu_seq
   assign srf_rd_a_row_o   = a_row;
   assign srf_release_o    = fire && instr_release;
 
-  // completion, in command order
+  // in-order completion
   done_t      [  DONE_DEPTH-1:0] done_q;
   logic       [  DONE_PTR_W-1:0] head_q;
   logic       [  DONE_PTR_W-1:0] tail_q;
@@ -142,7 +142,7 @@ module mxu_seq
   logic                          accept;
   done_t                         done_new;
 
-  // only the head's completion fields feed logic here, the rest is checked below
+  // only the head's completion fields feed logic, and the rest is checked below
   // verilator lint_off UNUSEDSIGNAL
   math_cmd_t                     cmd;
   math_spec_t                    spec;

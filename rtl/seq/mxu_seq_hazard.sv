@@ -29,7 +29,7 @@ module mxu_seq_hazard
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  // writes in flight per block, and the format of the newest
+  // in-flight writes per block
   count_t   [ACC_HALVES-1:0][ACC_BLOCKS-1:0] count_d;
   count_t   [ACC_HALVES-1:0][ACC_BLOCKS-1:0] count_q;
   acc_fmt_e [ACC_HALVES-1:0][ACC_BLOCKS-1:0] fmt_q;

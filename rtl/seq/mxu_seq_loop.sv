@@ -17,7 +17,7 @@ module mxu_seq_loop
   output logic next_valid_o,
   output logic next_full_o,
 
-  // instruction at the head of the loops
+  // loop head instruction
   output logic                      valid_o,
   output math_issue_t               instr_o,
   output logic        [ TILE_W-1:0] a_tile_o,
@@ -27,7 +27,7 @@ module mxu_seq_loop
   input  logic                      advance_i
 );
 
-  // element-wise A operands are addressed in sub-blocks of ROWS rows
+  // element-wise A sub-blocks
   localparam int unsigned SUB_BLOCKS = A_TILES * KDIM / ROWS;
   localparam int unsigned SUB_W = $clog2(SUB_BLOCKS);
   localparam int unsigned ROW_SHIFT = $clog2(ROWS);
@@ -92,8 +92,8 @@ module mxu_seq_loop
     next_d.n_stride     = cmd.n_stride;
   end
 
-  // two commands wait behind the loops, so a command of one instruction is followed
-  // by the next one in the following cycle although a start takes a cycle to arrive
+  // two commands wait behind the loops, so one-instruction commands issue back to back
+  // although a start takes a cycle to arrive
   logic      next_valid_q;
   loop_cfg_t next_q;
   logic      spare_valid_q;
@@ -173,7 +173,7 @@ module mxu_seq_loop
   assign end_step  = end_pass && wrap_pass;
   assign end_cmd   = end_step && wrap_step;
 
-  // the A address follows n for MATMUL and m for element-wise operations
+  // A address wrap
   assign a_wrap    = cfg_q.elementwise ? wrap_m : wrap_n;
 
   assign load      = next_valid_q && (!valid_q || (advance_i && end_cmd));
@@ -260,7 +260,7 @@ module mxu_seq_loop
     end
   end
 
-  // instruction
+  // instruction outputs
   assign valid_o = valid_q;
 
   always_comb begin
