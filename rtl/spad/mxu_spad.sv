@@ -17,7 +17,7 @@ module mxu_spad
   output logic     [1:0][UNPACK_GRANULES-1:0] unpack_rvalid_o,
   output granule_t [1:0][UNPACK_GRANULES-1:0] unpack_rdata_o,
 
-  // pack
+  // pack port
   input  logic     [PACK_GRANULES-1:0] pack_valid_i,
   input  logic                         pack_we_i,
   input  gaddr_t   [PACK_GRANULES-1:0] pack_addr_i,
@@ -26,7 +26,7 @@ module mxu_spad
   output logic     [PACK_GRANULES-1:0] pack_rvalid_o,
   output granule_t [PACK_GRANULES-1:0] pack_rdata_o,
 
-  // dma
+  // dma port
   input  logic     [DMA_GRANULES-1:0] dma_valid_i,
   input  logic                        dma_we_i,
   input  gaddr_t   [DMA_GRANULES-1:0] dma_addr_i,
@@ -50,7 +50,7 @@ module mxu_spad
     $error("mxu_spad: ROWS_PER_BANK must be a power of two from 2 to %0d", 1 << (GADDR_W - BANK_W));
   end
 
-  // access register, macro and read data register
+  // three-stage read pipeline
   if (SPAD_RD_LATENCY != 3) begin : g_bad_latency
     $error("mxu_spad: the read pipeline has three stages");
   end
@@ -111,7 +111,7 @@ module mxu_spad
     .bank_rdata_o(bank_rdata)
   );
 
-  // read return, unpacker slots apart from pack and dma slots
+  // read return
   mxu_spad_return #(
     .BANKS     (BANKS),
     .FIRST_SLOT(SPAD_SLOT_UNPACK_A),

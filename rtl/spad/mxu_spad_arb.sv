@@ -15,7 +15,7 @@ module mxu_spad_arb
   logic [REQ_IDX_W-1:0] winner;
   logic                 found;
 
-  // first requester at or after the priority pointer
+  // round-robin pick
   always_comb begin
     gnt_o  = '0;
     winner = priority_q;

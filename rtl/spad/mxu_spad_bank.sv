@@ -20,7 +20,7 @@ module mxu_spad_bank
   logic     [ROW_W-1:0] row_q;
   granule_t             wdata_q;
 
-  // access register in front of the macro
+  // access register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q <= 1'b0;

@@ -17,7 +17,7 @@ module mxu_spad_mux
   output granule_t                        wdata_o
 );
 
-  // one-hot select of the granted slot
+  // granted slot select
   always_comb begin
     row_o   = '0;
     wdata_o = '0;

@@ -2,14 +2,14 @@ package mxu_spad_pkg;
 
   import mxu_pkg::*;
 
-  // slot order of the flattened requester ports
+  // requester slot order
   localparam int unsigned SPAD_SLOT_UNPACK_A = 0;
   localparam int unsigned SPAD_SLOT_UNPACK_B = SPAD_SLOT_UNPACK_A + UNPACK_GRANULES;
   localparam int unsigned SPAD_SLOT_PACK = SPAD_SLOT_UNPACK_B + UNPACK_GRANULES;
   localparam int unsigned SPAD_SLOT_DMA = SPAD_SLOT_PACK + PACK_GRANULES;
   localparam int unsigned SPAD_SLOTS = SPAD_SLOT_DMA + DMA_GRANULES;
 
-  // pack and dma slots, the ones that write, are the last of the order
+  // write slots come last
   localparam int unsigned SPAD_WRITE_SLOTS = SPAD_SLOTS - SPAD_SLOT_PACK;
 
   function automatic spad_requester_e spad_slot_owner(int unsigned slot);

@@ -15,7 +15,7 @@ module mxu_spad_read_return
   output granule_t              rdata_o
 );
 
-  // access register, macro, read data register
+  // read pipeline stages
   logic                  rd_access_q;
   logic                  rd_macro_q;
   logic                  rvalid_q;

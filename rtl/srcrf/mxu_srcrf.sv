@@ -56,7 +56,7 @@ module mxu_srcrf
 
   typedef logic [BANK_W-1:0] bank_t;
 
-  // stored part of each operand, the low ELEMENT_W bits
+  // stored operand bits
   typedef logic [ELEMENT_W-1:0] element_t;
 
   // bank ownership
@@ -113,8 +113,8 @@ module mxu_srcrf
   assign b_free_next_o = !b_valid_q[b_wr_bank_q+1'b1];
   assign rd_ready_o    = a_valid_q[rd_bank_q] && b_valid_q[rd_bank_q];
 
-  // A write decode; row k comes only on port k mod PORTS and column j only on port j mod
-  // PORTS, so each element chooses between two ports instead of all of them
+  // row k arrives only on port k mod PORTS and column j on port j mod PORTS, so each
+  // element picks from two ports
   logic     [A_TILE_COUNT-1:0][KDIM-1:0]           a_row_we;
   logic     [A_TILE_COUNT-1:0][COLS-1:0]           a_col_we;
   logic     [A_TILE_COUNT-1:0][KDIM-1:0][COLS-1:0] a_we;
@@ -156,7 +156,7 @@ module mxu_srcrf
     end
   end
 
-  // B write decode, whole rows of a block
+  // B write decode
   logic     [B_BLOCKS-1:0][ROWS-1:0] b_we;
   element_t [    ROWS-1:0][COLS-1:0] b_wdata;
 
@@ -175,7 +175,7 @@ module mxu_srcrf
     end
   end
 
-  // banks
+  // operand banks
   element_t [SRC_BANKS-1:0][KDIM-1:0][COLS-1:0] bank_a_tile;
   element_t [SRC_BANKS-1:0][ROWS-1:0][COLS-1:0] bank_b_block;
 
@@ -247,7 +247,7 @@ module mxu_srcrf
     end
   end
 
-  // bits above ELEMENT_W read as zero
+  // upper bits read as zero
   always_comb begin
     for (int unsigned k = 0; k < KDIM; k++) begin
       for (int unsigned j = 0; j < COLS; j++) begin

@@ -12,7 +12,7 @@ module mxu_srcrf_bank
   input logic clk_i,
   input logic rst_ni,
 
-  // writes, one enable per A element and per B row, data shared by all tiles and blocks
+  // write enables and shared data
   input logic [A_TILE_COUNT-1:0][KDIM-1:0][     COLS-1:0] a_we_i,
   input logic [        KDIM-1:0][COLS-1:0][ELEMENT_W-1:0] a_wdata_i,
   input logic [    B_BLOCKS-1:0][ROWS-1:0]                b_we_i,
@@ -53,7 +53,7 @@ module mxu_srcrf_bank
     end
   end
 
-  // read multiplexers, and-or trees with decoded selects
+  // and-or read multiplexers
   typedef element_t [KDIM-1:0][COLS-1:0] a_tile_t;
   typedef element_t [ROWS-1:0][COLS-1:0] b_block_t;
 
