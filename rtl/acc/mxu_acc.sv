@@ -9,7 +9,7 @@ module mxu_acc
   input logic clk_i,
   input logic rst_ni,
 
-  // math port, requests a cycle ahead of the RAM access and of the write data
+  // math port
   input  acc_rd_t             math_rd_i,
   output slot_t   [SLOTS-1:0] math_rd_data_o,
   // the write's format and last flag serve the sequencer only
@@ -41,7 +41,7 @@ module mxu_acc
                            && (math_wr_i.block == pack_rd_i.block);
   assign pack_rd_gnt_o = pack_rd_i.valid && !pack_math_rd_clash && !pack_math_wr_clash;
 
-  // pack request held this cycle, also a testbench probe
+  // held pack request
   logic pack_hold;
 
   assign pack_hold = pack_rd_i.valid && !pack_rd_gnt_o;
@@ -63,7 +63,7 @@ module mxu_acc
     assign wr_en[h]     = math_wr_i.valid && (math_wr_i.half == HALF);
   end
 
-  // every output row of a half is its own RAM, with its own copy of the request registers
+  // one request copy per RAM
   logic  [ACC_HALVES-1:0][ROWS-1:0] rd_en_q;
   addr_t [ACC_HALVES-1:0][ROWS-1:0] rd_addr_q;
   logic  [ACC_HALVES-1:0][ROWS-1:0] wr_en_q;
@@ -72,7 +72,7 @@ module mxu_acc
 
   for (genvar h = 0; h < ACC_HALVES; h++) begin : g_half
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      // keep stops synthesis from merging the copies back into one register
+      // keep the copies from merging
       (* keep *)
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -109,7 +109,7 @@ module mxu_acc
     end
   end
 
-  // RAM access, then the half select into the output register, one select copy per row
+  // RAM access and half select
   logic                  math_access_q;
   logic                  math_access_half_q;
   logic                  pack_access_q;
@@ -178,7 +178,7 @@ module mxu_acc
   `MXU_ASSERT(acc_math_wr_known, math_wr_i.valid |-> !$isunknown({math_wr_i.half, math_wr_i.block}))
   `MXU_ASSERT(acc_pack_rd_known, pack_rd_i.valid |-> !$isunknown({pack_rd_i.half, pack_rd_i.block}))
 
-  // a held pack read stays presented, so that it sees the math write that held it
+  // held pack read check
   logic [ACC_BLOCK_W:0] pack_where;
 
   assign pack_where = {pack_rd_i.half, pack_rd_i.block};

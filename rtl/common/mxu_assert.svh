@@ -1,9 +1,8 @@
 `ifndef MXU_ASSERT_SVH
 `define MXU_ASSERT_SVH
 
-// concurrent checks on clk_i, off while rst_ni is low and left out of synthesis, and
-// the edge at time 0 is skipped because the simulator may clock once before the
-// testbench has driven the reset
+// checks skip the edge at time 0, because the simulator may clock once before the testbench
+// drives the reset
 `ifndef SYNTHESIS
 `define MXU_ASSERT(name, prop) \
   name: assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop)) \

@@ -52,8 +52,8 @@ module mxu_ram_1r1w #(
       end
     end
 
-    // a read of the row written in the same cycle is undefined on the macros, so the
-    // model returns unknown bits rather than either the old or the new row
+    // return unknown bits on a read of the row written in the same cycle, because the macros
+    // leave it undefined
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
 `ifndef SYNTHESIS

@@ -58,7 +58,6 @@ module mxu_ram_1rw #(
     assign rdata_o = row_rdata[sel_q];
 `endif
   end else begin : g_behavioral
-    // contents are not reset and read as unknown until written
     logic [WIDTH-1:0] mem_q   [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 

@@ -12,7 +12,7 @@ module mxu_rst_sync #(
     $error("mxu_rst_sync: STAGES must be 2 or more");
   end
 
-  // asserted asynchronously, released on clk_i after STAGES edges
+  // reset synchronizer
   logic [STAGES-1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,6 +1,6 @@
 package mxu_pkg;
 
-  // geometry
+  // array geometry
   localparam int unsigned COLS = 16;
   localparam int unsigned KDIM = 16;
   localparam int unsigned LANE_PRODUCTS = 8;
@@ -25,7 +25,7 @@ package mxu_pkg;
 
   typedef logic [SLOT_W-1:0] slot_t;
 
-  // lane sum handed from a lane to its combiner; 9-bit exponent as in the reference
+  // lane to combiner sum
   localparam int unsigned LANE_SUM_W = 20;
 
   typedef struct packed {
@@ -33,7 +33,7 @@ package mxu_pkg;
     logic signed [LANE_SUM_W-1:0] sum;
   } lane_sum_t;
 
-  // scratchpad
+  // scratchpad geometry
   localparam int unsigned SPAD_ADDR_W = 19;
   localparam int unsigned SPAD_BANKS = 32;
   localparam int unsigned SPAD_BANK_W = $clog2(SPAD_BANKS);
@@ -58,10 +58,10 @@ package mxu_pkg;
     SPAD_REQ_DMA      = 2'd3
   } spad_requester_e;
 
-  // accumulator
+  // accumulator read latency
   localparam int unsigned ACC_RD_LATENCY = 2;
 
-  // axi
+  // axi widths
   localparam int unsigned AXI_ADDR_W = 48;
   localparam int unsigned AXI_DATA_W = 256;
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
@@ -90,7 +90,7 @@ package mxu_pkg;
 
   typedef logic [CMD_W-1:0] cmd_t;
 
-  // engines, which are also the command lists
+  // engines and command lists
   localparam int unsigned ENGINES = 5;
 
   typedef enum logic [2:0] {
@@ -124,7 +124,7 @@ package mxu_pkg;
     MOP_ELWSUB = 2'd3
   } math_op_e;
 
-  // operand style: an 8-bit exponent (bf16, tf32, fp8), the unrebiased fp16 exponent, or int8
+  // operand exponent style, fp16 unrebiased
   typedef enum logic [1:0] {
     OPND_EXP8 = 2'd0,
     OPND_FP16 = 2'd1,
@@ -148,7 +148,7 @@ package mxu_pkg;
     OUT_INT32    = 3'd6
   } out_fmt_e;
 
-  // command word 0, common to every opcode
+  // command head word
   typedef struct packed {
     logic [7:0]       spec;
     logic [TAG_W-1:0] tag;
@@ -247,7 +247,7 @@ package mxu_pkg;
     cmd_head_t              head;
   } math_cmd_t;
 
-  // largest legal counts of a math command
+  // math command limits
   localparam int unsigned MATH_PASSES_MAX = 4;
   localparam int unsigned MATH_M_MAX = 8;
   localparam int unsigned MATH_N_MAX = 4;
@@ -282,7 +282,7 @@ package mxu_pkg;
     cmd_head_t              head;
   } pack_cmd_t;
 
-  // reason of a refused push, readable in PUSH_STATUS
+  // push refusal reason
   typedef enum logic [3:0] {
     REFUSE_NONE      = 4'd0,
     REFUSE_FULL      = 4'd1,
@@ -293,7 +293,7 @@ package mxu_pkg;
     REFUSE_LIST_FULL = 4'd6
   } refuse_e;
 
-  // completion handed back by an engine
+  // engine completion
   typedef struct packed {
     logic                 error;
     logic                 post_en;
@@ -315,7 +315,7 @@ package mxu_pkg;
     logic [SEM_W-1:0]     max;
   } sem_host_req_t;
 
-  // operand file write, one row (or one column of an A tile) of 16 operands
+  // operand file write
   localparam int unsigned UNPACK_WR_ROWS = 8;
 
   typedef struct packed {
@@ -326,8 +326,7 @@ package mxu_pkg;
     operand_t [COLS-1:0] data;
   } srf_wr_t;
 
-  // one instruction as issued by the sequencer, with phase naming the pass of a multi-pass
-  // product
+  // issued math instruction
   localparam int unsigned PHASE_W = 2;
 
   typedef struct packed {
@@ -342,7 +341,7 @@ package mxu_pkg;
     logic                   last;
   } math_issue_t;
 
-  // accumulator write from the math pipeline
+  // accumulator write
   typedef struct packed {
     logic                   valid;
     logic                   half;
@@ -357,7 +356,7 @@ package mxu_pkg;
     logic [ACC_BLOCK_W-1:0] block;
   } acc_rd_t;
 
-  // overflow and flush counts of one result cycle
+  // result cycle counts
   localparam int unsigned RESULT_COUNT_W = 8;
 
   // status events into the csr

@@ -66,7 +66,7 @@ module mxu_top
 
   localparam int unsigned SLOTS = ROWS * COLS;
 
-  // reset
+  // reset synchronizer
   logic rst_n;
 
   mxu_rst_sync u_rst_sync (
@@ -155,7 +155,7 @@ module mxu_top
   logic                                                    pack_acc_rvalid;
   slot_t         [         SLOTS-1:0]                      pack_acc_rd_data;
 
-  // status
+  // status signals
   unpack_evt_t   [               1:0]                      unpack_evt;
   logic          [RESULT_COUNT_W-1:0]                      ovf_count;
   logic          [RESULT_COUNT_W-1:0]                      flush_count;
