@@ -23,6 +23,8 @@ module mxu_pack_conv
   localparam int unsigned PRODUCT_W = PACK_CONV_PRODUCT_W;
   localparam int unsigned SUM_W = PACK_CONV_SUM_W;
   localparam int unsigned SHIFT_LIMIT = 25;
+
+  // largest fp8 values in fp32
   localparam logic [30:0] E4M3_MAX = 31'h43e0_0000;
   localparam logic [30:0] E5M2_MAX = 31'h4760_0000;
 
