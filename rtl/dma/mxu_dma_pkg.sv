@@ -20,8 +20,8 @@ package mxu_dma_pkg;
 
   typedef logic [DMA_CMD_IDX_W-1:0] dma_cmd_idx_t;
 
-  // gaddr is the low half of the first beat, and skip_lo and skip_hi mark the unused halves
-  // of the first and last beat
+  // gaddr is the granule of the first beat's low half, and skip_lo and skip_hi mark the
+  // unused halves of the first and last beat
   typedef struct packed {
     logic [DMA_BEAT_ADDR_W-1:0] beat_addr;
     logic [DMA_LEN_W-1:0]       len;

@@ -330,8 +330,8 @@ module mxu_combine_accum
   assign lane0_halves = $unsigned($signed({prep_i.lane0, 1'b0}) >>> lane_shift);
   assign lane1_halves = $unsigned($signed({prep_i.lane1, 1'b0}) >>> lane_shift);
 
-  // one shift both normalizes and aligns the previous result. it is negated as ones'
-  // complements, with the missing ones added as carries
+  // one shift normalizes and aligns the previous result. its significand and pending round
+  // bit are negated as ones' complements, with the missing ones added as carries
   logic [WIN_W-1:0] sig_window;
   logic [WIN_W-1:0] round_window;
   logic [MAG_W-1:0] sig_placed;
