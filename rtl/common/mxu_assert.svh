@@ -1,10 +1,28 @@
 `ifndef MXU_ASSERT_SVH
 `define MXU_ASSERT_SVH
 
-// concurrent checks on clk_i, off while rst_ni is low and left out of synthesis, and
+// concurrent checks on clk_i, off while rst_ni is low and left out of synthesis
+`ifdef SYNTHESIS
+`define MXU_ASSERT(name, prop)
+`define MXU_ASSUME(name, prop)
+`define MXU_COVER(name, prop)
+`define MXU_ASSERT_KNOWN(name, sig)
+`define MXU_ASSERT_RST(name, reset_n, prop)
+`elsif FORMAL
+// the formal flow takes no sequence operator, X or simulation time, so every property is
+// written as an expression, and a known check has nothing to prove there
+`define MXU_ASSERT(name, prop) \
+  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`define MXU_ASSUME(name, prop) \
+  name: assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`define MXU_COVER(name, prop) \
+  name: cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`define MXU_ASSERT_KNOWN(name, sig)
+`define MXU_ASSERT_RST(name, reset_n, prop) \
+  name: assert property (@(posedge clk_i) disable iff (!(reset_n)) (prop));
+`else
 // the edge at time 0 is skipped because the simulator may clock once before the
 // testbench has driven the reset
-`ifndef SYNTHESIS
 `define MXU_ASSERT(name, prop) \
   name: assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) (prop)) \
     else $error("%m: %s failed", `"name`");
@@ -20,12 +38,6 @@
 `define MXU_ASSERT_RST(name, reset_n, prop) \
   name: assert property (@(posedge clk_i) disable iff (!(reset_n) || $time == 0) (prop)) \
     else $error("%m: %s failed", `"name`");
-`else
-`define MXU_ASSERT(name, prop)
-`define MXU_ASSUME(name, prop)
-`define MXU_COVER(name, prop)
-`define MXU_ASSERT_KNOWN(name, sig)
-`define MXU_ASSERT_RST(name, reset_n, prop)
 `endif
 
 `endif
