@@ -180,40 +180,63 @@ module mxu_cmd
   // verilator lint_off SYNCASYNCNET
 
   // push protocol: one request at a time, command held until the answer
-  logic [1:0] push_pending_q;
+  logic  [        1:0] push_pending_q;
+  logic                push_answer_due_q;
+  cmd_t                push_cmd_q;
+
+  // completions stalled and decode registers not started in the previous cycle
+  logic  [ENGINES-1:0] done_stalled_q;
+  logic  [ENGINES-1:0] decode_waiting_q;
+  done_t [ENGINES-1:0] done_q;
+  cmd_t  [ENGINES-1:0] dec_cmd_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      push_pending_q <= '0;
+      push_pending_q    <= '0;
+      push_answer_due_q <= 1'b0;
+      done_stalled_q    <= '0;
+      decode_waiting_q  <= '0;
     end else begin
-      push_pending_q <= {check_valid, push_valid_i};
+      push_pending_q    <= {check_valid, push_valid_i};
+      push_answer_due_q <= push_pending_q[0];
+      done_stalled_q    <= eng_done_valid_i & ~eng_done_ready_o;
+      decode_waiting_q  <= dec_valid & ~start;
     end
+  end
+
+  // payloads are compared only behind a flag set from reset
+  always_ff @(posedge clk_i) begin
+    push_cmd_q <= push_cmd_i;
+    done_q     <= eng_done_i;
+    dec_cmd_q  <= dec_cmd;
   end
 
   // handshakes and the no-lost-post rule
   logic [ENGINES-1:0] post_accepted;
+  logic [ENGINES-1:0] done_held;
+  logic [ENGINES-1:0] decode_held;
 
   assign post_accepted = done_valid_o & post_req;
 
-  `MXU_ASSUME(cmd_push_one_at_a_time, (push_pending_q != '0) |-> !push_valid_i)
-  `MXU_ASSUME(cmd_push_cmd_held, check_valid |-> $stable(push_cmd_i))
+  always_comb begin
+    for (int unsigned e = 0; e < ENGINES; e++) begin
+      done_held[e]   = eng_done_valid_i[e] && (eng_done_i[e] == done_q[e]);
+      decode_held[e] = dec_valid[e] && (dec_cmd[e] == dec_cmd_q[e]);
+    end
+  end
+
+  `MXU_ASSUME(cmd_push_one_at_a_time, (push_pending_q == '0) || !push_valid_i)
+  `MXU_ASSUME(cmd_push_cmd_held, !check_valid || (push_cmd_i == push_cmd_q))
+  `MXU_ASSUME(cmd_done_held, (done_stalled_q & ~done_held) == '0)
   `MXU_ASSERT(cmd_push_answer_once, !(push_ack_o && push_refused_o))
-  `MXU_ASSERT(cmd_push_answered, push_valid_i |=> ##1 (push_ack_o || push_refused_o))
+  `MXU_ASSERT(cmd_push_answered, !push_answer_due_q || push_ack_o || push_refused_o)
   `MXU_ASSERT(cmd_start_rule, (start & ~(dec_valid & eng_cmd_ready_i)) == '0)
-  `MXU_ASSERT(cmd_start_needs_run, (start != '0) |-> run_i)
+  `MXU_ASSERT(cmd_start_needs_run, (start == '0) || run_i)
   `MXU_ASSERT(cmd_no_lost_post, (post_accepted & ~post_gnt) == '0)
   `MXU_ASSERT(cmd_no_double_post, (post_gnt & ~post_accepted) == '0)
   `MXU_ASSERT(cmd_sem_wait_no_start, (eng_sem_wait_o & start) == '0)
+  `MXU_ASSERT(cmd_decode_held, (decode_waiting_q & ~decode_held) == '0)
   `MXU_ASSERT_KNOWN(cmd_engine_ctrl_known, {eng_cmd_ready_i, eng_done_valid_i, run_i})
-
-  for (genvar e = 0; e < ENGINES; e++) begin : gen_engine_checks
-    `MXU_ASSUME(cmd_done_held,
-                (eng_done_valid_i[e] && !eng_done_ready_o[e]) |=> (eng_done_valid_i[e] && $stable(
-                    eng_done_i[e]
-                )))
-    `MXU_ASSERT(cmd_decode_held,
-                (dec_valid[e] && !start[e]) |=> (dec_valid[e] && $stable(dec_cmd[e])))
-  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -216,8 +216,8 @@ module mxu_srcrf
       .b_block_o   (bank_b_block[g])
     );
 
-    `MXU_ASSERT(srcrf_owned_a_kept, a_valid_q[g] |-> !(|a_we_bank))
-    `MXU_ASSERT(srcrf_owned_b_kept, b_valid_q[g] |-> !(|b_we_bank))
+    `MXU_ASSERT(srcrf_owned_a_kept, !(a_valid_q[g] && (|a_we_bank)))
+    `MXU_ASSERT(srcrf_owned_b_kept, !(b_valid_q[g] && (|b_we_bank)))
   end
 
   // read port, registered
@@ -305,10 +305,10 @@ module mxu_srcrf
 
   `MXU_ASSERT_KNOWN(srcrf_ctrl_known, {a_step_done_i, b_step_done_i, rd_en_i, release_i})
   `MXU_ASSERT_KNOWN(srcrf_wr_known, {a_wr_any, b_wr_any})
-  `MXU_ASSERT(srcrf_a_write_owned, a_wr_any |-> a_free_o)
-  `MXU_ASSERT(srcrf_b_write_owned, b_wr_any |-> b_free_o)
-  `MXU_ASSERT(srcrf_a_step_free, a_step_done_i |-> a_free_o)
-  `MXU_ASSERT(srcrf_b_step_free, b_step_done_i |-> b_free_o)
+  `MXU_ASSERT(srcrf_a_write_owned, !a_wr_any || a_free_o)
+  `MXU_ASSERT(srcrf_b_write_owned, !b_wr_any || b_free_o)
+  `MXU_ASSERT(srcrf_a_step_free, !a_step_done_i || a_free_o)
+  `MXU_ASSERT(srcrf_b_step_free, !b_step_done_i || b_free_o)
   `MXU_ASSERT(srcrf_a_write_port, !a_wr_port_bad)
   `MXU_ASSERT(srcrf_b_write_port, !b_wr_port_bad)
   `MXU_ASSERT(srcrf_a_write_range, !a_wr_bad)
@@ -320,14 +320,14 @@ module mxu_srcrf
   // the A data select
   `MXU_ASSERT(srcrf_a_write_one_kind, !(a_wr_rows && a_wr_columns))
 
-  `MXU_ASSERT(srcrf_read_ready, rd_en_i |-> rd_ready_o)
-  `MXU_ASSERT(srcrf_release_ready, release_i |-> rd_ready_o)
-  `MXU_ASSERT(srcrf_read_known, rd_en_i |-> !$isunknown({rd_a_tile_i, rd_b_block_i, rd_a_row_i}))
-  `MXU_ASSERT(srcrf_elementwise_row_aligned, rd_en_i |-> ((rd_a_row_i & ROW_W'(ROWS - 1)) == '0))
+  `MXU_ASSERT(srcrf_read_ready, !rd_en_i || rd_ready_o)
+  `MXU_ASSERT(srcrf_release_ready, !release_i || rd_ready_o)
+  `MXU_ASSERT_KNOWN(srcrf_read_known, rd_en_i ? {rd_a_tile_i, rd_b_block_i, rd_a_row_i} : '0)
+  `MXU_ASSERT(srcrf_elementwise_row_aligned, !rd_en_i || ((rd_a_row_i & ROW_W'(ROWS - 1)) == '0))
 
   // only a build with fewer tiles than the select can name has a select out of range
   if (A_TILE_COUNT < (1 << TILE_W)) begin : g_tile_range
-    `MXU_ASSERT(srcrf_read_tile_range, rd_en_i |-> (32'(rd_a_tile_i) < A_TILE_COUNT))
+    `MXU_ASSERT(srcrf_read_tile_range, !rd_en_i || (32'(rd_a_tile_i) < A_TILE_COUNT))
   end
 
 endmodule
