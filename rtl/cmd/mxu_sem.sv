@@ -159,11 +159,9 @@ module mxu_sem
     end
   end
 
-  // grants per semaphore and the value they give
+  // grants per semaphore
   logic [SEM_COUNT-1:0][SUM_W-1:0] waits_granted;
   logic [SEM_COUNT-1:0][SUM_W-1:0] posts_granted;
-  logic [SEM_COUNT-1:0][SUM_W-1:0] value_expected;
-  logic [SEM_COUNT-1:0][SUM_W-1:0] value_wide;
   logic [SEM_COUNT-1:0]            waits_within_value;
   logic [SEM_COUNT-1:0]            waits_refused_at_value;
   logic [SEM_COUNT-1:0]            posts_refused_at_room;
@@ -193,9 +191,6 @@ module mxu_sem
         end
       end
       waits_within_value[s] = waits_granted[s] <= SUM_W'(value_q[s]);
-      value_expected[s] = SUM_W'(base_value[s]) + posts_granted[s] + SUM_W'(host_post_gnt[s])
-                        - waits_granted[s];
-      value_wide[s] = SUM_W'(value_q[s]);
     end
     for (int unsigned e = 0; e < ENGINES; e++) begin
       wait_order_kept[e] = 1'b1;
@@ -213,22 +208,74 @@ module mxu_sem
     end
   end
 
+  // value, max and host answer of the next cycle, from the ports only
+  logic                            host_write_ok;
+  logic [SEM_COUNT-1:0]            host_written;
+  logic [SEM_COUNT-1:0]            host_post_promised;
+  logic [SEM_COUNT-1:0][SUM_W-1:0] value_promised;
+  logic [SEM_COUNT-1:0][SEM_W-1:0] max_promised;
+  logic                            ack_promised;
+
+  always_comb begin
+    host_write_ok = host_valid_i && (host_req_i.op == SEM_OP_WRITE)
+                 && (host_req_i.value <= host_req_i.max);
+    for (int unsigned s = 0; s < SEM_COUNT; s++) begin
+      host_written[s] = host_write_ok && (32'(host_req_i.idx) == s);
+      host_post_promised[s] = host_valid_i && (host_req_i.op == SEM_OP_POST)
+                          && (32'(host_req_i.idx) == s)
+                          && (posts_granted[s] < SUM_W'(max_o[s]) - SUM_W'(value_o[s]));
+      value_promised[s] = SUM_W'(host_written[s] ? host_req_i.value : value_o[s])
+                        + posts_granted[s] + SUM_W'(host_post_promised[s]) - waits_granted[s];
+      max_promised[s] = host_written[s] ? host_req_i.max : max_o[s];
+    end
+    ack_promised = host_write_ok || (host_post_promised != '0);
+  end
+
+  // the check registers start from the reset values of the semaphores
+  logic                            host_valid_q;
+  logic [SEM_COUNT-1:0][SUM_W-1:0] value_promised_q;
+  logic [SEM_COUNT-1:0][SEM_W-1:0] max_promised_q;
+  logic                            ack_promised_q;
+  logic                            refusal_promised_q;
+  logic [SEM_COUNT-1:0][SUM_W-1:0] value_wide;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_valid_q       <= 1'b0;
+      value_promised_q   <= '0;
+      max_promised_q     <= '1;
+      ack_promised_q     <= 1'b0;
+      refusal_promised_q <= 1'b0;
+    end else begin
+      host_valid_q       <= host_valid_i;
+      value_promised_q   <= value_promised;
+      max_promised_q     <= max_promised;
+      ack_promised_q     <= ack_promised;
+      refusal_promised_q <= host_valid_i && !ack_promised;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < SEM_COUNT; s++) begin
+      value_wide[s] = SUM_W'(value_o[s]);
+    end
+  end
+
   `MXU_ASSERT(sem_value_in_range, value_in_range == '1)
   `MXU_ASSERT(sem_waits_within_value, waits_within_value == '1)
-  `MXU_ASSERT(sem_value_accounting, 1'b1 |=> (value_wide == $past(value_expected)))
   `MXU_ASSERT(sem_waits_refused_at_value, waits_refused_at_value == '1)
   `MXU_ASSERT(sem_posts_refused_at_room, posts_refused_at_room == '1)
   `MXU_ASSERT(sem_wait_priority, wait_order_kept == '1)
   `MXU_ASSERT(sem_post_priority, post_order_kept == '1)
-  `MXU_ASSERT(sem_answer_each, host_valid_i |=> (host_ack_o || host_refused_o))
-  `MXU_ASSERT(sem_answer_requested, !host_valid_i |=> !(host_ack_o || host_refused_o))
   `MXU_ASSERT(sem_next_in_range, next_in_range == '1)
   `MXU_ASSERT(sem_wait_gnt_has_req, (wait_gnt_o & ~wait_req_i) == '0)
   `MXU_ASSERT(sem_post_gnt_has_req, (post_gnt_o & ~post_req_i) == '0)
   `MXU_ASSERT(sem_no_wait_on_write, wait_on_written == '0)
-  `MXU_ASSERT(sem_answer_once, !(host_ack_o && host_refused_o))
+  `MXU_ASSERT(sem_value_promised, value_wide == value_promised_q)
+  `MXU_ASSERT(sem_max_promised, max_o == max_promised_q)
+  `MXU_ASSERT(sem_host_answer, {host_ack_o, host_refused_o} == {ack_promised_q, refusal_promised_q})
   `MXU_ASSERT_KNOWN(sem_req_known, {wait_req_i, post_req_i, host_valid_i})
-  `MXU_ASSUME(sem_host_one_at_a_time, host_valid_i |=> !host_valid_i)
+  `MXU_ASSUME(sem_host_one_at_a_time, !(host_valid_q && host_valid_i))
 
   `MXU_COVER(sem_posts_held_at_max, (post_req_i != '0) && (post_gnt_o == '0))
   `MXU_COVER(sem_waits_partly_granted, (wait_gnt_o != '0) && (wait_gnt_o != wait_req_i))
