@@ -265,7 +265,7 @@ The monitor of test_cmd_flow.py reads the inputs of mxu_cover, which is bound in
 Formal proofs
 -------------
 
-``make formal`` runs formal/run.sh, which runs every .sby file in formal/ with ``sby -f`` and fails unless every task of every file ends in PASS. FAIL, ERROR, UNKNOWN and a time-out are failures. A prove task uses k-induction with the stated depth, so a pass holds for every trace length. Each cover task reaches the situations that its properties are written for, which shows that the assumptions do not exclude them. The times below are wall-clock times of ``make formal`` on a shared machine.
+``make formal`` runs formal/run.sh, which runs every .sby file in formal/ with ``sby -f`` and fails unless every task of every file ends in PASS. FAIL, ERROR, UNKNOWN and a time-out are failures. A prove task uses k-induction with the stated depth, so a pass holds for every trace length. Each cover task reaches the situations that its properties are written for, which shows that the assumptions do not exclude them. The times below are wall-clock times on a shared machine, of ``make formal`` or of the job's own ``sby`` run.
 
 .. list-table::
    :header-rows: 1
@@ -276,13 +276,13 @@ Formal proofs
      - Size
      - Method and result
    * - formal/sem.sby
-     - No semaphore post is lost or counted twice, and every value stays within 0..max (table below).
+     - No semaphore post is lost or counted twice, and every value stays within 0..max (table below), with the concurrent assertions of mxu_cmd and mxu_sem.
      - mxu_cmd (ROWS = 1) with its eight semaphores and five engines. The pool and the push checker are cut, so the decode registers are free inputs.
-     - k-induction, depth 6 (the step closes at 1): PASS, 51 s. Cover, depth 6: 32 of 32 reached, 34 s.
+     - k-induction, depth 6 (the step closes at 2): PASS, 23 s. Cover, depth 6: 34 of 34 reached, 12 s.
    * - formal/srcrf.sby
-     - An operand bank is never written while math owns it.
+     - An operand bank is never written while math owns it, with the concurrent assertions of mxu_srcrf.
      - mxu_srcrf, ROWS = 1, two banks
-     - k-induction, depth 3: PASS, 136 s. Cover, depth 8: 2 of 2 reached, 112 s.
+     - k-induction, depth 3: PASS, 6 s. Cover, depth 8: 2 of 2 reached, 5 s.
    * - formal/seq_hazard.sby
      - Math never reads a stale accumulator block while a newer value is in flight. Every Dst operand is the newest earlier write to its block, taken from the RAM or from the right forwarding distance, forwarding never crosses a change of accumulator format, no RAM row is read in the cycle in which it is written, and a hazard stall only holds a Dst read behind a newest write of another format.
      - mxu_seq (ROWS = 1, two operand banks seen through the bank handshake) with the shipped forwarding selection (mxu_fwd_sel) and the math pipeline's control stages. Data are replaced by write tags, and one freely chosen block is watched.
@@ -290,7 +290,9 @@ Formal proofs
 
 In the forwarding proof the commands, the bank handshake and the completion handshake are free inputs, so every instruction stream that mxu_seq can issue is covered. Each write into the watched block carries the number of writes to that block before it, and the RAM model returns these tags with the read latency of mxu_acc. Because the watched block is any block, the result holds for every block. The cover task reaches a Dst read from the RAM and from each of the distances 1 to 4, an issue after a format-change wait, a clear issued over a write of another format, and a read at distance 1 behind a clear. The concurrent assertions array_dst_newest, array_read_not_stale and array_self_same_format state the same property in mxu_math_array for every top-level test.
 
-In the semaphore proof the engines and the host are free inputs. The only assumptions are their protocols: an engine holds a completion and its payload until it is accepted, and the host leaves at least one idle cycle after each request. The properties are immediate assertions in formal/mxu_sem_fv.sv, checked every cycle after reset.
+The semaphore and operand file proofs read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` not, so the concurrent assertions, assumptions and cover points of the modules they read are part of the proof. read_slang takes a property only as an expression, with ``$past`` but without implication, ``$stable`` or ``$isunknown``. A check in these modules is therefore written as an expression, and a next-cycle condition is kept in a check register. In this form rtl/common/mxu_assert.svh drops the guard at time 0, and a known check is empty because the formal model has no X. A check on clk_i is evaluated at the clock edge, one step after an immediate assertion of a harness sees the same fault.
+
+In the semaphore proof the engines and the host are free inputs. The only assumptions are their protocols: an engine holds a completion and its payload until it is accepted, and the host leaves at least one idle cycle after each request. cmd_done_held, sem_host_one_at_a_time and cmd_push_one_at_a_time restate them as assumptions of the RTL. The harness's properties are immediate assertions in formal/mxu_sem_fv.sv, checked every cycle after reset, and the table gives the concurrent assertions of mxu_cmd and mxu_sem that are proved with them. The script removes two of them with ``chformal``, cmd_decode_held and cmd_push_answered, because they describe the pool's decode registers and the push checker's latency, and the proof cuts both modules out. Simulation checks these two with the real modules in every test of mxu_cmd and mxu_top.
 
 .. list-table::
    :header-rows: 1
@@ -299,23 +301,25 @@ In the semaphore proof the engines and the host are free inputs. The only assump
    * - Property
      - Concurrent assertion in the RTL
    * - A completion with a post is accepted exactly when its post is granted, and an ungranted post is still presented in the next cycle.
-     - cmd_no_lost_post (mxu_cmd), sem_post_gnt_has_req (mxu_sem)
+     - cmd_no_lost_post, cmd_no_double_post (mxu_cmd), sem_post_gnt_has_req (mxu_sem)
    * - The value after a cycle is the value at its start, or the value written by the host, plus granted posts minus granted waits.
-     - none
+     - sem_value_promised, and sem_max_promised for the max
    * - The value never leaves 0..max.
      - sem_value_in_range, sem_next_in_range
    * - Waits granted on a semaphore never exceed its value at the start of the cycle, and none is granted on a semaphore that the host writes in that cycle.
-     - sem_no_wait_on_write only (the bound on the count has none)
+     - sem_waits_within_value, sem_no_wait_on_write
    * - Posts granted never exceed the room below max, and a post or wait is refused only when the room or the value is used up.
-     - none
+     - sem_posts_refused_at_room, sem_waits_refused_at_value (the bound on the posts has none)
    * - Grants follow the fixed priority DMA, unpack A, unpack B, math, pack.
-     - none
+     - sem_wait_priority, sem_post_priority
    * - Every host request is answered once, a write with value above max is refused, and a host post is refused only when the engine posts of its cycle filled the room.
-     - sem_answer_once (at most one answer)
+     - sem_host_answer
    * - After reset every value is 0 and every max is 15.
-     - none
+     - sem_value_promised, sem_max_promised (their check registers reset to these values)
    * - A start needs a valid decode register, a ready engine and CTRL.run, and the semaphore-wait flag is raised exactly for a requested wait that is not granted.
      - cmd_start_rule, cmd_start_needs_run, cmd_sem_wait_no_start (flag and start never together)
+
+In the operand file proof the unpackers and math are free inputs that keep only their handshakes and the rules of the write ports. These assumptions restate the port rules that mxu_srcrf asserts (srcrf_a_write_owned, srcrf_a_step_free, srcrf_a_write_port, srcrf_a_write_range, srcrf_a_write_once, srcrf_a_write_one_kind, their B counterparts, srcrf_read_ready and srcrf_release_ready), so these assertions pass by assumption and show only that the harness stays within the rules. srcrf_owned_a_kept and srcrf_owned_b_kept state the proof's property inside the module. At ROWS = 1 srcrf_elementwise_row_aligned holds for every row, and srcrf_read_tile_range is not built because the proof has all four A tiles.
 
 Coverage
 --------

@@ -71,8 +71,11 @@ module mxu_srcrf_fv
         assume (b_wr_i[p].index[2:0] == 3'(p));
       end
       for (int unsigned q = p + 1; q < UNPACK_WR_ROWS; q++) begin
+        if (a_wr_i[p].valid && a_wr_i[q].valid) begin
+          assume (a_wr_i[p].column == a_wr_i[q].column);
+        end
         if (a_wr_i[p].valid && a_wr_i[q].valid && (a_wr_i[p].slot == a_wr_i[q].slot)) begin
-          assume ((a_wr_i[p].column == a_wr_i[q].column) && (a_wr_i[p].index != a_wr_i[q].index));
+          assume (a_wr_i[p].index != a_wr_i[q].index);
         end
         if (b_wr_i[p].valid && b_wr_i[q].valid && (b_wr_i[p].slot == b_wr_i[q].slot)) begin
           assume (b_wr_i[p].index != b_wr_i[q].index);

@@ -1,4 +1,4 @@
-# k-induction at depth 6: the induction step closes at 1, and the deeper base case gives a
+# k-induction at depth 6: the induction step closes at 2, and the deeper base case gives a
 # concrete trace for a fault that needs a few cycles of setup
 [tasks]
 prove
@@ -14,8 +14,12 @@ cover: depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -I. --blackboxed-module mxu_cmd_pool --blackboxed-module mxu_cmd_check mxu_pkg.sv mxu_ram_1r1w.sv mxu_cmd_check.sv mxu_cmd_pool.sv mxu_sem.sv mxu_cmd.sv mxu_sem_fv.sv --top mxu_sem_fv
+read_slang --no-synthesis-define -DFORMAL -I. --blackboxed-module mxu_cmd_pool --blackboxed-module mxu_cmd_check mxu_pkg.sv mxu_ram_1r1w.sv mxu_cmd_check.sv mxu_cmd_pool.sv mxu_sem.sv mxu_cmd.sv mxu_sem_fv.sv --top mxu_sem_fv
 cutpoint -blackbox
+# cmd_decode_held and cmd_push_answered speak of the cut pool and push checker, so simulation
+# alone checks them
+select -assert-count 2 mxu_sem_fv/u_dut.cmd_decode_held mxu_sem_fv/u_dut.cmd_push_answered
+chformal -remove mxu_sem_fv/u_dut.cmd_decode_held mxu_sem_fv/u_dut.cmd_push_answered
 prep -top mxu_sem_fv
 
 [files]

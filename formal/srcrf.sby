@@ -12,7 +12,7 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -I. mxu_pkg.sv mxu_srcrf_bank.sv mxu_srcrf.sv mxu_srcrf_fv.sv --top mxu_srcrf_fv
+read_slang --no-synthesis-define -DFORMAL -I. mxu_pkg.sv mxu_srcrf_bank.sv mxu_srcrf.sv mxu_srcrf_fv.sv --top mxu_srcrf_fv
 prep -flatten -top mxu_srcrf_fv
 
 [files]
