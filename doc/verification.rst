@@ -292,7 +292,7 @@ In the forwarding proof the commands, the bank handshake and the completion hand
 
 The semaphore and operand file proofs read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` not, so the concurrent assertions, assumptions and cover points of the modules they read are part of the proof. read_slang takes a property only as an expression, with ``$past`` but without implication, ``$stable`` or ``$isunknown``. A check in these modules is therefore written as an expression, and a next-cycle condition is kept in a check register. In this form rtl/common/mxu_assert.svh drops the guard at time 0, and a known check is empty because the formal model has no X. A check on clk_i is evaluated at the clock edge, one step after an immediate assertion of a harness sees the same fault.
 
-In the semaphore proof the engines and the host are free inputs. The only assumptions are their protocols: an engine holds a completion and its payload until it is accepted, and the host leaves at least one idle cycle after each request. cmd_done_held, sem_host_one_at_a_time and cmd_push_one_at_a_time restate them as assumptions of the RTL. The harness's properties are immediate assertions in formal/mxu_sem_fv.sv, checked every cycle after reset, and the table gives the concurrent assertions of mxu_cmd and mxu_sem that are proved with them. The script removes two of them with ``chformal``, cmd_decode_held and cmd_push_answered, because they describe the pool's decode registers and the push checker's latency, and the proof cuts both modules out. Simulation checks these two with the real modules in every test of mxu_cmd and mxu_top.
+In the semaphore proof the engines and the host are free inputs. The only assumptions are their protocols: an engine holds a completion and its payload until it is accepted, and the host leaves at least one idle cycle after each request. cmd_done_held and sem_host_one_at_a_time restate them as assumptions in the RTL. cmd_push_one_at_a_time and cmd_push_cmd_held constrain only the push inputs, which reach nothing but the cut modules. The harness's properties are immediate assertions in formal/mxu_sem_fv.sv, checked every cycle after reset, and the table gives the concurrent assertions of mxu_cmd and mxu_sem that are proved with them. The script removes two of them with ``chformal``, cmd_decode_held and cmd_push_answered, because they describe the pool's decode registers and the push checker's latency, and the proof cuts both modules out. Simulation checks these two with the real modules in every test of mxu_cmd and mxu_top.
 
 .. list-table::
    :header-rows: 1

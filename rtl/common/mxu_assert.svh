@@ -9,8 +9,8 @@
 `define MXU_ASSERT_KNOWN(name, sig)
 `define MXU_ASSERT_RST(name, reset_n, prop)
 `elsif FORMAL
-// the formal flow takes no sequence operator, X or simulation time, so every property is
-// written as an expression, and a known check has nothing to prove there
+// the formal flow takes no sequence operator, X or simulation time, so a property read
+// there must be an expression, and a known check has nothing to prove
 `define MXU_ASSERT(name, prop) \
   name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 `define MXU_ASSUME(name, prop) \
