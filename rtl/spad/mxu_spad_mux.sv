@@ -33,6 +33,16 @@ module mxu_spad_mux
     end
   end
 
-  `MXU_ASSERT(spad_mux_one_slot, $onehot0(sel_i))
+`ifndef SYNTHESIS
+  // the grant checks of mxu_spad never see a row or write data, so the bank access is
+  // compared here with the address and data of the slot it serves
+  for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_row_chk
+    `MXU_ASSERT(spad_mux_row, sel_i[s] |-> (row_o == slot_addr_i[s][BANK_W+:ROW_W]))
+  end
+
+  for (genvar w = 0; w < SPAD_WRITE_SLOTS; w++) begin : g_wdata_chk
+    `MXU_ASSERT(spad_mux_wdata, sel_i[SPAD_SLOT_PACK+w] |-> (wdata_o == slot_wdata_i[w]))
+  end
+`endif
 
 endmodule

@@ -99,10 +99,9 @@ module mxu_spad_xbar
   assign conflict_o = |(bank_req & ~bank_gnt);
 
 `ifndef SYNTHESIS
-  // requester rules and grant checks
+  // requester rules
   logic [BANKS-1:0][SPAD_REQUESTERS-1:0] multi_hit;
   logic [BANKS-1:0][SPAD_REQUESTERS-1:0] seen_hit;
-  logic [BANKS-1:0][     SPAD_SLOTS-1:0] gnt_in_bank;
 
   always_comb begin
     multi_hit = '0;
@@ -113,17 +112,12 @@ module mxu_spad_xbar
           multi_hit[b][spad_slot_owner(s)] |= seen_hit[b][spad_slot_owner(s)];
           seen_hit[b][spad_slot_owner(s)] = 1'b1;
         end
-        gnt_in_bank[b][s] = slot_gnt_o[s] && (slot_addr_i[s][BANK_W-1:0] == BANK_W'(b));
       end
     end
   end
 
   `MXU_ASSERT(spad_one_slot_per_bank, multi_hit == '0)
   `MXU_ASSERT_KNOWN(spad_valid_known, slot_valid_i)
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
-    `MXU_ASSERT(spad_one_access_per_bank, $onehot0(gnt_in_bank[b]))
-  end
 
   for (genvar s = 0; s < SPAD_SLOTS; s++) begin : g_slot_chk
     `MXU_ASSERT(spad_slot_addr_known, slot_valid_i[s] |-> !$isunknown(slot_addr_i[s]))
