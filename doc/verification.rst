@@ -8,6 +8,8 @@ Testbenches
 
 Each testbench is a pytest entry point that builds one Verilator model through dv/mxu_runner.py and runs its cocotb tests. ``make test`` runs all of them, and ``pytest dv/tests/unit/cmd`` runs one.
 
+The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size. A test that fixes its own size (test_corners.py, test_datamove.py and the cases of the tests parametrized at ROWS = 2 and 8) is built at that size whatever the variable holds. The runner sets MXU_TOP_ROWS in each simulation to the ROWS of the model that runs, over the caller's value, and MxuEnv fails a test at its start when its model or its command streams have another ROWS than the build.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60

@@ -53,6 +53,14 @@ class Verilator(cocotb_tools.runner.Verilator):
     """
 
     relative = False
+    # variables of the test process that the caller's environment must not replace
+    test_env = {}
+
+    def _set_env_test(self):
+        # the cocotb runner copies the caller's environment over the variables given to
+        # test(), so a size that the caller has set for other tests would reach this one
+        super()._set_env_test()
+        self.env.update(self.test_env)
 
     def _build_command(self):
         verilate, compile_model = super()._build_command()
@@ -126,8 +134,9 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     writes COVERAGE_DIR/<build_name>-<test_module>[-<testcase>].dat. A build with
     coverage=False stays uninstrumented, and coverage_off names source globs that are
     measured by another testbench. public_modules are the modules whose signals the
-    tests read besides the toplevel's. A times dict receives the wall seconds of the build
-    and of the test run.
+    tests read besides the toplevel's. extra_env is set in the simulation's environment
+    over the caller's. A times dict receives the wall seconds of the build and of the test
+    run.
     """
     name = build_name or toplevel
     coverage = coverage and os.environ.get("MXU_COVERAGE") == "1"
@@ -151,6 +160,7 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
     runner = Verilator()
     # the coverage report locates its points by the absolute paths of the sources
     runner.relative = not coverage
+    runner.test_env = dict(extra_env or {})
     # the cocotb runner marks every signal public, which keeps Verilator from optimizing
     # the lanes; only the toplevel's ports are needed, so the rest is turned back off
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -220,7 +230,11 @@ def run(toplevel, sources, test_module, test_dir, build_name=None, parameters=No
 
 
 def run_top_level(test_module, testcase, seed, rows):
-    """Runs one test of a top-level module on the build that every top-level module shares."""
+    """Runs one test of a top-level module on the build that every top-level module shares.
+
+    The simulation's MXU_TOP_ROWS is the ROWS of the model it runs on, whatever the caller's
+    environment holds.
+    """
     seed = probe_seed(seed)
     top_dir = REPO / "dv" / "tests" / "top"
     sources = list(dict.fromkeys(read_filelist("mxu.f") + [top_dir / "mxu_cover.sv", top_dir / "mxu_tb_top.sv"]))

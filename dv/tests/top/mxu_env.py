@@ -18,6 +18,7 @@ DV = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(DV / "model"))
 sys.path.insert(0, str(DV))
 import mxu_model as mm  # noqa: E402
+import mxu_streams as streams  # noqa: E402
 from mxu_runner import BUILD_ROOT, probe_seed  # noqa: E402
 
 REPORTS = BUILD_ROOT / "mxu_top_tb" / "reports"
@@ -202,6 +203,13 @@ def _runs(flags):
 class MxuEnv:
     def __init__(self, dut, seed, name="mxu", rows=8, backpressure=0.3, watchdog_cycles=200_000):
         seed = probe_seed(seed)
+
+        # model and command streams of the build's size
+        built = int(dut.ROWS.value)
+        if rows != built or streams.ROWS != built:
+            raise CheckFailure(f"{name}: the build under test has ROWS = {built}, but the test's model has {rows} "
+                               f"and its command streams {streams.ROWS}")
+
         self.dut = dut
         self.name = name
         self.seed = seed

@@ -8,7 +8,9 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 import mxu_model as mm  # noqa: E402
 
-# the mutant runs build the top level at ROWS = 2
+# ROWS of the top-level build. The runner sets it in each simulation to the size of the model
+# that runs, and in the pytest process it picks the build of every test that takes no size of
+# its own (the mutant runs use ROWS = 2).
 ROWS = int(os.environ.get("MXU_TOP_ROWS", "8"))
 OPND_OF_INPUT = {mm.IN_BF16: mm.OPND_EXP8, mm.IN_FP32: mm.OPND_EXP8, mm.IN_E4M3: mm.OPND_EXP8,
                  mm.IN_E5M2: mm.OPND_EXP8, mm.IN_FP16: mm.OPND_FP16, mm.IN_INT8: mm.OPND_INT8}

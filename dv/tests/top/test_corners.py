@@ -916,7 +916,7 @@ def compare_replay(env, trace, label):
 
 
 def make_env(dut, name, **options):
-    return MxuEnv(dut, case(name)["seed"], name=name, **options)
+    return MxuEnv(dut, case(name)["seed"], name=name, rows=ROWS, **options)
 
 
 async def load(env, operands):

@@ -30,7 +30,7 @@ def case(name):
 
 
 def make_env(dut, name, **options):
-    return MxuEnv(dut, case(name)["seed"], name=name, **options)
+    return MxuEnv(dut, case(name)["seed"], name=name, rows=ROWS, **options)
 
 
 def beats(start, end):
