@@ -79,10 +79,31 @@ module mxu_seq_hazard_fv
     assume (rst_ni == !init_q);
   end
 
-  // command protocol
+  // command protocol, and the count rules of push validation
+  math_cmd_t  cmd;
+  math_spec_t spec;
+  logic       elementwise;
+
+  assign cmd         = math_cmd_t'(cmd_i);
+  assign spec        = math_spec_t'(cmd.head.spec);
+  assign elementwise = (spec.op != MOP_MATMUL);
+
   always_comb begin
     if (cmd_start_i) begin
       assume (cmd_ready);
+      assume (cmd.passes inside {[1 : MATH_PASSES_MAX]});
+      assume (cmd.m_count inside {[1 : MATH_M_MAX]});
+      assume (cmd.n_count inside {[1 : MATH_N_MAX]});
+      assume (cmd.k_steps != '0);
+      if ((spec.op inside {MOP_ELWADD, MOP_ELWSUB}) || (spec.opnd_fmt == OPND_INT8)) begin
+        assume (cmd.passes == 3'd1);
+      end
+      if (elementwise) begin
+        assume (cmd.n_count == 3'd1);
+        assume (32'(cmd.a_base) < A_TILES * KDIM / ROWS);
+      end else begin
+        assume (32'(cmd.a_base) < A_TILES);
+      end
     end
   end
 
@@ -484,6 +505,125 @@ module mxu_seq_hazard_fv
       if (stage_q[STAGE_W].valid) begin
         assert ((u_dut.land_half_q == stage_q[STAGE_W].half)
                 && (u_dut.land_block_q == stage_q[STAGE_W].block));
+      end
+    end
+  end
+
+  // the sequencer's own check state against the loops and the pipeline
+  localparam int unsigned PASS_W = $clog2(MATH_PASSES_MAX);
+  localparam int unsigned M_W = $clog2(MATH_M_MAX);
+  localparam int unsigned N_W = $clog2(MATH_N_MAX);
+  localparam int unsigned SIZE_W = $bits(cmd.passes) + $bits(cmd.m_count) + $bits(cmd.n_count);
+  localparam int unsigned STEPS_W = $bits(cmd.k_steps);
+
+  function automatic logic [COUNT_W-1:0] lasts_in_flight();
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int unsigned s = 1; s <= STAGE_W; s++) begin
+      if (stage_q[s].valid && stage_q[s].last) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] writes_in_flight();
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int unsigned s = 1; s <= STAGE_W; s++) begin
+      count = count + stage_q[s].valid;
+    end
+    return count;
+  endfunction
+
+  // a command record against the loop settings of the same command
+  function automatic logic same_shape(logic record_release, logic [SIZE_W-1:0] record_size,
+                                      logic [STEPS_W-1:0] record_steps, logic release_step,
+                                      logic [PASS_W-1:0] pass_last, logic [M_W-1:0] m_last,
+                                      logic [N_W-1:0] n_last, logic [STEPS_W-1:0] step_last);
+    return (record_release == release_step)
+        && (record_size == (pass_last + 1'b1) * (m_last + 1'b1) * (n_last + 1'b1))
+        && (record_steps == step_last + 1'b1);
+  endfunction
+
+  always_comb begin
+    logic [1:0] held;
+    logic [1:0] next_at;
+    logic       last_ahead;
+    if (rst_ni) begin
+      // one record per command held by the loops, in order
+      held = 2'(u_dut.u_loop.valid_q) + 2'(u_dut.u_loop.next_valid_q)
+           + 2'(u_dut.u_loop.spare_valid_q);
+      assert (u_dut.queued_q == held);
+      assert (u_dut.shape_tail_q == u_dut.shape_head_q + held);
+      if (u_dut.u_loop.valid_q) begin
+        assert (same_shape(
+            u_dut.shape_q[u_dut.shape_head_q].release_step,
+            u_dut.shape_q[u_dut.shape_head_q].step_size,
+            u_dut.shape_q[u_dut.shape_head_q].k_steps,
+            u_dut.u_loop.cfg_q.release_step,
+            u_dut.u_loop.cfg_q.pass_last,
+            u_dut.u_loop.cfg_q.m_last,
+            u_dut.u_loop.cfg_q.n_last,
+            u_dut.u_loop.cfg_q.step_last
+        ));
+        assert (u_dut.step_issued_q == (u_dut.u_loop.pass_q * (u_dut.u_loop.cfg_q.m_last + 1'b1)
+                                        + u_dut.u_loop.m_q) * (u_dut.u_loop.cfg_q.n_last + 1'b1)
+                                        + u_dut.u_loop.n_q);
+        assert (u_dut.steps_done_q == u_dut.u_loop.cfg_q.step_last - u_dut.u_loop.steps_left_q);
+      end else begin
+        assert ((u_dut.step_issued_q == '0) && (u_dut.steps_done_q == '0));
+      end
+      next_at = u_dut.shape_head_q + 2'(u_dut.u_loop.valid_q);
+      if (u_dut.u_loop.next_valid_q) begin
+        assert (same_shape(
+            u_dut.shape_q[next_at].release_step,
+            u_dut.shape_q[next_at].step_size,
+            u_dut.shape_q[next_at].k_steps,
+            u_dut.u_loop.next_q.release_step,
+            u_dut.u_loop.next_q.pass_last,
+            u_dut.u_loop.next_q.m_last,
+            u_dut.u_loop.next_q.n_last,
+            u_dut.u_loop.next_q.step_last
+        ));
+      end
+      if (u_dut.u_loop.spare_valid_q) begin
+        assert (same_shape(
+            u_dut.shape_q[next_at+1'b1].release_step,
+            u_dut.shape_q[next_at+1'b1].step_size,
+            u_dut.shape_q[next_at+1'b1].k_steps,
+            u_dut.u_loop.spare_q.release_step,
+            u_dut.u_loop.spare_q.pass_last,
+            u_dut.u_loop.spare_q.m_last,
+            u_dut.u_loop.spare_q.n_last,
+            u_dut.u_loop.spare_q.step_last
+        ));
+      end
+
+      // a command is open until its last write lands, and complete until it is accepted
+      assert (u_dut.open_q == u_dut.queued_q + lasts_in_flight());
+      assert (u_dut.unaccepted_q == u_dut.count_q);
+      assert (u_dut.count_q == u_dut.landed_q + u_dut.open_q);
+
+      // an instruction in flight that does not end its command has the command's last
+      // instruction behind it, in flight or still in the loops
+      last_ahead = 1'b0;
+      for (int unsigned s = 1; s <= STAGE_W; s++) begin
+        if (stage_q[s].valid && !stage_q[s].last) begin
+          assert (last_ahead || u_dut.u_loop.valid_q);
+        end
+        last_ahead = last_ahead || (stage_q[s].valid && stage_q[s].last);
+      end
+
+      // writes landing, and the writes in flight to every block
+      assert (u_dut.write_lands_q == u_dut.land_q);
+      assert (u_dut.last_write_lands_q == u_dut.land_last_q);
+      assert (u_dut.writes_q == writes_in_flight());
+      for (int unsigned h = 0; h < ACC_HALVES; h++) begin
+        for (int unsigned b = 0; b < ACC_BLOCKS; b++) begin
+          assert (COUNT_W'(u_dut.u_hazard.count_q[h][b]) ==
+                  count_in_flight(h == 1, ACC_BLOCK_W'(b)));
+        end
       end
     end
   end

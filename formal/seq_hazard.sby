@@ -12,15 +12,38 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -I. mxu_pkg.sv mxu_math_pkg.sv mxu_seq_loop.sv mxu_seq_hazard.sv mxu_seq.sv mxu_fwd_sel.sv mxu_seq_hazard_fv.sv --top mxu_seq_hazard_fv
+read_slang --no-synthesis-define -I. mxu_pkg.sv mxu_math_pkg.sv mxu_seq_loop.sv mxu_seq_hazard.sv mxu_seq.sv math/mxu_fwd_sel.sv mxu_seq_hazard_fv.sv --top mxu_seq_hazard_fv
 prep -top mxu_seq_hazard_fv
 
 [files]
 ../rtl/pkg/mxu_pkg.sv
 ../rtl/math/mxu_math_pkg.sv
-../rtl/common/mxu_assert.svh
 ../rtl/seq/mxu_seq_loop.sv
 ../rtl/seq/mxu_seq_hazard.sv
 ../rtl/seq/mxu_seq.sv
-../rtl/math/mxu_fwd_sel.sv
+math/mxu_fwd_sel.sv ../rtl/math/mxu_fwd_sel.sv
 mxu_seq_hazard_fv.sv
+
+[file mxu_assert.svh]
+`ifndef MXU_ASSERT_SVH
+`define MXU_ASSERT_SVH
+`define MXU_ASSERT(name, prop) \
+  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`define MXU_ASSUME(name, prop) \
+  name: assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`define MXU_COVER(name, prop) \
+  name: cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`define MXU_ASSERT_KNOWN(name, sig)
+`define MXU_ASSERT_RST(name, reset_n, prop) \
+  name: assert property (@(posedge clk_i) disable iff (!(reset_n)) (prop));
+`endif
+
+[file math/mxu_assert.svh]
+`ifndef MXU_ASSERT_SVH
+`define MXU_ASSERT_SVH
+`define MXU_ASSERT(name, prop)
+`define MXU_ASSUME(name, prop)
+`define MXU_COVER(name, prop)
+`define MXU_ASSERT_KNOWN(name, sig)
+`define MXU_ASSERT_RST(name, reset_n, prop)
+`endif

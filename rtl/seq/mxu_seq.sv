@@ -197,9 +197,10 @@ module mxu_seq
 
   // command handshake
   `MXU_ASSERT_KNOWN(seq_ctrl_known, {cmd_start_i, done_ready_i, srf_rd_ready_i, acc_wr_i.valid})
-  `MXU_ASSERT(seq_start_ready, cmd_start_i |-> cmd_ready_o)
-  `MXU_ASSERT(seq_done_held, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
-  `MXU_ASSERT(seq_land_expected, land_last_q |-> (landed_q < count_q))
+  `MXU_ASSERT(seq_start_ready, cmd_start_i -> cmd_ready_o)
+  `MXU_ASSERT(seq_done_held, $past(done_valid_o && !done_ready_i)
+              -> done_valid_o && (done_o == $past(done_o)))
+  `MXU_ASSERT(seq_land_expected, land_last_q -> (landed_q < count_q))
 
   // completion queue
   `MXU_ASSERT(seq_done_count_range, (count_q <= DONE_COUNT_W'(DONE_DEPTH)) && (landed_q <= count_q))
@@ -227,7 +228,7 @@ module mxu_seq
     end
   end
 
-  `MXU_ASSERT(seq_cmd_legal, cmd_start_i |-> cmd_counts_legal && cmd_shape_legal)
+  `MXU_ASSERT(seq_cmd_legal, cmd_start_i -> cmd_counts_legal && cmd_shape_legal)
 
 `ifndef SYNTHESIS
   // commands and writes as the ports show them
@@ -317,27 +318,32 @@ module mxu_seq
                     - DONE_COUNT_W'(done_valid_o && done_ready_i);
     end
   end
+
+  // at most one performance event per cycle
+  logic perf_one_event;
+
+  assign perf_one_event = ($countones(perf_parts) <= 1);
 `endif
 
   // room and completions
   `MXU_ASSERT(seq_start_room,
-              cmd_ready_o |-> (32'(queued_q) < QUEUED_MAX) && (32'(unaccepted_q) < DONE_DEPTH))
-  `MXU_ASSERT(seq_done_started, done_valid_o |-> (unaccepted_q != open_q))
+              cmd_ready_o -> (32'(queued_q) < QUEUED_MAX) && (32'(unaccepted_q) < DONE_DEPTH))
+  `MXU_ASSERT(seq_done_started, done_valid_o -> (unaccepted_q != open_q))
   `MXU_ASSERT(seq_busy_started, busy_o == (unaccepted_q != '0))
 
   // issue rules
-  `MXU_ASSERT(seq_issue_started, issue_o.valid |-> (queued_q != '0))
-  `MXU_ASSERT(seq_issue_last, issue_o.valid && (queued_q != '0) |-> (issue_o.last == command_end))
+  `MXU_ASSERT(seq_issue_started, issue_o.valid -> (queued_q != '0))
+  `MXU_ASSERT(seq_issue_last, issue_o.valid && (queued_q != '0) -> (issue_o.last == command_end))
   `MXU_ASSERT(seq_issue_reads, srf_rd_en_o == issue_o.valid)
-  `MXU_ASSERT(seq_read_ready, issue_o.valid |-> srf_rd_ready_i)
+  `MXU_ASSERT(seq_read_ready, issue_o.valid -> srf_rd_ready_i)
   `MXU_ASSERT(seq_release_step_end,
               srf_release_o == (issue_o.valid && step_end && shape.release_step))
 
   // performance events
   `MXU_ASSERT(seq_perf_active, perf_o.active == (open_q != '0))
   `MXU_ASSERT(seq_perf_issue, perf_o.issue == issue_o.valid)
-  `MXU_ASSERT(seq_perf_bank, perf_o.stall_bank |-> !srf_rd_ready_i)
-  `MXU_ASSERT(seq_perf_hazard, perf_o.stall_hazard |-> srf_rd_ready_i && (writes_q != '0))
-  `MXU_ASSERT(seq_perf_partition, $onehot0(perf_parts) && ((perf_parts != '0) == (open_q != '0)))
+  `MXU_ASSERT(seq_perf_bank, perf_o.stall_bank -> !srf_rd_ready_i)
+  `MXU_ASSERT(seq_perf_hazard, perf_o.stall_hazard -> srf_rd_ready_i && (writes_q != '0))
+  `MXU_ASSERT(seq_perf_partition, perf_one_event && ((perf_parts != '0) == (open_q != '0)))
 
 endmodule

@@ -80,8 +80,8 @@ module mxu_seq_hazard
 
   assign issue_lands = land_i && (land_half_i == issue_half_i) && (land_block_i == issue_block_i);
 
-  `MXU_ASSERT(seq_hazard_no_underflow, land_i |-> inflight[land_half_i][land_block_i])
+  `MXU_ASSERT(seq_hazard_no_underflow, land_i -> inflight[land_half_i][land_block_i])
   `MXU_ASSERT(seq_hazard_no_overflow,
-              issue_i && !issue_lands |-> (count_q[issue_half_i][issue_block_i] != '1))
+              issue_i && !issue_lands -> (count_q[issue_half_i][issue_block_i] != '1))
 
 endmodule

@@ -282,11 +282,11 @@ module mxu_seq_loop
   assign b_block_o = b_q;
   assign release_o = end_step && cfg_q.release_step;
 
-  `MXU_ASSERT(seq_loop_start_free, cmd_start_i |-> !spare_valid_q)
-  `MXU_ASSERT(seq_loop_spare_behind_next, spare_valid_q |-> next_valid_q)
-  `MXU_ASSERT(seq_loop_advance_valid, advance_i |-> valid_q)
-  `MXU_ASSERT(seq_loop_n_range, valid_q |-> (n_q <= cfg_q.n_last))
-  `MXU_ASSERT(seq_loop_m_range, valid_q |-> (m_q <= cfg_q.m_last))
-  `MXU_ASSERT(seq_loop_pass_range, valid_q |-> (pass_q <= cfg_q.pass_last))
+  `MXU_ASSERT(seq_loop_start_free, cmd_start_i -> !spare_valid_q)
+  `MXU_ASSERT(seq_loop_spare_behind_next, spare_valid_q -> next_valid_q)
+  `MXU_ASSERT(seq_loop_advance_valid, advance_i -> valid_q)
+  `MXU_ASSERT(seq_loop_n_range, valid_q -> (n_q <= cfg_q.n_last))
+  `MXU_ASSERT(seq_loop_m_range, valid_q -> (m_q <= cfg_q.m_last))
+  `MXU_ASSERT(seq_loop_pass_range, valid_q -> (pass_q <= cfg_q.pass_last))
 
 endmodule
