@@ -527,15 +527,6 @@ module mxu_seq_hazard_fv
     return count;
   endfunction
 
-  function automatic logic [COUNT_W-1:0] writes_in_flight();
-    logic [COUNT_W-1:0] count;
-    count = '0;
-    for (int unsigned s = 1; s <= STAGE_W; s++) begin
-      count = count + stage_q[s].valid;
-    end
-    return count;
-  endfunction
-
   // a command record against the loop settings of the same command
   function automatic logic same_shape(logic record_release, logic [SIZE_W-1:0] record_size,
                                       logic [STEPS_W-1:0] record_steps, logic release_step,
@@ -618,7 +609,10 @@ module mxu_seq_hazard_fv
       // writes landing, and the writes in flight to every block
       assert (u_dut.write_lands_q == u_dut.land_q);
       assert (u_dut.last_write_lands_q == u_dut.land_last_q);
-      assert (u_dut.writes_q == writes_in_flight());
+      assert (u_dut.write_lands_half_q == u_dut.land_half_q);
+      assert (u_dut.write_lands_block_q == u_dut.land_block_q);
+      assert (u_dut.block_writes_q == u_dut.u_hazard.count_q);
+      assert (u_dut.block_fmt_q == u_dut.u_hazard.fmt_q);
       for (int unsigned h = 0; h < ACC_HALVES; h++) begin
         for (int unsigned b = 0; b < ACC_BLOCKS; b++) begin
           assert (COUNT_W'(u_dut.u_hazard.count_q[h][b]) ==

@@ -259,7 +259,6 @@ module mxu_seq
   logic                       last_write_lands_q;
   logic   [ DONE_COUNT_W-1:0] open_q;
   logic   [ DONE_COUNT_W-1:0] unaccepted_q;
-  logic   [   INFLIGHT_W-1:0] writes_q;
 
   // instructions per K step, by the loops of the command
   always_comb begin
@@ -288,7 +287,6 @@ module mxu_seq
       last_write_lands_q <= 1'b0;
       open_q             <= '0;
       unaccepted_q       <= '0;
-      writes_q           <= '0;
     end else begin
       // started commands not yet fully issued
       if (cmd_start_i) begin
@@ -310,7 +308,6 @@ module mxu_seq
       // writes land a cycle after their request
       write_lands_q <= acc_wr_i.valid;
       last_write_lands_q <= acc_wr_i.valid && acc_wr_i.last;
-      writes_q <= writes_q + INFLIGHT_W'(issue_o.valid) - INFLIGHT_W'(write_lands_q);
 
       // started, complete and accepted commands
       open_q <= open_q + DONE_COUNT_W'(cmd_start_i) - DONE_COUNT_W'(last_write_lands_q);
@@ -318,6 +315,45 @@ module mxu_seq
                     - DONE_COUNT_W'(done_valid_o && done_ready_i);
     end
   end
+
+  // writes in flight per accumulator block, and the format of the newest
+  logic                                                       write_lands_half_q;
+  logic     [ACC_BLOCK_W-1:0]                                 write_lands_block_q;
+  logic     [ ACC_HALVES-1:0][ACC_BLOCKS-1:0][INFLIGHT_W-1:0] block_writes_d;
+  logic     [ ACC_HALVES-1:0][ACC_BLOCKS-1:0][INFLIGHT_W-1:0] block_writes_q;
+  acc_fmt_e [ ACC_HALVES-1:0][ACC_BLOCKS-1:0]                 block_fmt_q;
+  logic                                                       format_wait;
+
+  always_comb begin
+    block_writes_d = block_writes_q;
+    if (issue_o.valid) begin
+      block_writes_d[issue_o.half][issue_o.block] += 1'b1;
+    end
+    if (write_lands_q) begin
+      block_writes_d[write_lands_half_q][write_lands_block_q] -= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_lands_half_q  <= 1'b0;
+      write_lands_block_q <= '0;
+      block_writes_q      <= '0;
+      block_fmt_q         <= '0;
+    end else begin
+      write_lands_half_q  <= acc_wr_i.half;
+      write_lands_block_q <= acc_wr_i.block;
+      block_writes_q      <= block_writes_d;
+      if (issue_o.valid) begin
+        block_fmt_q[issue_o.half][issue_o.block] <= issue_o.acc_fmt;
+      end
+    end
+  end
+
+  // a dst read of the waiting instruction behind a newest write of another format
+  assign format_wait = instr_valid && !instr.clear
+                    && (block_writes_q[instr.half][instr.block] != '0)
+                    && (block_fmt_q[instr.half][instr.block] != instr.acc_fmt);
 
   // at most one performance event per cycle
   logic perf_one_event;
@@ -343,7 +379,7 @@ module mxu_seq
   `MXU_ASSERT(seq_perf_active, perf_o.active == (open_q != '0))
   `MXU_ASSERT(seq_perf_issue, perf_o.issue == issue_o.valid)
   `MXU_ASSERT(seq_perf_bank, perf_o.stall_bank -> !srf_rd_ready_i)
-  `MXU_ASSERT(seq_perf_hazard, perf_o.stall_hazard -> srf_rd_ready_i && (writes_q != '0))
+  `MXU_ASSERT(seq_perf_hazard, perf_o.stall_hazard == (format_wait && srf_rd_ready_i))
   `MXU_ASSERT(seq_perf_partition, perf_one_event && ((perf_parts != '0) == (open_q != '0)))
 
 endmodule
