@@ -284,11 +284,13 @@ Formal proofs
      - mxu_srcrf, ROWS = 1, two banks
      - k-induction, depth 3: PASS, 136 s. Cover, depth 8: 2 of 2 reached, 112 s.
    * - formal/seq_hazard.sby
-     - Math never reads a stale accumulator block while a newer value is in flight. Every Dst operand is the newest earlier write to its block, taken from the RAM or from the right forwarding distance, forwarding never crosses a change of accumulator format, no RAM row is read in the cycle in which it is written, and a hazard stall only holds a Dst read behind a newest write of another format.
+     - Math never reads a stale accumulator block while a newer value is in flight. Every Dst operand is the newest earlier write to its block, taken from the RAM or from the right forwarding distance, forwarding never crosses a change of accumulator format, no RAM row is read in the cycle in which it is written, and a hazard stall only holds a Dst read behind a newest write of another format. The concurrent assertions of mxu_seq, mxu_seq_loop and mxu_seq_hazard hold as well, apart from the X check.
      - mxu_seq (ROWS = 1, two operand banks seen through the bank handshake) with the shipped forwarding selection (mxu_fwd_sel) and the math pipeline's control stages. Data are replaced by write tags, and one freely chosen block is watched.
-     - k-induction, depth 2: PASS, 35 s. Cover, depth 20: 9 of 9 reached, 241 s.
+     - k-induction, depth 2: PASS, 54 s. Cover, depth 20: 10 of 10 reached, 113 s.
 
-In the forwarding proof the commands, the bank handshake and the completion handshake are free inputs, so every instruction stream that mxu_seq can issue is covered. Each write into the watched block carries the number of writes to that block before it, and the RAM model returns these tags with the read latency of mxu_acc. Because the watched block is any block, the result holds for every block. The cover task reaches a Dst read from the RAM and from each of the distances 1 to 4, an issue after a format-change wait, a clear issued over a write of another format, and a read at distance 1 behind a clear. The concurrent assertions array_dst_newest, array_read_not_stale and array_self_same_format state the same property in mxu_math_array for every top-level test.
+In the forwarding proof the commands, the bank handshake and the completion handshake are free inputs, so every instruction stream that mxu_seq can issue is covered. The commands are only assumed to pass the count rules of push validation (Interface chapter, Push validation), which seq_cmd_legal checks. Each write into the watched block carries the number of writes to that block before it, and the RAM model returns these tags with the read latency of mxu_acc. Because the watched block is any block, the result holds for every block. The cover task reaches a Dst read from the RAM and from each of the distances 1 to 4, an issue after a format-change wait, a clear issued over a write of another format, a read at distance 1 behind a clear, and a hazard stall while the loops hold three commands. The concurrent assertions array_dst_newest, array_read_not_stale and array_self_same_format state the same property in mxu_math_array for every top-level test.
+
+The proof reads the sequencer's sources without SYNTHESIS, so their check blocks and concurrent assertions are part of it. The formal front end reads only boolean properties, so these checks use ``->``, ``$past`` and ``$countones`` in place of ``|->``, ``|=>``, ``$stable`` and ``$onehot0``. formal/seq_hazard.sby gives the sources its own mxu_assert.svh, whose macros leave out the guard at time 0 and the X check (seq_ctrl_known), because the front end reads neither ``$time`` nor ``$isunknown`` and the proof starts in reset with two-valued signals. The checks of mxu_fwd_sel use ``|->`` and ``$onehot0`` and are left to simulation. The harness adds the invariants that close the induction at depth 2. The sequencer's records of started commands follow its loop registers, its counts of open and unaccepted commands follow the pipeline stages, and the writes in flight of every block in the hazard table and in seq_perf_hazard's own record equal those of the stages.
 
 In the semaphore proof the engines and the host are free inputs. The only assumptions are their protocols: an engine holds a completion and its payload until it is accepted, and the host leaves at least one idle cycle after each request. The properties are immediate assertions in formal/mxu_sem_fv.sv, checked every cycle after reset.
 

@@ -377,6 +377,7 @@ module mxu_seq_hazard_fv
       cover (issue.valid && issue.clear && u_dut.u_hazard.query_fmt_change_o);
       cover (watched_read && fwd_self && stage_q[STAGE_A+1].clear);
       cover (done_valid && done_ready_i && busy);
+      cover (perf.stall_hazard && u_dut.u_loop.spare_valid_q);
     end
   end
 

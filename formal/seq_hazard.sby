@@ -21,9 +21,13 @@ prep -top mxu_seq_hazard_fv
 ../rtl/seq/mxu_seq_loop.sv
 ../rtl/seq/mxu_seq_hazard.sv
 ../rtl/seq/mxu_seq.sv
+# the forwarding selection's checks use |-> and $onehot0, which read_slang does not read,
+# so its folder holds empty assertion macros
 math/mxu_fwd_sel.sv ../rtl/math/mxu_fwd_sel.sv
 mxu_seq_hazard_fv.sv
 
+# the sequencer's checks without the guard at time 0 and the X check, because read_slang
+# reads neither $time nor $isunknown and the proof starts in reset
 [file mxu_assert.svh]
 `ifndef MXU_ASSERT_SVH
 `define MXU_ASSERT_SVH
