@@ -197,9 +197,10 @@ module mxu_seq
 
   // command handshake
   `MXU_ASSERT_KNOWN(seq_ctrl_known, {cmd_start_i, done_ready_i, srf_rd_ready_i, acc_wr_i.valid})
-  `MXU_ASSERT(seq_start_ready, cmd_start_i |-> cmd_ready_o)
-  `MXU_ASSERT(seq_done_held, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
-  `MXU_ASSERT(seq_land_expected, land_last_q |-> (landed_q < count_q))
+  `MXU_ASSERT(seq_start_ready, cmd_start_i -> cmd_ready_o)
+  `MXU_ASSERT(seq_done_held, $past(done_valid_o && !done_ready_i)
+              -> done_valid_o && (done_o == $past(done_o)))
+  `MXU_ASSERT(seq_land_expected, land_last_q -> (landed_q < count_q))
 
   // completion queue
   `MXU_ASSERT(seq_done_count_range, (count_q <= DONE_COUNT_W'(DONE_DEPTH)) && (landed_q <= count_q))
@@ -227,7 +228,7 @@ module mxu_seq
     end
   end
 
-  `MXU_ASSERT(seq_cmd_legal, cmd_start_i |-> cmd_counts_legal && cmd_shape_legal)
+  `MXU_ASSERT(seq_cmd_legal, cmd_start_i -> cmd_counts_legal && cmd_shape_legal)
 
 `ifndef SYNTHESIS
   // commands and writes as the ports show them
@@ -258,7 +259,6 @@ module mxu_seq
   logic                       last_write_lands_q;
   logic   [ DONE_COUNT_W-1:0] open_q;
   logic   [ DONE_COUNT_W-1:0] unaccepted_q;
-  logic   [   INFLIGHT_W-1:0] writes_q;
 
   // instructions per K step, by the loops of the command
   always_comb begin
@@ -287,7 +287,6 @@ module mxu_seq
       last_write_lands_q <= 1'b0;
       open_q             <= '0;
       unaccepted_q       <= '0;
-      writes_q           <= '0;
     end else begin
       // started commands not yet fully issued
       if (cmd_start_i) begin
@@ -309,7 +308,6 @@ module mxu_seq
       // writes land a cycle after their request
       write_lands_q <= acc_wr_i.valid;
       last_write_lands_q <= acc_wr_i.valid && acc_wr_i.last;
-      writes_q <= writes_q + INFLIGHT_W'(issue_o.valid) - INFLIGHT_W'(write_lands_q);
 
       // started, complete and accepted commands
       open_q <= open_q + DONE_COUNT_W'(cmd_start_i) - DONE_COUNT_W'(last_write_lands_q);
@@ -317,27 +315,71 @@ module mxu_seq
                     - DONE_COUNT_W'(done_valid_o && done_ready_i);
     end
   end
+
+  // writes in flight per accumulator block, and the format of the newest
+  logic                                                       write_lands_half_q;
+  logic     [ACC_BLOCK_W-1:0]                                 write_lands_block_q;
+  logic     [ ACC_HALVES-1:0][ACC_BLOCKS-1:0][INFLIGHT_W-1:0] block_writes_d;
+  logic     [ ACC_HALVES-1:0][ACC_BLOCKS-1:0][INFLIGHT_W-1:0] block_writes_q;
+  acc_fmt_e [ ACC_HALVES-1:0][ACC_BLOCKS-1:0]                 block_fmt_q;
+  logic                                                       format_wait;
+
+  always_comb begin
+    block_writes_d = block_writes_q;
+    if (issue_o.valid) begin
+      block_writes_d[issue_o.half][issue_o.block] += 1'b1;
+    end
+    if (write_lands_q) begin
+      block_writes_d[write_lands_half_q][write_lands_block_q] -= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_lands_half_q  <= 1'b0;
+      write_lands_block_q <= '0;
+      block_writes_q      <= '0;
+      block_fmt_q         <= '0;
+    end else begin
+      write_lands_half_q  <= acc_wr_i.half;
+      write_lands_block_q <= acc_wr_i.block;
+      block_writes_q      <= block_writes_d;
+      if (issue_o.valid) begin
+        block_fmt_q[issue_o.half][issue_o.block] <= issue_o.acc_fmt;
+      end
+    end
+  end
+
+  // a dst read of the waiting instruction behind a newest write of another format
+  assign format_wait = instr_valid && !instr.clear
+                    && (block_writes_q[instr.half][instr.block] != '0)
+                    && (block_fmt_q[instr.half][instr.block] != instr.acc_fmt);
+
+  // at most one performance event per cycle
+  logic perf_one_event;
+
+  assign perf_one_event = ($countones(perf_parts) <= 1);
 `endif
 
   // room and completions
   `MXU_ASSERT(seq_start_room,
-              cmd_ready_o |-> (32'(queued_q) < QUEUED_MAX) && (32'(unaccepted_q) < DONE_DEPTH))
-  `MXU_ASSERT(seq_done_started, done_valid_o |-> (unaccepted_q != open_q))
+              cmd_ready_o -> (32'(queued_q) < QUEUED_MAX) && (32'(unaccepted_q) < DONE_DEPTH))
+  `MXU_ASSERT(seq_done_started, done_valid_o -> (unaccepted_q != open_q))
   `MXU_ASSERT(seq_busy_started, busy_o == (unaccepted_q != '0))
 
   // issue rules
-  `MXU_ASSERT(seq_issue_started, issue_o.valid |-> (queued_q != '0))
-  `MXU_ASSERT(seq_issue_last, issue_o.valid && (queued_q != '0) |-> (issue_o.last == command_end))
+  `MXU_ASSERT(seq_issue_started, issue_o.valid -> (queued_q != '0))
+  `MXU_ASSERT(seq_issue_last, issue_o.valid && (queued_q != '0) -> (issue_o.last == command_end))
   `MXU_ASSERT(seq_issue_reads, srf_rd_en_o == issue_o.valid)
-  `MXU_ASSERT(seq_read_ready, issue_o.valid |-> srf_rd_ready_i)
+  `MXU_ASSERT(seq_read_ready, issue_o.valid -> srf_rd_ready_i)
   `MXU_ASSERT(seq_release_step_end,
               srf_release_o == (issue_o.valid && step_end && shape.release_step))
 
   // performance events
   `MXU_ASSERT(seq_perf_active, perf_o.active == (open_q != '0))
   `MXU_ASSERT(seq_perf_issue, perf_o.issue == issue_o.valid)
-  `MXU_ASSERT(seq_perf_bank, perf_o.stall_bank |-> !srf_rd_ready_i)
-  `MXU_ASSERT(seq_perf_hazard, perf_o.stall_hazard |-> srf_rd_ready_i && (writes_q != '0))
-  `MXU_ASSERT(seq_perf_partition, $onehot0(perf_parts) && ((perf_parts != '0) == (open_q != '0)))
+  `MXU_ASSERT(seq_perf_bank, perf_o.stall_bank -> !srf_rd_ready_i)
+  `MXU_ASSERT(seq_perf_hazard, perf_o.stall_hazard == (format_wait && srf_rd_ready_i))
+  `MXU_ASSERT(seq_perf_partition, perf_one_event && ((perf_parts != '0) == (open_q != '0)))
 
 endmodule
