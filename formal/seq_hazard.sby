@@ -12,7 +12,7 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang --no-synthesis-define -I. mxu_pkg.sv mxu_math_pkg.sv mxu_seq_loop.sv mxu_seq_hazard.sv mxu_seq.sv math/mxu_fwd_sel.sv mxu_seq_hazard_fv.sv --top mxu_seq_hazard_fv
+read_slang --no-synthesis-define -DFORMAL -I. mxu_pkg.sv mxu_math_pkg.sv mxu_seq_loop.sv mxu_seq_hazard.sv mxu_seq.sv math/mxu_fwd_sel.sv mxu_seq_hazard_fv.sv --top mxu_seq_hazard_fv
 prep -top mxu_seq_hazard_fv
 
 [files]
@@ -21,26 +21,11 @@ prep -top mxu_seq_hazard_fv
 ../rtl/seq/mxu_seq_loop.sv
 ../rtl/seq/mxu_seq_hazard.sv
 ../rtl/seq/mxu_seq.sv
+../rtl/common/mxu_assert.svh
 # the forwarding selection's checks use |-> and $onehot0, which read_slang does not read,
 # so its folder holds empty assertion macros
 math/mxu_fwd_sel.sv ../rtl/math/mxu_fwd_sel.sv
 mxu_seq_hazard_fv.sv
-
-# the sequencer's checks without the guard at time 0 and the X check, because read_slang
-# reads neither $time nor $isunknown and the proof starts in reset
-[file mxu_assert.svh]
-`ifndef MXU_ASSERT_SVH
-`define MXU_ASSERT_SVH
-`define MXU_ASSERT(name, prop) \
-  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`define MXU_ASSUME(name, prop) \
-  name: assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`define MXU_COVER(name, prop) \
-  name: cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`define MXU_ASSERT_KNOWN(name, sig)
-`define MXU_ASSERT_RST(name, reset_n, prop) \
-  name: assert property (@(posedge clk_i) disable iff (!(reset_n)) (prop));
-`endif
 
 [file math/mxu_assert.svh]
 `ifndef MXU_ASSERT_SVH
