@@ -246,7 +246,7 @@ Every build is checked by ``syn/pnr_report.tcl`` on the final database with the 
 Layout results
 --------------
 
-``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, the packer's three parts and the scratchpad's parts were laid out on the current RTL. ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempts at ``mxu_srcrf_r2_a1_e4`` and ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
+``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4``, the packer's three parts and the scratchpad's parts were laid out on the current RTL. ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempt at ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
 
 .. csv-table:: Sign-off figures of the passed builds (``make pnr-<build>``, ``build/pnr/<build>.summary``), slack and TNS in ps
    :header: Build, Cells, Area (um²), Die (um²), WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, DRC, Unrouted nets
@@ -269,6 +269,7 @@ Layout results
    ``mxu_spad_return_b2_write`` | 15,077 | 2,001.6 | 4,832.2 | 625.4 / 0 | 25.7 / 0 | 691.0 / 0 | 13.6 / 0 | 0 | 0
    ``mxu_spad_access_b2_d256`` | 8,259 (2 macros) | 3,723.3 | 9,085.1 | 248.6 / 0 | 79.8 / 0 | 622.3 / 0 | 17.6 / 0 | 0 | 0
    ``mxu_unpack_r2_w1_b2`` | 32,599 | 4,320.6 | 10,822.4 | 494.3 / 0 | 28.3 / 0 | 1,125.0 / 0 | 13.6 / 0 | 0 | 0
+   ``mxu_srcrf_r2_a1_e4`` | 37,733 | 4,710.9 | 31,522.9 | 716.1 / 0 | 39.2 / 0 | 1,213.5 / 0 | 22.9 / 0 | 0 | 0
 
 Cells exclude fill, tap and decap cells, and area is that of the cells and macros. The worst WC path of ``mxu_fwd_sel_row`` runs from ``wr_data_i`` through the and-or level to ``dst_o`` (78.8 ps, printed by ``make pnr-mxu_fwd_sel_row``), so the select delivers its outputs within the combiner's 500 ps, and the two layouts together cover the Dst path. The wires between the select, the combiners and ``mxu_acc`` are not laid out, and neither are those between the parts of the packer and of the scratchpad.
 
@@ -289,6 +290,7 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    ``mxu_spad_return_b2_write`` | 2 | 28 min | 20 min | 2,664, 212, 82, 4, 4, 0 | 6.1 GB
    ``mxu_spad_access_b2_d256`` | 7 | 25 min | 10 min | 4,899, 1,367, 1,112, 89, 5, 5, 0 | 7.8 GB
    ``mxu_unpack_r2_w1_b2`` | 3 to global routing, then 6 | 57 min | 37 min | 9,440, 1,499, 964, 19, 1, 0 | 11.8 GB
+   ``mxu_srcrf_r2_a1_e4`` | 5 to global routing, then 6 | 49 min | 22 min | 7,068, 758, 380, 5, 0 | 17.5 GB
 
 .. csv-table:: Clock tree and global routing of the layouts on the current RTL
    :header: Build, Hold buffers in clock tree synthesis, Routing resources used, Overflow, Estimated WC setup slack
@@ -304,8 +306,9 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    ``mxu_spad_access_b2_d256``, first layout | 69 | 26.89% | 0 | 237.9 ps
    ``mxu_spad_access_b2_d256`` | 500 | 26.95% | 0 | 255.7 ps
    ``mxu_unpack_r2_w1_b2`` | 79 | 19.68% | 0 | 445.5 ps
+   ``mxu_srcrf_r2_a1_e4`` | 0 | 7.95% | 0 | 691.1 ps
 
-The wall time is that of ``make pnr-<build>``, and the peak memory is that of its largest flow step, the detailed router every time. Builds that ran side by side shared the machine's 8 cores and 23 GB. ``mxu_unpack_r2_w1_b2`` ran the flow's ``grt`` target with three threads beside the early steps of another build (16 minutes), and its ``make pnr`` then resumed from that global route with six threads while the other build was stopped (41 minutes), so no other flow step ran beside its detailed router, only lint, unit syntheses and single simulations of other work. Three earlier attempts at this build, with 7,908 ports before its write ports followed WR_PORTS, stopped in detailed routing at 12.7 GB with two threads and 11.8 GB with four, beside other routers. The first layout of ``mxu_spad_access_b2_d256``, with the flow's 10 ps hold repair margin and two threads, routed with no violation after eight iterations (39 min, 5.4 GB) and failed sign-off with -2.6 ps of hold slack at BC (TNS -11.6 ps), from a bank's write data register into the write data pin of its macro, 56.6 ps of delay against the macro's 50 ps hold time and the 10 ps uncertainty. Its build now keeps 30 ps of hold margin in the repair, which added 500 hold buffers instead of 69, and the second layout passed. In ``make pnr-mxu_cmd_r2`` clock tree synthesis added 375 hold buffers, global routing ended 70 minutes after the start with no overflow and 17.76% of the routing resources used, and detailed routing left 7,463, 942, 573, 9 and then no violations. An earlier RTL of the unit on this release (21,243 cells and 8 macros) was placed and routed globally, with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC, and its detailed routing did not run. In ``make pnr-mxu_acc_r2`` the hold repair closed 1,692 failing endpoints with 3,672 buffers, 20 minutes from the start. Global routing used 23.6% of the routing resources with no overflow, and the incremental route after the repair added 3 hold buffers, 13 minutes for both. The first two iterations of detailed routing took 48 and 46 minutes, peaked at 10.0 GB and 10.9 GB and left 5,823 and 1,053 violations, the third left 636 and the ninth none.
+The wall time is that of ``make pnr-<build>``, and the peak memory is that of its largest flow step, the detailed router every time. Builds that ran side by side shared the machine's 8 cores and 23 GB. ``mxu_unpack_r2_w1_b2`` and ``mxu_srcrf_r2_a1_e4`` ran the flow's ``grt`` target side by side, with three and five threads, and each ``make pnr`` then resumed from its global route with six threads while the other build's flow was stopped, so that no other flow step ran beside either detailed router. Only lint, simulations, proofs and unit syntheses of other work ran beside them. Wall time counts the steps that ran, 16 and 22 minutes to the end of global routing, and not the time stopped. Three earlier attempts at ``mxu_unpack_r2_w1_b2``, with 7,908 ports before its write ports followed WR_PORTS, stopped in detailed routing at 12.7 GB with two threads and 11.8 GB with four, beside other routers. The two earlier attempts at ``mxu_srcrf_r2_a1_e4`` were stopped for memory beside other routers at 9.4 GB, and alone its router peaked at 17.5 GB in the second iteration. The first layout of ``mxu_spad_access_b2_d256``, with the flow's 10 ps hold repair margin and two threads, routed with no violation after eight iterations (39 min, 5.4 GB) and failed sign-off with -2.6 ps of hold slack at BC (TNS -11.6 ps), from a bank's write data register into the write data pin of its macro, 56.6 ps of delay against the macro's 50 ps hold time and the 10 ps uncertainty. Its build now keeps 30 ps of hold margin in the repair, which added 500 hold buffers instead of 69, and the second layout passed. In ``make pnr-mxu_cmd_r2`` clock tree synthesis added 375 hold buffers, global routing ended 70 minutes after the start with no overflow and 17.76% of the routing resources used, and detailed routing left 7,463, 942, 573, 9 and then no violations. An earlier RTL of the unit on this release (21,243 cells and 8 macros) was placed and routed globally, with 1,034 hold buffers, no overflow at 17.9% of the routing resources and an estimated setup slack of 21.7 ps at WC, and its detailed routing did not run. In ``make pnr-mxu_acc_r2`` the hold repair closed 1,692 failing endpoints with 3,672 buffers, 20 minutes from the start. Global routing used 23.6% of the routing resources with no overflow, and the incremental route after the repair added 3 hold buffers, 13 minutes for both. The first two iterations of detailed routing took 48 and 46 minutes, peaked at 10.0 GB and 10.9 GB and left 5,823 and 1,053 violations, the third left 636 and the ninth none.
 
 Several settings come from layouts that failed.
 
@@ -334,19 +337,17 @@ Several settings come from layouts that failed.
 
 With a 2 um halo a clock leaf buffer landed across the macro from its clock pins, 28 um to 92 um away, and no clock tree option moved it. Turned macros left three of a block of nine 68 um from a row. A 3 um x halo leaves a strip of rows beside every pin edge, 2.2 um from every clock pin. That floorplan was stopped in global routing after 22 of 30 extra iterations with 711 congested cells, nearly all where the ports meet macros placed against the core edge, so the final floorplan adds the 5 um margin as a ring for the ports. In the final floorplan the write data still fail hold before repair at 1,668 endpoints, because they reach a macro 20 ps of input delay and an input buffer of about 20 ps after the reference register's clock, against the macro's 50 ps hold time and the 10 ps uncertainty. With the platform's 25% derating, global routing left one track of overflow in each of 15 cells beside one macro column, and the incremental route after the repair did not finish in 25 or in 51 minutes. Registering the write data in front of the macros would remove the hold buffers, but it moves the accumulator write one cycle later and changes the forwarding distances, so it is left for a later release.
 
-Builds that have not passed
+The scratchpad in one piece
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. csv-table:: Attempts of ``make pnr-<build>`` at the builds without sign-off
+.. csv-table:: Attempts of ``make pnr-mxu_spad_b2_d256`` before the scratchpad was laid out by parts
    :header: Build, Attempts, Furthest step, Best global route, Detailed router peak, Stopped by
    :widths: 17 15 19 19 15 15
    :delim: |
 
-   ``mxu_srcrf_r2_a1_e4`` | 2 | first iteration of detailed routing | no overflow, 7.95% used, 691.1 ps estimated WC setup (hold 21.2 ps), 37,733 cells placed | 9.4 GB after 6.5 minutes | memory at both, the second after 10 minutes
    ``mxu_spad_b2_d256``, the scratchpad in one piece, now laid out by parts | 3 at 22% utilization, after one at 40% | detailed routing, 30% into the first iteration with 3,324 violations | no overflow, 19.95% of the derated resources used, 91.1 ps estimated WC setup (hold 11.7 ps), 36,912 cells placed, 48 hold buffers | 15.8 GB in 24 minutes | memory
 
-The attempt of ``mxu_spad_b2_d256`` at the flow's 40% utilization stopped at pin placement. The first attempt at 22% of ``mxu_spad_b2_d256`` failed in global routing with one track of overflow on M7 (22.9% of the routing resources used, 39,568 nets), and the second, with the 15% derating, routed globally with no overflow after 14 extra iterations and was stopped for time in the repair after global routing. The first attempt at ``mxu_srcrf_r2_a1_e4`` used 7.94% of the routing resources with no overflow. With three flow threads, global routing ended 1 hour 41 minutes after the start for ``mxu_spad_b2_d256``, 1 hour 55 minutes for ``mxu_srcrf_r2_a1_e4``. The detailed routers need about 10 GB or more (``mxu_dma``, ``mxu_unpack_r2_w1_b2``) and more than 16 GB (``mxu_spad_b2_d256``), so each build needs the machine without another router of that size.
-
+The attempt of ``mxu_spad_b2_d256`` at the flow's 40% utilization stopped at pin placement. The first attempt at 22% of ``mxu_spad_b2_d256`` failed in global routing with one track of overflow on M7 (22.9% of the routing resources used, 39,568 nets), and the second, with the 15% derating, routed globally with no overflow after 14 extra iterations and was stopped for time in the repair after global routing. With three flow threads, its global routing ended 1 hour 41 minutes after the start. The detailed routers need about 10 GB or more (``mxu_dma``, ``mxu_unpack_r2_w1_b2``) and more than 16 GB (``mxu_spad_b2_d256``, ``mxu_srcrf_r2_a1_e4``), so each build needs the machine without another router of that size.
 
 Gate-level checks
 -----------------
