@@ -6,7 +6,8 @@ module with the row's fault written in by run.py's rules. Both are read with
 SYNTHESIS defined, so the proof covers the logic that is taped out and not the
 assertions. The module is taken at its default parameters, and the modules it
 instantiates are black boxes, which holds because the fault lies in the module's own
-lines. A row passes when every
+lines. A module with a type parameter is elaborated as the one instance in its parent
+instead, at the parent's default parameters. A row passes when every
 partition that eqy forms is proved equal, and any other end (a failed or unknown
 partition, a tool error, a time-out) is a failure.
 """
@@ -46,11 +47,35 @@ def module_at(text, offset):
     return names[-1]
 
 
-def design_script(sources, module, repo=REPO):
+def elaboration(module, sources):
+    """(top module for read_slang, name that the module's netlist gets, description).
+
+    A type parameter usually has a placeholder default that the module's body cannot use,
+    so such a module is elaborated inside the one module that instantiates it, and
+    read_slang names its netlist after the instance's path.
+    """
+    texts = {source: source.read_text() for source in sources}
+    header = re.search(rf"^\s*module\s+{module}\b(.*?)\);", "\n".join(texts.values()), re.MULTILINE | re.DOTALL)
+    if not header or not re.search(r"\bparameter\s+type\b", header.group(1)):
+        return module, module, module
+    instances = []
+    for text in texts.values():
+        for match in re.finditer(rf"^\s*{module}\b(?:\s*#\s*\(.*?\))?\s*(\w+)\s*\(", text, re.MULTILINE | re.DOTALL):
+            instances.append((module_at(text, match.start()), match.group(1)))
+    if len(instances) != 1:
+        raise SystemExit(f"{module} has a type parameter and {len(instances)} instances, not one")
+    parent, instance = instances[0]
+    return parent, f"{module}${parent}.{instance}", f"{module} in {parent}"
+
+
+def design_script(sources, module, repo=REPO, top=None, netlist=None):
     files = " ".join(str(source) for source in sources)
     include = repo / "rtl" / "common"
+    # a netlist named after an instance path is renamed, as eqy cannot parse such a name
+    rename = f"hierarchy -top {netlist}\nrename {netlist} {module}\n" if netlist and netlist != module else ""
     # the instances below the module are the same on both sides, so they stay black boxes
-    return (f"read_slang --keep-hierarchy -DSYNTHESIS -I {include} {files} --top {module}\n"
+    return (f"read_slang --keep-hierarchy -DSYNTHESIS -I {include} {files} --top {top or module}\n"
+            + rename +
             f"hierarchy -top {module}\n"
             f"blackbox * {module} %d\n"
             f"prep -top {module}\n"
@@ -77,6 +102,8 @@ def prove(row, work, timeout, jobs, passes=False, cuts=False, repo=REPO):
     gate = [gate_file if source == path else source for source in gold]
     if path not in gold:
         raise SystemExit(f"{row['file']} is not in rtl/mxu.f")
+    top, netlist, label = elaboration(module, gold)
+    elaborate = (top, netlist)
 
     # the signal the faulty line assigns differs by construction, so it is no match point;
     # its readers are compared instead (a port is always compared)
@@ -86,14 +113,14 @@ def prove(row, work, timeout, jobs, passes=False, cuts=False, repo=REPO):
         unmatched = f"[match {module}]\ngold-nomatch {target.group(1)}\ngate-nomatch {target.group(1)}\n\n"
 
     if passes:
-        return prove_with_passes(folder, module, gold, gate, target, timeout)
+        return prove_with_passes(folder, module, gold, gate, target, timeout, elaborate, label, repo)
     if cuts:
-        return prove_with_cuts(folder, module, gold, gate, timeout, repo)
+        return prove_with_cuts(folder, module, gold, gate, timeout, elaborate, label, repo)
 
     config = folder / "equiv.eqy"
     config.write_text(
-        "[gold]\n" + design_script(gold, module) + "\n"
-        "[gate]\n" + design_script(gate, module) + "\n"
+        "[gold]\n" + design_script(gold, module, repo, *elaborate) + "\n"
+        "[gate]\n" + design_script(gate, module, repo, *elaborate) + "\n"
         + unmatched +
         "[strategy sat]\n"
         "use sat\n"
@@ -109,20 +136,21 @@ def prove(row, work, timeout, jobs, passes=False, cuts=False, repo=REPO):
             code = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(folder / "eqy"), str(config)], cwd=folder,
                                   stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
-            return f"timeout ({module})"
+            return f"timeout ({label})"
     text = log.read_text()
     if code == 0 and re.search(r"Successfully proved designs equivalent", text):
-        return f"equivalent ({module})"
-    return f"not proved ({module}, log {log})"
+        return f"equivalent ({label})"
+    return f"not proved ({label}, log {log})"
 
 
-def prove_with_passes(folder, module, gold, gate, target, timeout):
+def prove_with_passes(folder, module, gold, gate, target, timeout, elaborate, label, repo=REPO):
     """The same pair proved by Yosys's equiv passes on the whole module, without partitions."""
     blacklist = folder / "blacklist.txt"
     blacklist.write_text(f"{target.group(1)}\n" if target and not target.group(1).endswith("_o") else "")
 
     def side(sources, name):
-        return design_script(sources, module).replace("memory_map\n", "memory_map\nasync2sync\n") + f"rename {module} {name}\n"
+        text = design_script(sources, module, repo, *elaborate).replace("memory_map\n", "memory_map\nasync2sync\n")
+        return text + f"rename {module} {name}\n"
 
     script = folder / "equiv.ys"
     script.write_text(side(gold, "gold") + "design -stash gold\n" + side(gate, "gate")
@@ -134,10 +162,10 @@ def prove_with_passes(folder, module, gold, gate, target, timeout):
         code = subprocess.run(["yosys", "-ql", str(log), str(script)], cwd=folder, stdout=subprocess.DEVNULL,
                               stderr=subprocess.STDOUT, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
-        return f"timeout ({module})"
+        return f"timeout ({label})"
     if code == 0 and "Executing EQUIV_STATUS pass" in log.read_text():
-        return f"equivalent ({module}, equiv passes)"
-    return f"not proved ({module}, log {log})"
+        return f"equivalent ({label}, equiv passes)"
+    return f"not proved ({label}, log {log})"
 
 
 def cut_registers(text, module):
@@ -192,7 +220,7 @@ def cut_registers(text, module):
     return "\n".join(lines[:begin + 1] + declared + kept + links + lines[end:]), signatures
 
 
-def prove_with_cuts(folder, module, gold, gate, timeout, repo=REPO):
+def prove_with_cuts(folder, module, gold, gate, timeout, elaborate, label, repo=REPO):
     """The pair cut at every register and instance, and the logic between proved equal by ABC.
 
     Each register pair becomes one shared input (its Q) and two compared outputs (its D),
@@ -206,21 +234,21 @@ def prove_with_cuts(folder, module, gold, gate, timeout, repo=REPO):
     for name, sources in (("gold", gold), ("gate", gate)):
         script = folder / f"{name}.ys"
         dump = folder / f"{name}.il"
-        script.write_text(design_script(sources, module, repo)
+        script.write_text(design_script(sources, module, repo, *elaborate)
                           + f"dffunmap\nexpose -evert {module}/c:* {module}/t:$* %d\nopt_clean\n"
                           + f"select {module}\nwrite_rtlil -selected {dump}\n")
         try:
             code = subprocess.run(["yosys", "-ql", str(folder / f"{name}.log"), str(script)], cwd=folder,
                                   stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
-            return f"timeout ({module})"
+            return f"timeout ({label})"
         if code != 0:
-            return f"not proved ({module}, log {folder / f'{name}.log'})"
+            return f"not proved ({label}, log {folder / f'{name}.log'})"
         sides[name] = folder / f"{name}_cut.il"
         text, signatures[name] = cut_registers(dump.read_text(), module)
         sides[name].write_text(text.replace(f"module \\{module}", f"module \\{name}"))
     if signatures["gold"] != signatures["gate"]:
-        return f"not proved ({module}, the registers differ)"
+        return f"not proved ({label}, the registers differ)"
     miter = folder / "miter.ys"
     aiger = folder / "miter.aig"
     miter.write_text(f"read_rtlil {sides['gold']}\nread_rtlil {sides['gate']}\n"
@@ -233,16 +261,16 @@ def prove_with_cuts(folder, module, gold, gate, timeout, repo=REPO):
         code = subprocess.run(["yosys", "-ql", str(log), str(miter)], cwd=folder, stdout=subprocess.DEVNULL,
                               stderr=subprocess.STDOUT, timeout=timeout).returncode
         if code != 0:
-            return f"not proved ({module}, log {log})"
+            return f"not proved ({label}, log {log})"
         result = subprocess.run(["yosys-abc", "-c", f"read_aiger {aiger}; strash; iprove"], cwd=folder,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return f"timeout ({module})"
+        return f"timeout ({label})"
     (folder / "abc.log").write_text(result.stdout + result.stderr)
     # iprove prints UNSATISFIABLE when no input sets the miter's output
     if result.returncode == 0 and re.search(r"^UNSATISFIABLE\b", result.stdout, re.MULTILINE):
-        return f"equivalent ({module}, register cut)"
-    return f"not proved ({module}, log {folder / 'abc.log'})"
+        return f"equivalent ({label}, register cut)"
+    return f"not proved ({label}, log {folder / 'abc.log'})"
 
 
 def main():
