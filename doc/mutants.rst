@@ -316,7 +316,7 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
 Survivors
 ---------
 
-``dv/mutants/equiv.py ID ...`` proves with eqy that a row's fault leaves its module unchanged. The signal that the faulty line assigns differs by construction, so it is not a match point, and its readers are compared instead. It reads the module with and without the fault (SYNTHESIS defined, default parameters, the instances below it as black boxes), and eqy splits the pair into partitions at the matched registers and proves each with SAT. A row counts as equivalent only when eqy proves every partition. As a check of the flow, the killed row M030 was run through it too and was not proved.
+``dv/mutants/equiv.py ID ...`` proves with eqy that a row's fault leaves its module unchanged. The signal that the faulty line assigns differs by construction, so it is not a match point, and its readers are compared instead. It reads the module with and without the fault (SYNTHESIS defined, default parameters, the instances below it as black boxes), and eqy splits the pair into partitions at the matched registers and proves each with SAT. A row counts as equivalent only when eqy proves every partition. A module with a type parameter cannot be read alone, because the parameter's default is only a placeholder. Such a module is elaborated as the one instance in the module that instantiates it, at that module's default parameters, and that netlist is proved. mxu_unpack_addr is read in this way inside mxu_unpacker, which gives it the beat record (beat_t) and the same ROWS, UNIT_B and WR_ROWS as its own defaults. As a check of the flow, the killed row M030 was run through it too and was not proved.
 
 The new tests are these:
 
@@ -324,7 +324,7 @@ The new tests are these:
 * ``dv/tests/top/test_fp8_steps.py`` runs FP8 GEMMs of two to four K steps and two to four tiles, with a distinct scale byte for every position, and compares the results with the model. It kills M027, which reads the scales of every step after the first from the wrong position. The registers of M027's line were later renamed (``ag_tile_pos_q`` to ``address_tile_position_q``), and its row follows the names.
 * ``dv/tests/unit/math/test_math_clamp.py`` issues 64 pairs of ELWADD into FP16 blocks in consecutive cycles. In three of every four pairs the first adds 16 to 32 to a Dst of 65504, the largest value of exponent 30, so that every sum rounds up into exponent 31, and in the fourth the Dst is a little lower and the sums stay below. The second of each pair adds zero to the forwarded sum. Every result is compared with the model, and the test fails when fewer than 1000 sums reach exponent 31. It was written for M005, which moves the clamp threshold of a forwarded FP16 sum that rounds up by one binade, but M005 survived it with 6137 such sums, every result equal to the model. The test stays in the suite, because it checks that case.
 
-eqy did not finish on mxu_pack and mxu_unpacker, which it split into several thousand partitions, within its 30-minute limit, and neither did ``equiv.py --passes`` (Yosys's equiv_make, equiv_simple and equiv_induct without partitions). ``equiv.py --cut ID ...`` is the proof that finishes. It reads both versions as above, unmaps the enables and synchronous resets of the registers, and turns every instance below the module into ports. Every register is then cut into an input for its output and an output for its next value, named after the register, so that each side is combinational logic between the same inputs. The registers of the two sides must match by name, clock, reset and reset value. A miter of the two sides is written as an AIG, and ABC's ``iprove`` shows that no input makes any compared output differ. The two modules thus compute the same next state and outputs from the same state, and as they leave reset in the same state, they stay equal. A row counts as equivalent only when ``iprove`` reports the miter unsatisfiable. M007, M012, M017 and M021 are proved this way, and the killed row M030 is not, as a check of the flow. On the shared machine under load, the proofs of M007 and M017 took about 8 minutes each, that of M012 5 minutes and that of M021 a few seconds, most of it in reading the RTL. M012 now lies in ``mxu_unpack_addr``, the unpacker's address generator, whose proof took under 20 s. M007 and M017 now lie in ``mxu_pack_ctrl``, the packer's control, whose proofs took 36 s and 31 s (``run.py --ids M007 M017 --prove``). For M007, M012 and M021 the two cut netlists are identical apart from source attributes, because the overwritten default leaves no logic. For M017 the subtractor that drives ring_free becomes an adder, and its one reader compares it with zero.
+eqy did not finish on mxu_pack and mxu_unpacker, which it split into several thousand partitions, within its 30-minute limit, and neither did ``equiv.py --passes`` (Yosys's equiv_make, equiv_simple and equiv_induct without partitions). ``equiv.py --cut ID ...`` is the proof that finishes. It reads both versions as above, unmaps the enables and synchronous resets of the registers, and turns every instance below the module into ports. Every register is then cut into an input for its output and an output for its next value, named after the register, so that each side is combinational logic between the same inputs. The registers of the two sides must match by name, clock, reset and reset value. A miter of the two sides is written as an AIG, and ABC's ``iprove`` shows that no input makes any compared output differ. The two modules thus compute the same next state and outputs from the same state, and as they leave reset in the same state, they stay equal. A row counts as equivalent only when ``iprove`` reports the miter unsatisfiable. M007, M012, M017 and M021 are proved this way, and the killed row M030 is not, as a check of the flow. On the shared machine under load, the proofs of M007 and M017 took about 8 minutes each, that of M012 5 minutes and that of M021 a few seconds, most of it in reading the RTL. M012 now lies in ``mxu_unpack_addr``, the unpacker's address generator, whose proof takes about 5 s inside mxu_unpacker (``run.py --ids M012 --prove``). It cuts the same 52 registers and compares the same 9 ports as the proof of the module read alone before it had the type parameter. Two faults planted the same way in nearby lines of the module, ``<`` made ``<=`` in the comparison that sets load_need and ``+ 1`` added to the row of a slot, are not proved. M007 and M017 now lie in ``mxu_pack_ctrl``, the packer's control, whose proofs took 36 s and 31 s (``run.py --ids M007 M017 --prove``). For M007, M012 and M021 the two cut netlists are identical apart from source attributes, because the overwritten default leaves no logic. For M017 the subtractor that drives ring_free becomes an adder, and its one reader compares it with zero.
 
 M005 moves the clamp threshold of a forwarded FP16 sum whose rounding carries into the next binade, so that a sum rounding up from exponent 30 to 65536 is forwarded as the clamp value 131008. Such a carry happens only when the forwarded sum keeps bits below its FP16 lsb, which needs the sum to be formed at a lane exponent at or above the Dst's. In test_math_forwarded_clamp the Dst is above the lanes, so the lane terms are rounded at the Dst's exponent before the sum and the forwarded sum has no bit below its lsb.
 
