@@ -105,10 +105,8 @@ MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 3 ? n : 3)))
 # in CI (MUTANTS_SURVIVORS=report) rows that ran and survived are reported, because they
 # are listed in doc/known_issues.rst, while a row that could not run still fails
 MUTANTS_SURVIVORS ?= fail
-# make ci leaves out the proofs of the equivalent rows (MUTANT_ARGS=--no-prove), whose
-# larger runs need about 3.4 GB each, more than a small CI machine has for three jobs
-# without them the largest process of a job is Verilator, about 0.5 GB for the top level at
-# ROWS = 2, so make ci runs one job per core
+# the largest process of a job is Verilator, about 0.5 GB for the top level at ROWS = 2, or a
+# proof of an equivalent row, under 0.8 GB, so make ci runs one job per core
 MUTANT_ARGS ?=
 mutants: venv
 	@status=0; nice $(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
@@ -129,7 +127,7 @@ CI_JOBS := $(shell echo $$(($(NPROC) + $(words $(CI_STAGES)))))
 ci: venv
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci-times.txt
-	@status=0; $(MAKE) -k -j$(CI_JOBS) --output-sync=target MUTANTS_SURVIVORS=report MUTANT_ARGS=--no-prove \
+	@status=0; $(MAKE) -k -j$(CI_JOBS) --output-sync=target MUTANTS_SURVIVORS=report \
 	  MUTANT_JOBS=$(NPROC) \
 	  $(addprefix ci-,$(CI_STAGES)) || status=1; \
 	  cat $(BUILD)/ci-times.txt; exit $$status

@@ -18,7 +18,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs
-     - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` proves the four equivalent rows again with register cuts, which took 8 minutes on three jobs of the loaded shared machine.
+     - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` and ``make ci`` prove the four equivalent rows again with register cuts, 26 s on one job.
    * - Unit layouts not finished
      - Of the seventeen builds of ``make pnr``, sixteen have passed sign-off and the target fails. ``mxu_srcrf_r2_a1_e4`` routed globally with no overflow at both of its earlier runs (691.1 ps of estimated WC setup slack), and both detailed routers were stopped for memory beside other routers, the first at 9.4 GB. It has not had a detailed router with the machine to itself. The wires between the parts of the packer and of the scratchpad are timed only by ``make synth``, without wire models. The Physical design chapter gives every attempt with its best figures under Layout results.
    * - FP8 unpack beside its scale granules

@@ -81,7 +81,7 @@ Running
 
 ``run.py`` copies the tree once into ``<work>/source`` and from there into ``<work>/job<n>`` for each parallel job. A job takes the next row, writes its fault into its copy, builds the test's model in ``<work>/job<n>/build`` (MXU_BUILD_DIR), runs the test, and puts the original file back. Every mutant thus gets a Verilator build of its own, but the rows of one job share one copy, so the generated C++ keeps its paths and ccache (used when installed, in ``<work>/ccache``) compiles only the objects that the fault changed. Before the mutants, the tests of each test file run once on the unmodified copy as a baseline. The test files of one folder and settings share a model, and the other baselines of such a model start only when the first has finished, so they compile from the cache. A job takes a row only when the row's baseline has finished, and waits only when no baseline or row is ready. The default work folder is ``build/mutants``.
 
-A row marked equivalent is not run against a test. Its proof (``equiv.py --cut``, described under Survivors) is run again on the snapshot instead, next to the mutants, and a proof that fails counts as a failed row. ``--prove`` runs only these proofs, and ``--no-prove`` skips them. ``make mutants`` runs the proofs. ``make ci`` skips them (``--no-prove``), because the larger ones need about 3.4 GB and several minutes each, which a small CI machine cannot give three jobs at once. It still checks that the line of every equivalent row is in place. Without the proofs, the largest process of a job is Verilator, which needed 0.5 GB for the top-level testbench at ROWS = 2, so ``make ci`` runs one job per core.
+A row marked equivalent is not run against a test. Its proof (``equiv.py --cut``, described under Survivors) is run again on the snapshot instead, next to the mutants, and a proof that fails counts as a failed row. ``--prove`` runs only these proofs, and ``--no-prove`` skips them. ``make mutants`` and ``make ci`` run the proofs. The four took 26 s on one job and peaked at 0.72 GB, close to the 0.5 GB of Verilator for the top-level testbench at ROWS = 2, so ``make ci`` runs one job per core.
 
 ``make mutants`` runs every row, three at a time under ``nice``, with MXU_TOP_ROWS=2, which builds the top-level testbench at ROWS = 2. The rows of csr, dma, unpack, pack, srcrf, seq and acc are tested only at the top level and run on that build. test_formats, which the two rows of mxu_pack_conv name, sizes its GEMMs in blocks of ROWS rows and repeats each of its parts 8 / ROWS times, so it converts as many values at ROWS = 2 as at ROWS = 8 and runs the same stimulus as before at ROWS = 8.
 
