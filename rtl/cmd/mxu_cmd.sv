@@ -190,20 +190,147 @@ module mxu_cmd
     end
   end
 
-  // handshakes and the no-lost-post rule
-  logic [ENGINES-1:0] post_accepted;
+  // accepted pushes per list, each to be started once and in push order
+  // verilator lint_off UNUSEDSIGNAL
+  // the opcode and unit_b give the list
+  cmd_head_t                                requested_head;
+  // verilator lint_on UNUSEDSIGNAL
+  cmd_t                                     requested_cmd_q;
+  engine_e                                  requested_list;
+  logic      [ENGINES-1:0]                  pushed;
+  cmd_t                                     pushed_cmd_q    [ENGINES][CMD_DEPTH];
+  logic      [ENGINES-1:0][  CMD_PTR_W-1:0] pushed_wr_q;
+  logic      [ENGINES-1:0][  CMD_PTR_W-1:0] pushed_rd_q;
+  logic      [ENGINES-1:0][CMD_COUNT_W-1:0] pushed_count_q;
+  logic      [ENGINES-1:0][CMD_COUNT_W-1:0] queued;
+  cmd_t      [ENGINES-1:0]                  oldest;
+  cmd_head_t [ENGINES-1:0]                  decoded_head;
 
-  assign post_accepted = done_valid_o & post_req;
+  assign requested_head = requested_cmd_q[31:0];
+
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    unpack_spec_t requested_spec;
+    // verilator lint_on UNUSEDSIGNAL
+    requested_spec = requested_head.spec;
+    case (requested_head.opcode)
+      OPC_UNPACK: requested_list = requested_spec.unit_b ? ENG_UNPACK_B : ENG_UNPACK_A;
+      OPC_MATH:   requested_list = ENG_MATH;
+      OPC_PACK:   requested_list = ENG_PACK;
+      OPC_DMA:    requested_list = ENG_DMA;
+      default:    requested_list = ENG_DMA;
+    endcase
+    for (int unsigned e = 0; e < ENGINES; e++) begin
+      pushed[e] = push_ack_o && (32'(requested_list) == e);
+      queued[e] = pushed_count_q[e] + CMD_COUNT_W'(pushed[e]);
+      oldest[e] = (pushed_count_q[e] == '0) ? requested_cmd_q : pushed_cmd_q[e][pushed_rd_q[e]];
+      decoded_head[e] = eng_cmd_o[e][31:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requested_cmd_q <= '0;
+      pushed_wr_q     <= '0;
+      pushed_rd_q     <= '0;
+      pushed_count_q  <= '0;
+    end else begin
+      if (push_valid_i) begin
+        requested_cmd_q <= push_cmd_i;
+      end
+      for (int unsigned e = 0; e < ENGINES; e++) begin
+        pushed_wr_q[e]    <= pushed_wr_q[e] + CMD_PTR_W'(pushed[e]);
+        pushed_rd_q[e]    <= pushed_rd_q[e] + CMD_PTR_W'(eng_cmd_start_o[e]);
+        pushed_count_q[e] <= queued[e] - CMD_COUNT_W'(eng_cmd_start_o[e]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < ENGINES; e++) begin
+      if (pushed[e]) begin
+        pushed_cmd_q[e][pushed_wr_q[e]] <= requested_cmd_q;
+      end
+    end
+  end
+
+  // semaphore grants seen at the ports
+  localparam int unsigned SEM_SUM_W = SEM_W + 3;
+
+  logic [SEM_COUNT-1:0][SEM_SUM_W-1:0] waits_seen;
+  logic [SEM_COUNT-1:0][SEM_SUM_W-1:0] posts_seen;
+  logic [  ENGINES-1:0][SEM_SUM_W-1:0] waits_ahead;
+  logic [SEM_COUNT-1:0]                host_write_seen;
+
+  always_comb begin
+    waits_seen = '0;
+    posts_seen = '0;
+    for (int unsigned e = 0; e < ENGINES; e++) begin
+      waits_ahead[e] = waits_seen[decoded_head[e].wait_sem];
+      if (eng_cmd_start_o[e] && decoded_head[e].wait_en) begin
+        waits_seen[decoded_head[e].wait_sem] += SEM_SUM_W'(1'b1);
+      end
+      if (done_valid_o[e] && done_o[e].post_en) begin
+        posts_seen[done_o[e].post_sem] += SEM_SUM_W'(1'b1);
+      end
+    end
+    for (int unsigned s = 0; s < SEM_COUNT; s++) begin
+      host_write_seen[s] = sem_req_valid_i && (sem_req_i.op == SEM_OP_WRITE)
+                        && (32'(sem_req_i.idx) == s);
+    end
+  end
+
+  // semaphore value and max expected one cycle later
+  logic                                         host_valid_q;
+  sem_host_req_t                                host_req_q;
+  logic          [SEM_COUNT-1:0][    SEM_W-1:0] value_q;
+  logic          [SEM_COUNT-1:0][    SEM_W-1:0] max_q;
+  logic          [SEM_COUNT-1:0][SEM_SUM_W-1:0] waits_q;
+  logic          [SEM_COUNT-1:0][SEM_SUM_W-1:0] posts_q;
+  logic          [SEM_COUNT-1:0]                value_follows;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_valid_q <= 1'b0;
+      host_req_q   <= '0;
+      value_q      <= '0;
+      max_q        <= '1;
+      waits_q      <= '0;
+      posts_q      <= '0;
+    end else begin
+      host_valid_q <= sem_req_valid_i;
+      host_req_q   <= sem_req_i;
+      value_q      <= sem_value_o;
+      max_q        <= sem_max_o;
+      waits_q      <= waits_seen;
+      posts_q      <= posts_seen;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < SEM_COUNT; s++) begin
+      logic                 host_here;
+      logic [SEM_SUM_W-1:0] expected;
+      host_here = host_valid_q && sem_ack_o && (32'(host_req_q.idx) == s);
+      expected  = SEM_SUM_W'(value_q[s]);
+      if (host_here && (host_req_q.op == SEM_OP_WRITE)) begin
+        expected = SEM_SUM_W'(host_req_q.value);
+      end
+      if (host_here && (host_req_q.op == SEM_OP_POST)) begin
+        expected += SEM_SUM_W'(1'b1);
+      end
+      expected += posts_q[s] - waits_q[s];
+      value_follows[s] = (SEM_SUM_W'(sem_value_o[s]) == expected)
+                      && (sem_max_o[s] == ((host_here && (host_req_q.op == SEM_OP_WRITE))
+                                           ? host_req_q.max : max_q[s]));
+    end
+  end
 
   `MXU_ASSUME(cmd_push_one_at_a_time, (push_pending_q != '0) |-> !push_valid_i)
   `MXU_ASSUME(cmd_push_cmd_held, check_valid |-> $stable(push_cmd_i))
   `MXU_ASSERT(cmd_push_answer_once, !(push_ack_o && push_refused_o))
   `MXU_ASSERT(cmd_push_answered, push_valid_i |=> ##1 (push_ack_o || push_refused_o))
-  `MXU_ASSERT(cmd_start_rule, (start & ~(dec_valid & eng_cmd_ready_i)) == '0)
-  `MXU_ASSERT(cmd_start_needs_run, (start != '0) |-> run_i)
-  `MXU_ASSERT(cmd_no_lost_post, (post_accepted & ~post_gnt) == '0)
-  `MXU_ASSERT(cmd_no_double_post, (post_gnt & ~post_accepted) == '0)
-  `MXU_ASSERT(cmd_sem_wait_no_start, (eng_sem_wait_o & start) == '0)
+  `MXU_ASSERT(cmd_sem_value_follows, value_follows == '1)
   `MXU_ASSERT_KNOWN(cmd_engine_ctrl_known, {eng_cmd_ready_i, eng_done_valid_i, run_i})
 
   for (genvar e = 0; e < ENGINES; e++) begin : gen_engine_checks
@@ -213,6 +340,15 @@ module mxu_cmd
                 )))
     `MXU_ASSERT(cmd_decode_held,
                 (dec_valid[e] && !start[e]) |=> (dec_valid[e] && $stable(dec_cmd[e])))
+    `MXU_ASSERT(cmd_start_in_order,
+                eng_cmd_start_o[e] |-> ((queued[e] != '0) && (eng_cmd_o[e] == oldest[e])))
+    `MXU_ASSERT(cmd_start_needs_run, eng_cmd_start_o[e] |-> (run_i && eng_cmd_ready_i[e]))
+    `MXU_ASSERT(cmd_queue_count, queue_count_o[e] == queued[e])
+    `MXU_ASSERT(cmd_sem_wait_at_value,
+                eng_sem_wait_o[e] |-> (eng_cmd_valid_o[e] && eng_cmd_ready_i[e] && run_i
+                && !eng_cmd_start_o[e] && decoded_head[e].wait_en
+                && (host_write_seen[decoded_head[e].wait_sem]
+                || (waits_ahead[e] >= SEM_SUM_W'(sem_value_o[decoded_head[e].wait_sem])))))
   end
   // verilator lint_on SYNCASYNCNET
 `endif
