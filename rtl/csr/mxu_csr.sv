@@ -619,6 +619,41 @@ module mxu_csr
 `ifndef SYNTHESIS
   // disable iff reads rst_ni as a synchronous signal in the lint model only
   // verilator lint_off SYNCASYNCNET
+
+  // requests of the command path from the request cycle to the answer
+  logic push_outstanding_q;
+  logic sem_outstanding_q;
+  logic outstanding;
+
+  assign outstanding = push_outstanding_q || sem_outstanding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_outstanding_q <= 1'b0;
+      sem_outstanding_q  <= 1'b0;
+    end else begin
+      push_outstanding_q <= push_valid_o || (push_outstanding_q && !(push_ack_i || push_refused_i));
+      sem_outstanding_q <= sem_req_valid_o || (sem_outstanding_q && !(sem_ack_i || sem_refused_i));
+    end
+  end
+
+  // command words of completed apb writes
+  logic                               cmd_write_done;
+  logic [$clog2(CMD_WORDS)-1:0]       staged_word;
+  logic [        CMD_WORDS-1:0][31:0] staged_q;
+
+  assign cmd_write_done = psel_i && penable_i && pready_o && pwrite_i && !pslverr_o
+                       && (paddr_i >= CMD_OFFSET) && (paddr_i < CMD_OFFSET + 12'(4 * CMD_WORDS));
+  assign staged_word = $clog2(CMD_WORDS)'((paddr_i - CMD_OFFSET) >> 2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_q <= '0;
+    end else if (cmd_write_done) begin
+      staged_q[staged_word] <= pwdata_i;
+    end
+  end
+
   `MXU_ASSERT_KNOWN(csr_apb_ctrl_known, {psel_i, penable_i})
   `MXU_ASSERT(csr_apb_addr_known, psel_i |-> !$isunknown({paddr_i, pwrite_i, pprot_i}))
   `MXU_ASSUME(csr_apb_access_after_setup, (psel_i && penable_i) |-> $past(psel_i))
@@ -627,10 +662,13 @@ module mxu_csr
   `MXU_ASSUME(csr_apb_held_in_access,
               (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable
               ({paddr_i, pwrite_i, pwdata_i, pstrb_i})))
-  `MXU_ASSERT(csr_one_request, !(push_valid_o && sem_req_valid_o))
+  `MXU_ASSERT(
+      csr_one_request,
+      (push_valid_o || sem_req_valid_o) |-> (!(push_valid_o && sem_req_valid_o) && !outstanding))
   `MXU_ASSUME(csr_answer_when_busy,
               (push_ack_i || push_refused_i || sem_ack_i || sem_refused_i) |-> busy_q)
-  `MXU_ASSERT(csr_cmd_stable_while_busy, busy_q |=> $stable(cmd_q))
+  `MXU_ASSERT(csr_push_cmd_staged,
+              (push_valid_o || push_outstanding_q) |-> (push_cmd_o == cmd_t'(staged_q)))
   `MXU_ASSERT(csr_irq_known, !$isunknown(irq_o))
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -99,8 +99,52 @@ module mxu_dma_err_log
 
   `MXU_ASSERT(dma_err_log_ptr_distance, full || (COUNT_W'(ptr_distance) == count_q))
   `MXU_ASSERT(dma_err_log_full_wrap, full |-> (wr_ptr_q == rd_ptr_q))
-  `MXU_ASSERT(dma_err_log_drop_only_full, drop_o |-> full)
   `MXU_ASSERT_KNOWN(dma_err_log_ctrl_known, {err_i.valid, pop_i, clear_i})
+
+  // records in arrival order, oldest first
+  csr_err_record_t [DMA_ERR_LOG_DEPTH-1:0] kept_q;
+  logic            [          COUNT_W-1:0] kept_count_q;
+  logic                                    kept_pop;
+  logic                                    kept_push;
+  dma_err_t                                kept_head;
+  logic                                    head_kept;
+
+  assign kept_pop = pop_i && (kept_count_q != '0);
+  assign kept_push = err_i.valid && ((32'(kept_count_q) < DMA_ERR_LOG_DEPTH) || kept_pop);
+  assign kept_head = '{
+          valid: 1'b1,
+          tag: kept_q[0].tag,
+          resp: kept_q[0].resp,
+          addr: kept_q[0].addr
+      };
+  assign head_kept = (count_o == kept_count_q) && (head_o.valid == (kept_count_q != '0))
+                  && ((kept_count_q == '0) || (head_o == kept_head));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_count_q <= '0;
+    end else begin
+      kept_count_q <= kept_count_q + COUNT_W'(kept_push) - COUNT_W'(kept_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (kept_pop) begin
+      for (int unsigned i = 0; i + 1 < DMA_ERR_LOG_DEPTH; i++) begin
+        kept_q[i] <= kept_q[i+1];
+      end
+    end
+    if (kept_push) begin
+      kept_q[kept_count_q-COUNT_W'(kept_pop)] <= '{
+          tag: err_i.tag,
+          resp: err_i.resp,
+          addr: err_i.addr
+      };
+    end
+  end
+
+  `MXU_ASSERT(dma_err_log_order, head_kept)
+  `MXU_ASSERT(dma_err_log_drop_at_full, drop_o == (err_i.valid && !kept_push))
   // verilator lint_on SYNCASYNCNET
 `endif
 
