@@ -245,7 +245,6 @@ module mxu_pack_wq
   `MXU_ASSERT(pack_bank_unique, !bank_clash)
   `MXU_ASSERT(pack_write_queue_order, tail_valid_q |-> head_valid_q)
   `MXU_ASSERT(pack_write_queue_idle, !head_valid_q |-> (head_pend_q == '0))
-  `MXU_ASSERT(pack_write_queue_push, push |-> !tail_valid_q)
   `MXU_ASSERT(pack_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
   `MXU_ASSERT_KNOWN(pack_write_queue_known, {head_valid_q, tail_valid_q, spad_we_o})
 
@@ -256,5 +255,68 @@ module mxu_pack_wq
 
   `MXU_ASSERT(pack_ungranted_held, held_back != '0 |=> ((present & $past(held_back)) == $past
                                    (held_back)) && $stable({head_we_q, head_addr_q, head_data_q}))
+
+`ifndef SYNTHESIS
+  // beats accepted at the stage port, oldest first, and the granules of the oldest already
+  // granted
+  localparam int unsigned BEATS_KEPT = 4;
+  localparam int unsigned KEPT_PTR_W = $clog2(BEATS_KEPT);
+
+  pack_stage_t [BEATS_KEPT-1:0] kept_q;
+  logic        [KEPT_PTR_W-1:0] kept_wr_q;
+  logic        [KEPT_PTR_W-1:0] kept_rd_q;
+  logic        [  KEPT_PTR_W:0] kept_count_q;
+  logic        [  GRANULES-1:0] written_q;
+  logic                         accepted;
+  // verilator lint_off UNUSEDSIGNAL
+  // the output format stays before the queue
+  pack_stage_t                  oldest;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [  GRANULES-1:0] owed;
+  logic        [  GRANULES-1:0] written;
+  logic                         oldest_done;
+  logic                         oldest_matches;
+  logic                         queue_kept;
+
+  assign accepted    = stage_valid_i && pipe_en_o;
+  assign oldest      = kept_q[kept_rd_q];
+  assign owed        = oldest.mask & ~written_q;
+  assign written     = spad_valid_o & spad_gnt_i;
+  assign oldest_done = (kept_count_q != '0) && ((owed & ~written) == '0);
+
+  always_comb begin
+    logic moved;
+    moved = 1'b0;
+    for (int unsigned g = 0; g < GRANULES; g++) begin
+      moved |= written[g] && (spad_addr_o[g] != oldest.beat.addr[g]);
+    end
+    oldest_matches = (kept_count_q != '0) && ((written & ~owed) == '0)
+                  && (spad_we_o == oldest.beat.we) && !moved;
+    queue_kept = (32'(kept_count_q) <= BEATS_KEPT) && ((written == '0) || oldest_matches)
+              && (last_done_o == (oldest_done && oldest.beat.we && oldest.beat.last));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_wr_q    <= '0;
+      kept_rd_q    <= '0;
+      kept_count_q <= '0;
+      written_q    <= '0;
+    end else begin
+      kept_wr_q    <= kept_wr_q + KEPT_PTR_W'(accepted);
+      kept_rd_q    <= kept_rd_q + KEPT_PTR_W'(oldest_done);
+      kept_count_q <= kept_count_q + (KEPT_PTR_W + 1)'(accepted) - (KEPT_PTR_W + 1)'(oldest_done);
+      written_q    <= oldest_done ? '0 : (written_q | written);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accepted) begin
+      kept_q[kept_wr_q] <= stage_i;
+    end
+  end
+
+  `MXU_ASSERT(pack_write_queue_kept, queue_kept)
+`endif
 
 endmodule
