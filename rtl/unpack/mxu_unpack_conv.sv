@@ -181,6 +181,46 @@ module mxu_unpack_conv
   `MXU_ASSERT(
       unpack_conv_fmt_legal,
       load_i |-> (fmt_i inside {IN_BF16, IN_FP16, IN_FP32, IN_FP8_E4M3, IN_FP8_E5M2, IN_INT8}))
-  `MXU_ASSERT(unpack_conv_evt_needs_load, (evt_q != '0) |-> $past(load_i))
+
+`ifndef SYNTHESIS
+  // events against the operands of the row that raised them
+  localparam logic [7:0] FP16_EXP_MAX = 8'h1f;
+
+  logic    loaded_q;
+  in_fmt_e loaded_fmt_q;
+  logic    row_special;
+  logic    row_zero;
+  logic    evt_in_row;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= 1'b0;
+    end else begin
+      loaded_q <= load_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      loaded_fmt_q <= fmt_i;
+    end
+  end
+
+  always_comb begin
+    row_special = 1'b0;
+    row_zero    = 1'b0;
+    for (int unsigned c = 0; c < COLS; c++) begin
+      row_special |= row_o[c].exp == ((loaded_fmt_q == IN_FP16) ? FP16_EXP_MAX : EXP_MAX);
+      row_zero |= row_o[c] == '0;
+    end
+  end
+
+  assign evt_in_row = loaded_q && (loaded_fmt_q != IN_INT8)
+                   && (!(evt_o.nan_inf || evt_o.scale_sat) || row_special)
+                   && (!evt_o.fp8_flush || (row_zero
+                   && (loaded_fmt_q inside {IN_FP8_E4M3, IN_FP8_E5M2})));
+
+  `MXU_ASSERT(unpack_conv_evt_in_row, (evt_o != '0) |-> evt_in_row)
+`endif
 
 endmodule
