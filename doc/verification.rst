@@ -23,7 +23,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts (also when an engine drops ready in the middle of a stream), math and another list (or all four others) starting a command every cycle together, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
    * - dv/tests/unit/csr
      - mxu_csr
-     - The clearing of OVF_COUNT and FLUSH_COUNT by a register write, with results counted in the setup cycle of that write, in the setup cycle of another register's write and after the write. The rule can only be tested at the register block, because at the top level no stimulus places a result in one chosen cycle of an APB transfer.
+     - The clearing of OVF_COUNT and FLUSH_COUNT by a register write, with results counted in the setup cycle of that write, in the setup cycle of another register's write and after the write. The rule can only be tested at the register block, because at the top level no stimulus places a result in one chosen cycle of an APB transfer. command_path_requests sends 60 random DOORBELL, SEM and SEM_POST writes between restagings of random CMD words to a command path that answers after one to three cycles and refuses 30% of the requests. Each write must send exactly one request, whose command or semaphore fields must equal the staged words or the written fields at the request and at the answer, must answer PSLVERR exactly when refused, and a refused push must leave its reason in PUSH_STATUS. dma_error_log sends bursts of up to 11 DMA error records and pops and clears the log, some pops with a record in their setup cycle, and compares DMA_ERR_STATUS and the oldest record with a model of the log after every step.
    * - dv/tests/unit/spad
      - mxu_spad
      - Read latency, bank conflicts, round-robin fairness, write then read, address wrap past the configured depth, random traffic from all four requesters that presents every ungranted granule again unchanged until it is granted, and a reset in mid-traffic, each with the full 32 banks and again with the two banks of the layout build.
@@ -262,6 +262,54 @@ mxu_tb_top brings three internal signals of mxu_top out as output ports, so that
 
 The monitor of test_cmd_flow.py reads the inputs of mxu_cover, which is bound into mxu_top, at every falling clock edge, so each sample holds the values of its own cycle. It uses eng_cmd_start_i and eng_cmd_i (each engine's start and the command it starts), eng_busy_i, run_i, sem_value_i and sem_max_i. eng_sem_wait_i (a wait that is not granted) is counted for the log only.
 
+Port checks
+-----------
+
+Most concurrent assertions of the RTL check a unit's own invariants. The assertions below check instead what a unit promises at its ports, each against a small model kept in its check block, which synthesis does not read. They are active in every unit and top-level test that contains their module. Each was shown to fail on a fault planted in a copy of the RTL, in the test named in the table, and to pass on the shipped RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Assertion
+     - Promise
+     - Planted fault and test
+   * - cmd_start_in_order (mxu_cmd)
+     - A start carries the oldest command that was pushed to the engine's list and has not started. The model takes each command from push_cmd_i at its request and keeps it from the cycle of push_ack_o.
+     - The math copy of the command RAM stores the top command bit inverted. test_cmd_flow.py, test_pool_lists.
+   * - cmd_start_needs_run (mxu_cmd)
+     - A command starts only while run_i and the engine's ready input are high.
+     - A start ignores run_i. test_pool_lists.
+   * - cmd_queue_count (mxu_cmd)
+     - queue_count_o of each list equals its accepted pushes, including one answered in the same cycle, minus its starts before the cycle.
+     - The count drops in the cycle of a start. test_pool_lists.
+   * - cmd_sem_value_follows (mxu_cmd)
+     - Each semaphore value equals the value of the cycle before, or the value of a host write answered by sem_ack_o, plus the completions with a post at done_valid_o and an answered host post, minus the starts with a wait. The max changes only by an answered host write.
+     - A completion is accepted without its post being granted, and in a second fault a held completion is reported at done_valid_o in every cycle. test_semaphore_values.
+   * - cmd_sem_wait_at_value (mxu_cmd)
+     - eng_sem_wait_o is raised only for a command with a wait that could otherwise start, and only when the waits started in the same cycle ahead of it in priority order use up the semaphore's value, or when the host writes that semaphore.
+     - mxu_sem refuses the last wait that the value allows, which its own sem_waits_refused_at_value also finds in the same cycle. test_semaphore_values.
+   * - csr_one_request (mxu_csr)
+     - push_valid_o and sem_req_valid_o are never raised together, and never while an earlier request is unanswered.
+     - The setup decision ignores busy_q. dv/tests/unit/csr, command_path_requests.
+   * - csr_push_cmd_staged (mxu_csr)
+     - From a push request to its answer, push_cmd_o holds the CMD words of the last APB writes that completed without PSLVERR.
+     - The staging registers clear after a push request. command_path_requests.
+   * - dma_err_log_order (mxu_dma_err_log)
+     - The count and the oldest record follow a log of eight records kept in arrival order.
+     - A record is written at the read pointer. dv/tests/unit/csr, dma_error_log.
+   * - dma_err_log_drop_at_full (mxu_dma_err_log)
+     - drop_o is raised exactly for a record that finds the log full, unless a pop in its cycle makes room.
+     - A pop makes no room for a record of its cycle. dma_error_log.
+   * - pack_write_queue_kept (mxu_pack_wq)
+     - Every granted scratchpad granule belongs to the oldest beat accepted at the stage port that still owes it, with its address and write flag, at most four beats are between the ports, and last_done_o follows the last granule of a last write beat.
+     - The pipeline advances when the head leaves while the tail is full, which overwrites the tail. test_pack_random.py, test_pack_traffic.
+   * - unpack_conv_evt_in_row (mxu_unpack_conv)
+     - An event follows the load of a floating-point row. NaN or infinity and scale saturation need an element of row_o with the largest exponent of its format (31 for FP16, 255 otherwise), and an FP8 flush needs a zero element.
+     - BF16 infinities and NaNs become zero operands. test_numerics_rules.py, test_input_events at ROWS = 2.
+
+The faults of the mxu_cmd rows were shown at the top level at ROWS = 2, because dv/tests/unit/cmd compares the ports of mxu_cmd with its model in every cycle and stops on each of these faults before the assertions see it.
+
 Formal proofs
 -------------
 
@@ -299,15 +347,15 @@ In the semaphore proof the engines and the host are free inputs. The only assump
    * - Property
      - Concurrent assertion in the RTL
    * - A completion with a post is accepted exactly when its post is granted, and an ungranted post is still presented in the next cycle.
-     - cmd_no_lost_post (mxu_cmd), sem_post_gnt_has_req (mxu_sem)
+     - cmd_sem_value_follows (mxu_cmd), sem_post_gnt_has_req (mxu_sem)
    * - The value after a cycle is the value at its start, or the value written by the host, plus granted posts minus granted waits.
-     - none
+     - cmd_sem_value_follows, from the ports of mxu_cmd
    * - The value never leaves 0..max.
      - sem_value_in_range, sem_next_in_range
    * - Waits granted on a semaphore never exceed its value at the start of the cycle, and none is granted on a semaphore that the host writes in that cycle.
      - sem_no_wait_on_write only (the bound on the count has none)
    * - Posts granted never exceed the room below max, and a post or wait is refused only when the room or the value is used up.
-     - none
+     - cmd_sem_wait_at_value (the refused wait only)
    * - Grants follow the fixed priority DMA, unpack A, unpack B, math, pack.
      - none
    * - Every host request is answered once, a write with value above max is refused, and a host post is refused only when the engine posts of its cycle filled the room.
@@ -315,7 +363,7 @@ In the semaphore proof the engines and the host are free inputs. The only assump
    * - After reset every value is 0 and every max is 15.
      - none
    * - A start needs a valid decode register, a ready engine and CTRL.run, and the semaphore-wait flag is raised exactly for a requested wait that is not granted.
-     - cmd_start_rule, cmd_start_needs_run, cmd_sem_wait_no_start (flag and start never together)
+     - cmd_start_needs_run, cmd_start_in_order (the started command was pushed and not yet started), cmd_sem_wait_at_value (the flag only without a start)
 
 Coverage
 --------
@@ -581,7 +629,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/cmd
      - 11 tests passed in the 8-core CI run of this release, with coverage
    * - dv/tests/unit/csr
-     - 1 test passed in the 8-core CI run of this release, with coverage
+     - counter_clear_cycle passed in the 8-core CI run of this release, with coverage. command_path_requests and dma_error_log were added after that run and passed without coverage.
    * - dv/tests/unit/spad
      - test_spad (random traffic at three seeds) and test_spad_layout_banks (the same tests at two banks) passed in the 8-core CI run of this release
    * - dv/tests/unit/srcrf
