@@ -107,15 +107,15 @@ After the change the worst register-to-register path runs from the held counts t
 Engine timing
 ~~~~~~~~~~~~~
 
-``make synth`` was run to its end on the current RTL. ``mxu_csr``, ``mxu_seq``, ``mxu_spad``, ``mxu_srcrf`` and ``mxu_acc`` kept the netlists of a run started 75 minutes earlier, because their sources had not changed, and the rest took 43 minutes. The sources changed later only in assertions, which synthesis does not read, in tests and in documents. The linked engine has 5,271,020 cells.
+``make synth`` was run on the current RTL from a clean build folder with two jobs (``SYN_JOBS=2``) in 14 min 29 s, and its largest step, the engine timing, peaked at 9.0 GB. The linked engine has 5,271,046 cells.
 
 .. csv-table:: Engine timing after synthesis (``make synth``), WC setup, lanes and combiners as timing models
    :header: Path group, WNS, TNS, "Endpoints failing, under margin, timed"
    :widths: 34 14 12 40
    :delim: |
 
-   Register to register | 368.8 ps | 0 | 0, 0, 301,493
-   Input to register | 882.8 ps | 0 | 0, 0, 3,256
+   Register to register | 368.8 ps | 0 | 0, 0, 301,509
+   Input to register | 801.6 ps | 0 | 0, 0, 3,256
    Register to output | 1,488.0 ps | 0 | 0, 0, 425
    Inside one lane, register to register | 982.9 ps | 0 | 0, 0, 608
    Inside one combiner, register to register | 345.6 ps | 0 | 0, 13, 323
@@ -130,19 +130,19 @@ Every register-to-register path meets the clock with the 350 ps wire margin exce
    ``mxu_math_array`` to ``mxu_math_array`` | 368.8 ps | 3
    ``mxu_cmd`` to ``mxu_cmd`` | 411.0 ps | 33
    ``mxu_pack`` to ``mxu_pack`` | 532.1 ps | 28
-   ``mxu_unpack`` to ``mxu_unpack`` | 576.7 ps | 36
-   ``mxu_dma`` to ``mxu_unpack`` | 662.4 ps | 40
-   ``mxu_math_array`` to ``mxu_csr`` | 830.3 ps | 30
-   top-level inputs to ``mxu_csr`` | 882.8 ps | 17
+   ``mxu_pack`` to ``mxu_unpack`` | 591.9 ps | 39
+   ``mxu_unpack`` to ``mxu_unpack`` | 592.4 ps | 35
+   top-level inputs to ``mxu_csr`` | 801.6 ps | 18
    ``mxu_dma`` to ``mxu_cmd`` | 1,000.9 ps | 29
-   ``mxu_unpack`` to ``mxu_pack`` | 1,002.4 ps | 31
-   ``mxu_unpack`` to ``mxu_csr`` | 1,007.5 ps | 26
+   ``mxu_unpack`` to ``mxu_pack`` | 1,023.3 ps | 31
+   ``mxu_unpack`` to ``mxu_csr`` | 1,040.2 ps | 25
+   ``mxu_unpack`` to ``mxu_dma`` | 1,127.1 ps | 27
    ``mxu_srcrf`` to ``mxu_math_array`` | 1,195.6 ps | 1
    ``mxu_seq`` to ``mxu_math_array`` | 1,534.2 ps | 17
    ``mxu_math_array`` to ``mxu_acc`` | 1,821.1 ps | 10
-   ``mxu_math_array`` to ``mxu_seq`` | 2,162.5 ps | 3
+   ``mxu_math_array`` to ``mxu_csr`` | 1,909.6 ps | 10
 
-The overflow and flush counts of ``mxu_math_array`` leave the array through a register since this run, because their adder trees span every row and fed the 33-bit saturating adders of ``mxu_csr`` directly. The pair ``mxu_math_array`` to ``mxu_csr`` above is therefore that of the RTL before the change, and ``make synth`` was not run again after it.
+The overflow and flush counts of ``mxu_math_array`` leave the array through a register, because their adder trees span every row and fed the 33-bit saturating adders of ``mxu_csr`` directly (830.3 ps over 30 levels before the register, 1,909.6 ps after it). The scratchpad grant reaches the unpackers through the arbiters of the request crossbar, and its worst path starts at a request of ``mxu_pack`` (591.9 ps, 39 levels). The worst input path runs from ``paddr_i`` through the register decode of ``mxu_csr`` to the write pointer of its DMA error log (801.6 ps, 18 levels, against 882.8 ps in the run before the run bit followed a halt in its own cycle).
 
 The first complete link (``make synth-timing MXU_PARTIAL=1``, without ``mxu_pack`` and ``mxu_srcrf``, 4,175,534 cells) missed the clock by up to 2,528 ps on the fanouts of single math array registers on unbuffered nets, the accumulator write request into the macro enables of ``mxu_acc`` (-2,528 ps) and the hazard counters of ``mxu_seq`` (-747 ps), and the phase register into all 256 lanes (-500 ps). The math array now presents each accumulator request a cycle early, and ``mxu_acc`` registers it with a copy of the enable and address registers for each RAM row, so that a register drives 8 macros, while ``mxu_seq`` registers its own copy. In ``make synth-unit UNIT=mxu_acc`` the input-to-register slack of ``math_rd_i`` went from -568 ps (704 endpoints failing) to 1,433 ps. The Dst select has one selector per output row with its select registers decided a cycle before stage A and copied for every slot, so the select into each combiner is one AO222 level driven by a register with 32 loads (247 ps of arrival at ``dst_i`` instead of 353 ps, timed with OpenSTA on the math array's netlist with black-box lanes and combiners). With the combiner's 1.84 ns from ``dst_i`` to its accumulate register, the Dst path has about 2.09 ns of logic, within the 2.1 ns aim. The lane and combiner controls have a copy per row, and no control unit needed a change.
 
@@ -156,7 +156,7 @@ Some enables reach more registers at ROWS = 8 than any layout build holds, so on
    issue signal of ``mxu_seq``, combinational from its hazard lookup and the bank-ready check | 9,728 read registers of ``mxu_srcrf``, whose tile and block selects drive 9,728 and 4,864 loads from the loop registers | each unit's share against the SDC's port delays (``make synth-unit``)
    ``pipe_en`` of the packer | its pipeline and all 64 lanes, about 12,000 registers | 466 ps register to register in ``mxu_pack`` before placement (``make synth-unit``, before the split)
    scratchpad grant, combinational from a requester through the bank arbiters of ``mxu_spad`` back into it | in ``mxu_pack`` the pop of the write queue, whose head and tail select about 4,850 register bits, and in ``mxu_dma`` the stage pops and the turn between loads and stores | each unit's share against 750 ps port delays (``make synth-unit``)
-   scratchpad grant into an unpacker | the beat take of ``mxu_unpacker``, which enables its request address, the write of the beat record into its buffer and the load of a whole job into its address generator | 662.4 ps from ``mxu_dma`` into ``mxu_unpack`` in the engine timing (``make synth``), across the request crossbar
+   scratchpad grant into an unpacker | the beat take of ``mxu_unpacker``, which enables its request address, the write of the beat record into its buffer and the load of a whole job into its address generator | 591.9 ps from ``mxu_pack`` into ``mxu_unpack`` in the engine timing (``make synth``), across the request crossbar
    pop of an unpacker's beat buffer, combinational from ``srf_free_i`` of ``mxu_srcrf`` | 2,432 conversion register enables per unpacker, of which ``mxu_unpack_r2_w1_b2`` holds 304 | each unit's share against the SDC's port delays (``make synth-unit``)
    write-stage valid of the Dst select, one register shared by every row | the load enables of ``written_q`` in ``mxu_fwd_sel``, 4,096 registers, of which ``mxu_fwd_sel_row`` holds 512 | ``make synth`` without wires
    read bank select ``rd_bank_q`` and write selects of ``mxu_srcrf`` | about 9,700 read multiplexer bits and 2,000 element write enables, about a twentieth of which ``mxu_srcrf_r2_a1_e4`` holds | ``make synth`` without wires
