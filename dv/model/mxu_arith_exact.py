@@ -1,0 +1,228 @@
+"""Result data of math instructions in exact rational arithmetic, from the Numerics chapter.
+
+Each rounding step of the chapter is applied to Fraction values on a grid of powers of two,
+so that this checker shares neither code nor integer layout with mxu_arith or mxu_arith_scalar.
+"""
+
+import math
+from fractions import Fraction
+
+MATMUL, ELWMUL, ELWADD, ELWSUB = range(4)
+OPND_EXP8, OPND_FP16, OPND_INT8 = range(3)
+ACC_FP32, ACC_BF16, ACC_FP16, ACC_INT32 = range(4)
+
+OPERAND_BIAS = {OPND_EXP8: 127, OPND_FP16: 15}
+SLOT_BIAS = {ACC_FP32: 127, ACC_BF16: 127, ACC_FP16: 15}
+SLOT_PRECISION = {ACC_FP32: 24, ACC_BF16: 8, ACC_FP16: 11}
+PHASE_ADJUST = (0, 5, 7, 12)
+LANE_FRACTION_BITS = 10
+INT32_MIN, INT32_MAX = -(1 << 31), (1 << 31) - 1
+
+
+def power(exponent):
+    return Fraction(2) ** exponent
+
+
+def floor_log2(value):
+    """The integer e with 2^e <= value < 2^(e + 1), for a positive value."""
+    value = Fraction(value)
+    exponent = value.numerator.bit_length() - value.denominator.bit_length()
+    if power(exponent) > value:
+        exponent -= 1
+    return exponent
+
+
+def is_tie(value, unit):
+    return (value / unit - Fraction(1, 2)).denominator == 1
+
+
+def round_away(value, unit, events=None, tie=None):
+    """value rounded to a multiple of unit, to nearest, ties away from zero."""
+    if events is not None and is_tie(value, unit):
+        events.add(tie)
+    count = math.floor(abs(value) / unit + Fraction(1, 2))
+    return (-count if value < 0 else count) * unit
+
+
+def round_up(value, unit, events=None, tie=None):
+    """value rounded to a multiple of unit, to nearest, ties towards positive infinity."""
+    if events is not None and is_tie(value, unit):
+        events.add(tie)
+    return math.floor(value / unit + Fraction(1, 2)) * unit
+
+
+# operands
+
+def fields(word):
+    """(sign, man, exp) of a 19-bit operand."""
+    return word >> 18 & 1, word >> 8 & 0x3FF, word & 0xFF
+
+
+def significand_part(man, phase, side):
+    """The part of an operand's significand that a multiplier sees in a fidelity phase.
+
+    A is split into 1.man[9:6] and man[5:1] (phases with bit 0 set take the low part), B into
+    1.man[9:4] and man[3:0] (phases with bit 1 set take the low part), each at its true weight.
+    """
+    if side == "a":
+        if phase & 1:
+            return Fraction(man >> 1 & 0x1F) * power(-9)
+        return 1 + Fraction(man >> 6, 16)
+    if phase & 2:
+        return Fraction(man & 0xF) * power(-10)
+    return 1 + Fraction(man >> 4, 64)
+
+
+def operand_value(word, opnd_fmt):
+    sign, man, exp = fields(word)
+    if exp == 0:
+        return Fraction(0)
+    value = (1 + Fraction(man, 1024)) * power(exp - OPERAND_BIAS[opnd_fmt])
+    return -value if sign else value
+
+
+# lanes
+
+def lane(terms, opnd_fmt, acc_fmt, phase, events=None):
+    """(biased exponent, value) of one lane, or None when it has underflowed.
+
+    terms holds (value, exponent) of each nonzero term, the exponent being the unbiased power of two
+    of its operands' exponents before the fidelity scaling.
+    """
+    top = max((exponent for _, exponent in terms), default=-2 * OPERAND_BIAS[opnd_fmt])
+    top -= PHASE_ADJUST[phase]
+    biased = (top + SLOT_BIAS[acc_fmt]) % 1024
+    if biased == 0 or biased >= 512:
+        if events is not None and terms:
+            events.add("lane underflow")
+        return None
+    if events is not None and not terms:
+        events.add("empty lane")
+    unit = power(top - LANE_FRACTION_BITS)
+    return biased, sum((round_away(value, unit, events, "lane tie") for value, _ in terms), Fraction(0))
+
+
+def product_terms(pairs, opnd_fmt, phase):
+    terms = []
+    for a_word, b_word in pairs:
+        a_sign, a_man, a_exp = fields(a_word)
+        b_sign, b_man, b_exp = fields(b_word)
+        if a_exp == 0 or b_exp == 0:
+            continue
+        exponent = a_exp + b_exp - 2 * OPERAND_BIAS[opnd_fmt]
+        value = significand_part(a_man, phase, "a") * significand_part(b_man, phase, "b") * power(exponent)
+        terms.append((-value if a_sign != b_sign else value, exponent))
+    return terms
+
+
+def bypass_terms(words, opnd_fmt):
+    terms = []
+    for word in words:
+        exp = word & 0xFF
+        if exp:
+            terms.append((operand_value(word, opnd_fmt), exp - OPERAND_BIAS[opnd_fmt]))
+    return terms
+
+
+# the slot
+
+def dst_value(slot, acc_fmt):
+    """(biased exponent, value) of a slot read as the Dst datum, or None when it is zero."""
+    slot &= 0xFFFFFFFF
+    sign = slot >> 31
+    if acc_fmt == ACC_FP16:
+        exp, significand = slot >> 26 & 0x1F, 1 + Fraction(slot >> 16 & 0x3FF, 1 << 10)
+    elif acc_fmt == ACC_BF16:
+        exp, significand = slot >> 23 & 0xFF, 1 + Fraction(slot >> 16 & 0x7F, 1 << 7)
+    else:
+        exp, significand = slot >> 23 & 0xFF, 1 + Fraction(slot & 0x7FFFFF, 1 << 23)
+    if exp == 0:
+        return None
+    value = significand * power(exp - SLOT_BIAS[acc_fmt])
+    return exp, (-value if sign else value)
+
+
+def encode(total, acc_fmt, events=None):
+    """(slot, overflow, flush) of an unrounded sum, rounded once into the slot format."""
+    if total == 0:
+        return 0, False, False
+    sign = int(total < 0)
+    precision, bias = SLOT_PRECISION[acc_fmt], SLOT_BIAS[acc_fmt]
+    magnitude = abs(total)
+    rounded = round_away(magnitude, power(floor_log2(magnitude) - precision + 1), events, "final tie")
+    exponent = floor_log2(rounded)
+    biased = exponent + bias
+    if biased <= 0:
+        return 0, False, True
+    fraction = (rounded / power(exponent) - 1) * (1 << (precision - 1))
+    assert fraction.denominator == 1
+    if acc_fmt == ACC_FP16:
+        if biased >= 32:
+            return sign << 31 | 0x7FFF0000, True, False
+        return (sign << 15 | biased << 10 | int(fraction)) << 16, False, False
+    if biased >= 255:
+        return sign << 31 | 0x7F800000, True, False
+    return sign << 31 | biased << 23 | int(fraction) << (24 - precision), False, False
+
+
+def combine(lanes, dst, acc_fmt, events=None):
+    """Aligns the lane values (ties up) and the Dst datum (ties away) to their common exponent and rounds."""
+    lanes = [entry for entry in lanes if entry is not None]
+    exponents = [exponent for exponent, _ in lanes] + ([] if dst is None else [dst[0]])
+    if not exponents:
+        return 0, False, False
+    fraction_bits = 23 if acc_fmt == ACC_FP32 else 10
+    unit = power(max(exponents) - SLOT_BIAS[acc_fmt] - fraction_bits)
+    total = Fraction(0)
+    for _, value in lanes:
+        total += round_up(value, unit, events, "negative lane tie" if value < 0 else "lane sum tie")
+    if dst is not None:
+        total += round_away(dst[1], unit, events, "dst tie")
+    if events is not None and total == 0:
+        events.add("cancelled")
+    return encode(total, acc_fmt, events)
+
+
+# instructions
+
+def int8(word):
+    word &= 0xFF
+    return word - 256 if word & 0x80 else word
+
+
+def datum(op, opnd_fmt, acc_fmt, phase, clear, a_words, b_words, slot, events=None):
+    """(new slot, overflow, flush) of one output datum.
+
+    a_words and b_words are the 16 words A[k][j] and B[i][k] of a MATMUL, or one word each for the
+    element-wise instructions. slot is the slot before the instruction, not read with clear. events,
+    when given, collects the names of the rounding ties and limits that the datum meets.
+    """
+    slot = 0 if clear else int(slot) & 0xFFFFFFFF
+    if opnd_fmt == OPND_INT8:
+        before = slot - (1 << 32) if slot >> 31 else slot
+        if op == MATMUL:
+            value = sum(int8(a) * int8(b) for a, b in zip(a_words, b_words))
+        elif op == ELWMUL:
+            value = int8(a_words) * int8(b_words)
+        elif op == ELWADD:
+            value = int8(a_words) + int8(b_words)
+        else:
+            value = int8(a_words) - int8(b_words)
+        total = before + value
+        saturated = min(INT32_MAX, max(INT32_MIN, total))
+        return saturated & 0xFFFFFFFF, saturated != total, False
+
+    dst = dst_value(slot, acc_fmt)
+    if op == MATMUL:
+        pairs = list(zip(a_words, b_words))
+        lanes = [lane(product_terms(pairs[:8], opnd_fmt, phase), opnd_fmt, acc_fmt, phase, events),
+                 lane(product_terms(pairs[8:], opnd_fmt, phase), opnd_fmt, acc_fmt, phase, events)]
+    elif op == ELWMUL:
+        lanes = [lane(product_terms([(a_words, b_words)], opnd_fmt, phase), opnd_fmt, acc_fmt, phase, events)]
+    else:
+        b_word = b_words ^ (1 << 18) if op == ELWSUB else b_words
+        lanes = [lane(bypass_terms([a_words, b_word], opnd_fmt), opnd_fmt, acc_fmt, 0, events)]
+    result = combine(lanes, dst, acc_fmt, events)
+    if events is not None:
+        events.update(name for name, flag in zip(("overflow", "flush"), result[1:]) if flag)
+    return result
