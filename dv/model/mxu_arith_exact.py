@@ -152,6 +152,12 @@ def encode(total, acc_fmt, events=None):
     rounded = round_away(magnitude, power(floor_log2(magnitude) - precision + 1), events, "final tie")
     exponent = floor_log2(rounded)
     biased = exponent + bias
+    if events is not None and exponent > floor_log2(magnitude):
+        limit = 32 if acc_fmt == ACC_FP16 else 255
+        if biased == 1:
+            events.add("rounded out of flush")
+        if biased == limit:
+            events.add("rounded into overflow")
     if biased <= 0:
         return 0, False, True
     fraction = (rounded / power(exponent) - 1) * (1 << (precision - 1))

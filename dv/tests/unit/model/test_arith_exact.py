@@ -81,7 +81,8 @@ def stimulus(mode):
     batches = []
     for _ in range(BLOCKS[op]):
         top = TOP_EXP.get(opnd_fmt, 255)
-        centre = int(rng.choice([1, 2, 8, top // 2, top // 2 + 4, top - 8, top - 1, top, int(rng.integers(1, top + 1))]))
+        centre = int(rng.choice([1, 2, 8, top // 2, top // 2 + 4, top - 8, top - 1, top,
+                                 int(rng.integers(1, top + 1))]))
         if opnd_fmt == arith.OPND_EXP8 and op in (arith.MATMUL, arith.ELWMUL) and rng.random() < 0.5:
             centre = int(rng.choice([64, 65, 66, 67, 70, 72, 190, 191, 192]))
         spread = int(rng.choice([0, 1, 2, 4, 12, 30]))
