@@ -440,6 +440,113 @@ async def limits_counted(dut):
     env.finish()
 
 
+# FP8 scale bytes of elements in later steps, tiles and rows
+
+def fp8_operand(code, in_fmt, scale):
+    """The EXP8 operand of an FP8 element that neither saturates nor flushes, by the unpack rules."""
+    if in_fmt == mm.IN_E4M3:
+        field, fraction, width, bias = code >> 3 & 0xF, code & 0x7, 3, 7
+    else:
+        field, fraction, width, bias = code >> 2 & 0x1F, code & 0x3, 2, 15
+    if field == 0 and fraction == 0:
+        return 0
+    significand = fraction if field == 0 else (1 << width) | fraction
+    power = (1 - bias if field == 0 else field - bias) - width
+    lead = significand.bit_length() - 1
+    biased = power + lead + scale
+    if not 1 <= biased <= 254:
+        raise ValueError(f"element {code:#04x} with scale {scale} leaves the range of ordinary operands")
+    return (code >> 7) << 18 | ((significand - (1 << lead)) << (10 - lead)) << 8 | biased
+
+
+# (unit B, input format, transpose, scratchpad address, row stride, slot stride, step stride)
+FP8_LAYOUTS = (
+    (0, mm.IN_E4M3, 0, 0x10000, 48, 16 * 48 + 32, 4 * (16 * 48 + 32) + 16),
+    (0, mm.IN_E5M2, 1, 0x10000, 48, 16 * 48 + 32, 4 * (16 * 48 + 32) + 16),
+    (0, mm.IN_E5M2, 0, mm.SPAD_BYTES - 0x800, 32, 16 * 32 + 16, 4 * (16 * 32 + 16) + 48),
+    (0, mm.IN_E4M3, 1, mm.SPAD_BYTES - 0x400, 80, 16 * 80, 4 * 16 * 80 + 32),
+    (1, mm.IN_E4M3, 0, 0x10000, 32, ROWS * 32 + 16, 8 * (ROWS * 32 + 16) + 48),
+    (1, mm.IN_E5M2, 0, mm.SPAD_BYTES - 0x200, 48, ROWS * 48 + 32, 8 * (ROWS * 48 + 32) + 16),
+)
+SCALE_TABLE = 0x30000
+
+
+def fp8_elements(unit_b, transpose, base, row_stride, slot_stride, step_stride):
+    """(step, slot, row, column, scratchpad address) of every element an unpack of two steps reads."""
+    slots, rows = (8, ROWS) if unit_b else (4, 16)
+    for step, slot, row, column in np.ndindex(2, slots, rows, 16):
+        line, offset = (column, row) if transpose else (row, column)
+        yield step, slot, row, column, base + step * step_stride + slot * slot_stride + line * row_stride + offset
+
+
+@cocotb.test()
+async def fp8_scale_steps(dut):
+    """FP8 elements of both steps, every tile or block, transposed, with row gaps and across the scratchpad end."""
+    env = MxuEnv(dut, SEEDS["fp8_scale_steps"], name="fp8_scale_steps", rows=ROWS)
+    await env.start()
+    rng = env.np_rng
+    groups = 16 // ROWS
+    scales = 100 + rng.permutation(512) % 48
+    await env.preload([(SCALE_TABLE, bytes(int(x) for x in scales))])
+    zeros_a = [(0x60000, bytes(2 * 4 * 16 * 32))]
+    zeros_b = [(0x68000, bytes(2 * 8 * ROWS * 32))]
+    for number, (unit_b, in_fmt, transpose, base, row_stride, slot_stride, step_stride) in enumerate(FP8_LAYOUTS):
+        elements = list(fp8_elements(unit_b, transpose, base, row_stride, slot_stride, step_stride))
+        span = max(address for *_, address in elements) - base + 16
+        image = bytearray(rng.integers(0, 256, span, dtype=np.uint8).tobytes())
+        words = np.zeros((2, 8 if unit_b else 4, ROWS if unit_b else 16, 16), dtype=np.int64)
+        for step, slot, row, column, address in elements:
+            code = int(rng.integers(0, 256))
+            while (code & 0x7F == 0x7F) if in_fmt == mm.IN_E4M3 else (code & 0x7C == 0x7C):
+                code = int(rng.integers(0, 256))
+            image[address - base] = code
+            scale = int(scales[((address - base) % mm.SPAD_BYTES) >> 5])
+            words[step, slot, row, column] = fp8_operand(code, in_fmt, scale)
+        await env.preload([(base, bytes(image))] + (zeros_a if unit_b else zeros_b))
+
+        fp8 = mm.unpack(unit_b=unit_b, in_fmt=in_fmt, transpose=transpose, release_step=1, spad_addr=base,
+                        row_stride=row_stride, slot_stride=slot_stride, step_stride=step_stride,
+                        scale_addr=SCALE_TABLE, count=8 if unit_b else 4, k_steps=2, tag=number)
+        zero = mm.unpack(unit_b=1 - unit_b, in_fmt=mm.IN_BF16, release_step=1,
+                         spad_addr=0x60000 if unit_b else 0x68000, row_stride=32,
+                         slot_stride=512 if unit_b else ROWS * 32, step_stride=2048 if unit_b else 8 * ROWS * 32,
+                         count=4 if unit_b else 8, k_steps=2, tag=number)
+        commands = [fp8, zero]
+        instructions = 8 if unit_b else 4 * groups
+        for step in range(2):
+            for first in range(0, instructions, 8):
+                count = min(8, instructions - first)
+                if unit_b:
+                    operands = dict(a_base=0, a_stride=0, b_base=first, b_stride=1)
+                else:
+                    operands = dict(a_base=first, a_stride=1, b_base=0, b_stride=0)
+                commands.append(mm.math(op=mm.ELWADD, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=1,
+                                        passes=1, m_count=count, n_count=1, half=step, k_steps=1,
+                                        acc_base=first, m_stride=1, release_step=int(first + count == instructions),
+                                        **operands))
+        await env.run_stream(commands)
+        await env.check(f"fp8_scale_steps_{number}", final=number == len(FP8_LAYOUTS) - 1)
+
+        wrong = 0
+        for step in range(2):
+            observed = np.concatenate([observed_slots(env, step, block) for block in range(instructions)])
+            model = np.concatenate([env.model.acc[step, block] & 0xFFFFFFFF for block in range(instructions)])
+            expected = words[step].reshape(-1, 16)
+            expected = np.where(expected & 0xFF == 0, 0, (expected >> 18) << 31 | (expected & 0xFF) << 23
+                                | (expected >> 8 & 0x3FF) << 13)
+            for index in np.ndindex(expected.shape):
+                if observed[index] != expected[index] or model[index] != expected[index]:
+                    wrong += 1
+                    if wrong <= 8:
+                        env.fail(f"layout {number} step {step} element {index}: expected {int(expected[index]):#010x},"
+                                 f" design {int(observed[index]):#010x}, model {int(model[index]):#010x}")
+        if wrong:
+            env.fail(f"layout {number}: {wrong} elements differ from the unpack rules")
+        else:
+            env.log.info("layout %d: %d elements equal to the unpack rules", number, 2 * words[0].size)
+    env.finish()
+
+
 # pytest entry points, on the shared top-level builds at ROWS = 8 and 2
 
 SIZES = [pytest.param(2, id="rows2"), pytest.param(8, id="rows8")]
@@ -462,3 +569,8 @@ def test_elementwise_rounding(rows):
 @pytest.mark.parametrize("rows", SIZES)
 def test_limits_counted(rows):
     run_spec("limits_counted", rows)
+
+
+@pytest.mark.parametrize("rows", SIZES)
+def test_fp8_scale_steps(rows):
+    run_spec("fp8_scale_steps", rows)
