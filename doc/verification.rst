@@ -17,7 +17,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - What the tests cover
    * - dv/tests/unit/model
      - reference model only
-     - Command layouts, input and output conversions against ml-dtypes, and the arithmetic model.
+     - Command layouts, input and output conversions against ml-dtypes, and the arithmetic model against mxu_arith_scalar and against mxu_arith_exact, a checker that applies each rounding step of the Numerics chapter to exact rational values. The stimulus of the second comparison must meet a tie in every rounding step, a lane underflow, an empty lane, a cancellation, an overflow and a flush.
    * - dv/tests/unit/cmd
      - mxu_cmd
      - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts (also when an engine drops ready in the middle of a stream), math and another list (or all four others) starting a command every cycle together, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
@@ -114,6 +114,9 @@ Each testbench is a pytest entry point that builds one Verilator model through d
    * - dv/tests/top/test_numerics_rules.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - Rules of the Numerics chapter and the conversions of the Interface chapter, each checked against a reference of its own, written in integer and rational arithmetic, which the model must match as well. test_input_decode takes every E4M3 and E5M2 code with scale bytes on both sides of the flush and saturation limits and 0xFF, through both unpackers, and zero, subnormal, exponent-max, infinity and NaN inputs of BF16, FP16 and FP32, each through ELWADD into an FP32 slot. An operand of exponent 255 is added to -2^128 of its sign, so that its mantissa shows. Four E4M3 tiles then take their 32 scale bytes from across the end of the scratchpad. test_input_events reads STICKY after each of 25 unpacks of elements on either side of the limits of nan_inf, scale_sat and fp8_flush. test_operand_style reads FP16 operands as EXP8, BF16 operands as FP16 and INT8, and INT8 operands as EXP8. test_empty_lane_dst rounds FP32 Dst data of up to 22 fraction bits below exponent 97 with FP16 lanes that have no product, over one to four passes, and checks that EXP8 lanes and an FP16 slot keep them. test_rounding_edges makes BF16 and FP32 results round into and out of the flush and overflow limits (the lane sum (1 - 2^-9) x 2^-126 is 2^-126 in a BF16 slot and a flush in an FP32 slot), and exact cancellations, which must give +0, and compares OVF_COUNT and FLUSH_COUNT with the reference's counts. test_pack_edges packs FP8 outputs on both sides of 448 and 57344 and INT8 outputs on both sides of -128 and 127, one block per pack with STICKY.pack_sat read after each, and packs INT32 slots as every slot format, which gives FP32 subnormals, -0, NaNs and INT32 values whose rounding to FP32 is a tie. test_model_input_conversions and test_model_pack_conversions compare the model's conversions with the same references without simulation, over every BF16, FP16 and FP8 code (FP8 with every scale byte) and 16,000 FP32 patterns, and test_model_bf16_single_rounding_example checks the worked example of the Numerics chapter (0x3F81).
+   * - dv/tests/top/test_numerics_spec.py
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - Rules of the Numerics chapter whose results round, and the FP8 scale addressing, each checked against dv/model/mxu_arith_exact.py or the unpack rules, which share no code with the model. The model must match them as well. test_matmul_rounding and test_elementwise_rounding unpack BF16, FP16 and FP32 inputs with sparse and all-ones mantissas into both operand banks, in eight rounds, and run random MATH commands of one to four passes and one or two K steps into blocks whose accumulator format changes between commands. The streams must meet ties in lane alignment, in the alignment of positive and negative lane sums, in the Dst alignment and in the final rounding, every fidelity phase, an overflow and a flush, and test_matmul_rounding must read FP32 slots as BF16 and FP16 and the other way round. test_limits_counted runs the FP16 cases of the Status counts section (0x7BFF plus 2^16, which rounds into the clamp and is counted, and 0x7FFE plus one unit, which is 0x7FFF and is not) and random commands whose sums, products and lanes cross the flush and overflow limits of every slot format. OVF_COUNT, FLUSH_COUNT and STICKY must equal the checker's counts after every command. test_fp8_scale_steps unpacks E4M3 and E5M2 elements over two steps of every tile or block, transposed, with gaps between rows and across the end of the scratchpad, each 32 bytes with its own scale byte, and reads every operand back through ELWADD into FP32 slots.
    * - dv/tests/top/test_rates.py, test_dma_outstanding
      - mxu_top in mxu_tb_top
      - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 32 KiB load, a 32 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
@@ -504,7 +507,7 @@ Every job count follows from ``nproc``, which counts only the cores that ``tasks
    * - formal
      - The SymbiYosys jobs run side by side, at most one per core.
    * - tests
-     - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The top-level tests thus share the ROWS = 8 coverage build, except the ROWS = 2 cases of test_math_stream and test_numerics_rules, which share an uninstrumented build, because the coverage figures are those of the ROWS = 8 build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt. The runner takes the outcome of each process from its exit code and its JUnit report and prints it as PASS, XFAIL or FAIL. XFAIL is a test marked as an expected failure that failed, and the closing line counts these apart from the passes. Every such mark runs as strict, so an unexpected pass fails, and so do a skipped test and a report that is missing, unreadable or empty.
+     - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The top-level tests thus share the ROWS = 8 coverage build, except the ROWS = 2 cases of test_math_stream, test_numerics_rules and test_numerics_spec, which share an uninstrumented build, because the coverage figures are those of the ROWS = 8 build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt. The runner takes the outcome of each process from its exit code and its JUnit report and prints it as PASS, XFAIL or FAIL. XFAIL is a test marked as an expected failure that failed, and the closing line counts these apart from the passes. Every such mark runs as strict, so an unexpected pass fails, and so do a skipped test and a report that is missing, unreadable or empty.
    * - mutants
      - One job per core, each keeping one copy of the tree (``make mutants``, which also proves the equivalent rows, runs three). The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. The baselines and rows are ordered so that no job compiles a model that the cache is about to hold or waits while another item is ready (:doc:`mutants`). Every top-level row uses the ROWS = 2 build (:doc:`mutants`), so the mutant stage builds no top-level model at ROWS = 8. The proofs of the four equivalent rows are left to ``make mutants`` and are not part of ``make ci``.
 
@@ -577,7 +580,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - Testbench
      - Result
    * - dv/tests/unit/model
-     - 163 tests passed (no RTL, so no coverage)
+     - 268 tests passed (no RTL, so no coverage)
    * - dv/tests/unit/cmd
      - 11 tests passed in the 8-core CI run of this release, with coverage
    * - dv/tests/unit/csr

@@ -112,7 +112,6 @@ class Reference:
         self.acc[key] = after
         self.written_fmt[key] = command.acc_fmt
         self.phases.add((command.op, phase))
-        self.datums = getattr(self, "datums", 0) + self.rows * 16
 
     def math(self, command):
         c = command
