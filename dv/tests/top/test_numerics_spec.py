@@ -25,6 +25,8 @@ STICKY_OVERFLOW = 1 << 6
 STICKY_FLUSH = 1 << 7
 ACC_OF_STYLE = {mm.OPND_EXP8: (mm.ACC_FP32, mm.ACC_BF16), mm.OPND_FP16: (mm.ACC_FP32, mm.ACC_FP16)}
 TIES = {"lane tie", "lane sum tie", "negative lane tie", "dst tie", "final tie"}
+REREADS = {(mm.ACC_FP32, mm.ACC_BF16), (mm.ACC_BF16, mm.ACC_FP32), (mm.ACC_FP32, mm.ACC_FP16),
+           (mm.ACC_FP16, mm.ACC_FP32)}
 
 
 # input elements and the operands the unpack conversion table makes of them
@@ -160,24 +162,39 @@ def load_banks(reference, rng, in_fmt, centre, spread):
             (B_ADDR, streams.matrix_image(b_bits.reshape(-1, 16), width, 16 * width))]
 
 
-def random_math(rng, reference, style, ops, blocks, last, clear_rate):
-    """A MATH command into a few blocks, cleared where a block has not been written yet."""
+def random_math(rng, reference, style, ops, blocks, last, clear_rate, reread=False):
+    """A MATH command into a few blocks, cleared where a block has not been written yet.
+
+    With reread, the command accumulates into one written block in a format other than the one that wrote it,
+    preferring a pair of formats of REREADS that no command has met yet.
+    """
     op = int(rng.choice(ops))
     acc_fmt = int(rng.choice(ACC_OF_STYLE[style]))
+    half = int(rng.integers(0, 2))
+    base = int(rng.choice(blocks))
     elementwise = op != mm.MATMUL
     passes = 1 if op in (mm.ELWADD, mm.ELWSUB) else int(rng.integers(1, 5))
     m_count = int(rng.integers(1, 5 if elementwise else 3))
     n_count = 1 if elementwise else int(rng.integers(1, 3))
-    half = int(rng.integers(0, 2))
+    written = reference.written_fmt.get((half, base))
+    others = [fmt for fmt in ACC_OF_STYLE[style] if written is not None and fmt != written]
+    if others and rng.random() < 0.7:
+        acc_fmt = others[0]
+    candidates = [(key, fmt, other) for key, fmt in sorted(reference.written_fmt.items()) if key[1] in blocks
+                  for other in ACC_OF_STYLE[style] if other != fmt]
+    if reread and candidates:
+        candidates.sort(key=lambda candidate: (candidate[1:] in reference.rereads, candidate[1:] not in REREADS))
+        (half, base), _, acc_fmt = candidates[0]
+        m_count = n_count = 1
     fields = dict(op=op, opnd_fmt=style, acc_fmt=acc_fmt, passes=passes, m_count=m_count, n_count=n_count,
-                  half=half, acc_base=int(rng.choice(blocks)), m_stride=int(rng.integers(0, 3)),
+                  half=half, acc_base=base, m_stride=int(rng.integers(0, 3)),
                   n_stride=int(rng.integers(1, 3)), b_base=int(rng.integers(0, 8)), b_stride=int(rng.integers(0, 3)),
                   a_base=int(rng.integers(0, 64 // ROWS if elementwise else 4)), a_stride=int(rng.integers(0, 3)),
                   k_steps=2 if last else int(rng.integers(1, 3)), release_step=int(last))
     targets = {(fields["acc_base"] + m * fields["m_stride"] + n * fields["n_stride"] * (not elementwise)) % 32
                for m in range(m_count) for n in range(n_count)}
     fresh = any((half, block) not in reference.acc for block in targets)
-    fields["clear"] = int(fresh or rng.random() < clear_rate)
+    fields["clear"] = int(fresh or (not reread and rng.random() < clear_rate))
     return mm.math(**fields)
 
 
@@ -247,7 +264,7 @@ def plan_rounds(rng, rounds, ops, commands_per_round):
         edges += edge
         for number in range(commands_per_round):
             command = random_math(rng, reference, style, ops, blocks, number == commands_per_round - 1,
-                                  0.6 if edge else 0.15)
+                                  0.6 if edge else 0.15, reread=number < 2 and not edge)
             reference.math(command)
             commands.append(command)
         plan.append((loads, commands, {key: value.copy() for key, value in reference.acc.items()}))
@@ -281,8 +298,7 @@ async def matmul_rounding(dut):
     reference = await run_rounds(env, "matmul_rounding", MATMUL_ROUNDS, [mm.MATMUL], 6)
     require(env, "matmul_rounding", reference.events, TIES | {"overflow", "flush", "lane underflow"})
     require(env, "matmul_rounding", reference.phases, {(mm.MATMUL, phase) for phase in range(4)})
-    require(env, "matmul_rounding", reference.rereads, {(mm.ACC_FP32, mm.ACC_BF16), (mm.ACC_BF16, mm.ACC_FP32),
-                                                        (mm.ACC_FP32, mm.ACC_FP16), (mm.ACC_FP16, mm.ACC_FP32)})
+    require(env, "matmul_rounding", reference.rereads, REREADS)
     env.log.info("events %s, overflows %d, flushes %d", sorted(reference.events), reference.overflow,
                  reference.flush)
     env.finish()
@@ -337,12 +353,13 @@ LIMIT_EVENTS = {
 }
 
 
-def limit_command(rng, reference, in_fmt, acc_formats, ops, last, written):
+def limit_command(rng, in_fmt, acc_formats, ops, index, last, written):
+    """The index-th command of a round, which takes each pair of accumulator format and op in turn."""
     style = streams.OPND_OF_INPUT[in_fmt]
-    op = int(rng.choice(ops))
+    op = ops[index // len(acc_formats) % len(ops)]
     elementwise = op != mm.MATMUL
     blocks = 16 // ROWS if elementwise else 2
-    fields = dict(op=op, opnd_fmt=style, acc_fmt=int(rng.choice(acc_formats)), m_count=blocks, n_count=1,
+    fields = dict(op=op, opnd_fmt=style, acc_fmt=acc_formats[index % len(acc_formats)], m_count=blocks, n_count=1,
                   passes=1 if op in (mm.ELWADD, mm.ELWSUB) else int(rng.integers(1, 5)), half=1,
                   acc_base=int(rng.choice([0, 8, 16])), m_stride=1, b_base=int(rng.integers(0, 8)), b_stride=1,
                   a_base=int(rng.integers(0, 4)), a_stride=1, k_steps=2 if last else 1, release_step=int(last))
@@ -352,14 +369,18 @@ def limit_command(rng, reference, in_fmt, acc_formats, ops, last, written):
     return mm.math(**fields)
 
 
-# the FP16 cases of the Status counts section: (A element, B element, clear, slot, overflow)
-FP16_LIMIT_CASES = (
-    (0x7BFF, 0x0000, 1, 0x7BFF0000, False),
-    (0x7800, 0x7800, 0, 0x7FFF0000, True),
-    (0x7BFF, 0x4C00, 1, 0x7C000000, False),
-    (0x7FFE, 0x5400, 1, 0x7FFF0000, False),
-    (0xFBFF, 0x8000, 1, 0xFBFF0000, False),
-    (0xF800, 0xF800, 0, 0xFFFF0000, True),
+# ELWADD cases of the Status counts section and of the BF16 flush limit:
+# (input format, acc_fmt, A element, B element, clear, slot, overflow, flush)
+LIMIT_CASES = (
+    (mm.IN_FP16, mm.ACC_FP16, 0x7BFF, 0x0000, 1, 0x7BFF0000, False, False),
+    (mm.IN_FP16, mm.ACC_FP16, 0x7800, 0x7800, 0, 0x7FFF0000, True, False),
+    (mm.IN_FP16, mm.ACC_FP16, 0x7BFF, 0x4C00, 1, 0x7C000000, False, False),
+    (mm.IN_FP16, mm.ACC_FP16, 0x7FFE, 0x5400, 1, 0x7FFF0000, False, False),
+    (mm.IN_FP16, mm.ACC_FP16, 0xFBFF, 0x8000, 1, 0xFBFF0000, False, False),
+    (mm.IN_FP16, mm.ACC_FP16, 0xF800, 0xF800, 0, 0xFFFF0000, True, False),
+    (mm.IN_FP32, mm.ACC_BF16, 0x01000000, 0x80804000, 1, 0x00800000, False, False),
+    (mm.IN_FP32, mm.ACC_FP32, 0x01000000, 0x80804000, 1, 0x00000000, False, True),
+    (mm.IN_FP32, mm.ACC_BF16, 0x81000000, 0x00804000, 1, 0x80800000, False, False),
 )
 
 
@@ -380,30 +401,35 @@ async def count_command(env, reference, command, label):
     return delta
 
 
-async def fp16_clamp_cases(env, reference):
-    """The chapter's FP16 limits: a rounding carry into the clamp is counted, an exact 0x7FFF is not."""
+async def limit_cases(env, reference, in_fmt, first_block, reached):
+    """The listed cases of one input format, each a one-instruction ELWADD with its own counts."""
+    cases = [case for case in LIMIT_CASES if case[0] == in_fmt]
     groups = 16 // ROWS
+    width = mm.IN_BYTES[in_fmt]
     a_bits = np.zeros((2, 4, 16, 16), dtype=np.int64)
     b_bits = np.zeros((2, 8, ROWS, 16), dtype=np.int64)
-    for number, (a, b, _, _, _) in enumerate(FP16_LIMIT_CASES):
+    for number, (_, _, a, b, *_) in enumerate(cases):
         a_bits[0, number // groups, (number % groups) * ROWS:(number % groups + 1) * ROWS] = a
         b_bits[0, number] = b
-    reference.a, reference.b = decode(a_bits, mm.IN_FP16), decode(b_bits, mm.IN_FP16)
-    await env.preload([(A_ADDR, streams.matrix_image(a_bits.reshape(-1, 16), 2, 32)),
-                       (B_ADDR, streams.matrix_image(b_bits.reshape(-1, 16), 2, 32))])
-    await env.run_stream(unpack_commands(mm.IN_FP16))
-    for number, (a, b, clear, slot, overflow) in enumerate(FP16_LIMIT_CASES):
-        block = 24 + number - (1 - clear)
-        last = number == len(FP16_LIMIT_CASES) - 1
-        command = mm.math(op=mm.ELWADD, opnd_fmt=mm.OPND_FP16, acc_fmt=mm.ACC_FP16, clear=clear, passes=1, m_count=1,
-                          n_count=1, half=1, acc_base=block, a_base=number, b_base=number, k_steps=2 if last else 1,
-                          release_step=int(last))
-        label = f"FP16 case {number}: {a:#06x} + {b:#06x}{'' if clear else ' + slot'}"
+    reference.a, reference.b = decode(a_bits, in_fmt), decode(b_bits, in_fmt)
+    await env.preload([(A_ADDR, streams.matrix_image(a_bits.reshape(-1, 16), width, 16 * width)),
+                       (B_ADDR, streams.matrix_image(b_bits.reshape(-1, 16), width, 16 * width))])
+    await env.run_stream(unpack_commands(in_fmt))
+    for number, (_, acc_fmt, a, b, clear, slot, overflow, flush) in enumerate(cases):
+        block = first_block + number - (1 - clear)
+        last = number == len(cases) - 1
+        command = mm.math(op=mm.ELWADD, opnd_fmt=streams.OPND_OF_INPUT[in_fmt], acc_fmt=acc_fmt, clear=clear,
+                          passes=1, m_count=1, n_count=1, half=1, acc_base=block, a_base=number, b_base=number,
+                          k_steps=2 if last else 1, release_step=int(last))
+        label = f"case {a:#x} + {b:#x}{'' if clear else ' + slot'} into {arith.ACC_NAMES[acc_fmt]}"
+        reference.events = set()
         delta = await count_command(env, reference, command, label)
+        reached[acc_fmt] |= reference.events
         expected = reference.acc[(1, block)]
-        if (expected != slot).any() or delta.overflow != overflow * ROWS * 16:
-            env.fail(f"{label}: the reference gives {int(expected[0, 0]):#010x} and {delta.overflow} overflows, "
-                     f"the Numerics chapter {slot:#010x} and {overflow * ROWS * 16}")
+        if (expected != slot).any() or (delta.overflow, delta.flush) != (overflow * ROWS * 16, flush * ROWS * 16):
+            env.fail(f"{label}: the reference gives {int(expected[0, 0]):#010x}, {delta.overflow} overflows and "
+                     f"{delta.flush} flushes, the Numerics chapter {slot:#010x}, {overflow * ROWS * 16} and "
+                     f"{flush * ROWS * 16}")
 
 
 @cocotb.test()
@@ -414,7 +440,8 @@ async def limits_counted(dut):
     rng = env.np_rng
     reference = Reference(ROWS)
     reached = {acc_fmt: set() for acc_fmt in LIMIT_EVENTS}
-    await fp16_clamp_cases(env, reference)
+    await limit_cases(env, reference, mm.IN_FP16, 24, reached)
+    await limit_cases(env, reference, mm.IN_FP32, 29, reached)
     for number, (in_fmt, acc_formats, exponents, sides, ops) in enumerate(LIMIT_ROUNDS):
         width = mm.IN_BYTES[in_fmt]
         a_bits = edge_inputs(rng, (2, 4, 16, 16), in_fmt, exponents, sides)
@@ -425,7 +452,7 @@ async def limits_counted(dut):
         await env.run_stream(unpack_commands(in_fmt))
         written = set()
         for index in range(6):
-            command = limit_command(rng, reference, in_fmt, acc_formats, ops, index == 5, written)
+            command = limit_command(rng, in_fmt, acc_formats, ops, index, index == 5, written)
             reference.events = set()
             label = (f"round {number} command {index}: {arith.OP_NAMES[command.op]} "
                      f"{arith.OPND_NAMES[command.opnd_fmt]} into {arith.ACC_NAMES[command.acc_fmt]}, "
