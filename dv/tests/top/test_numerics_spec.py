@@ -162,18 +162,21 @@ def load_banks(reference, rng, in_fmt, centre, spread):
             (B_ADDR, streams.matrix_image(b_bits.reshape(-1, 16), width, 16 * width))]
 
 
-def random_math(rng, reference, style, ops, blocks, last, clear_rate, reread=False):
+def random_math(rng, reference, style, ops, blocks, last, clear_rate, reread=False, four_passes=False):
     """A MATH command into a few blocks, cleared where a block has not been written yet.
 
     With reread, the command accumulates into one written block in a format other than the one that wrote it,
-    preferring a pair of formats of REREADS that no command has met yet.
+    preferring a pair of formats of REREADS that no command has met yet. With four_passes, it is the first
+    multiplying op of ops with four passes.
     """
     op = int(rng.choice(ops))
+    if four_passes:
+        op = next(candidate for candidate in ops if candidate in (mm.MATMUL, mm.ELWMUL))
     acc_fmt = int(rng.choice(ACC_OF_STYLE[style]))
     half = int(rng.integers(0, 2))
     base = int(rng.choice(blocks))
     elementwise = op != mm.MATMUL
-    passes = 1 if op in (mm.ELWADD, mm.ELWSUB) else int(rng.integers(1, 5))
+    passes = 4 if four_passes else 1 if op in (mm.ELWADD, mm.ELWSUB) else int(rng.integers(1, 5))
     m_count = int(rng.integers(1, 5 if elementwise else 3))
     n_count = 1 if elementwise else int(rng.integers(1, 3))
     written = reference.written_fmt.get((half, base))
@@ -264,7 +267,8 @@ def plan_rounds(rng, rounds, ops, commands_per_round):
         edges += edge
         for number in range(commands_per_round):
             command = random_math(rng, reference, style, ops, blocks, number == commands_per_round - 1,
-                                  0.6 if edge else 0.15, reread=number < 2 and not edge)
+                                  0.6 if edge else 0.15, reread=number < 2 and not edge,
+                                  four_passes=number == 2)
             reference.math(command)
             commands.append(command)
         plan.append((loads, commands, {key: value.copy() for key, value in reference.acc.items()}))
