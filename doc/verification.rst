@@ -580,7 +580,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - Testbench
      - Result
    * - dv/tests/unit/model
-     - 268 tests passed (no RTL, so no coverage). The model agreed with mxu_arith_exact on all 112,640 datums of their comparison, flags included. A copy of the checker with each of seven misread rules (lane products or lane sums rounded with the other tie, the Dst term rounded towards positive infinity, phases 1 and 2 with their adjustments swapped, A's bits 4 to 0 taken for bits 5 to 1, a lane exponent of 512 or more kept, and a BF16 result rounded first to ten bits) made the comparison fail.
+     - 268 tests passed (no RTL, so no coverage). The model agreed with mxu_arith_exact on all 112,640 datums of their comparison, flags included. A copy of the checker with each of seven misread rules (lane products or lane sums rounded with the other tie, the Dst term rounded towards positive infinity, phases 1 and 2 with their adjustments swapped, A's bits 4 to 0 taken for bits 5 to 1, a lane exponent of 512 or more kept, and a BF16 result rounded to ten bits and then cut to seven) made the comparison fail.
    * - dv/tests/unit/cmd
      - 11 tests passed in the 8-core CI run of this release, with coverage
    * - dv/tests/unit/csr
