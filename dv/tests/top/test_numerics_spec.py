@@ -23,15 +23,18 @@ A_ADDR = 0x10000
 B_ADDR = 0x20000
 STICKY_OVERFLOW = 1 << 6
 STICKY_FLUSH = 1 << 7
-ACC_OF_STYLE = {mm.OPND_EXP8: (mm.ACC_FP32, mm.ACC_BF16), mm.OPND_FP16: (mm.ACC_FP32, mm.ACC_FP16)}
+ACC_OF_STYLE = {mm.OPND_EXP8: (mm.ACC_FP32, mm.ACC_BF16), mm.OPND_FP16: (mm.ACC_FP32, mm.ACC_FP16),
+                mm.OPND_INT8: (mm.ACC_INT32,)}
 TIES = {"lane tie", "lane sum tie", "negative lane tie", "dst tie", "final tie"}
 REREADS = {(mm.ACC_FP32, mm.ACC_BF16), (mm.ACC_BF16, mm.ACC_FP32), (mm.ACC_FP32, mm.ACC_FP16),
-           (mm.ACC_FP16, mm.ACC_FP32)}
+           (mm.ACC_FP16, mm.ACC_FP32), (mm.ACC_FP32, mm.ACC_INT32), (mm.ACC_INT32, mm.ACC_FP32)}
 
 
 # input elements and the operands the unpack conversion table makes of them
 
 def operand_of_input(bits, in_fmt):
+    if in_fmt == mm.IN_INT8:
+        return bits & 0xFF
     if in_fmt == mm.IN_BF16:
         sign, exp, man = bits >> 15 & 1, bits >> 7 & 0xFF, (bits & 0x7F) << 3
     elif in_fmt == mm.IN_FP16:
@@ -55,7 +58,13 @@ def mantissas(rng, shape):
 
 
 def random_inputs(rng, shape, in_fmt, centre, spread, zeros=0.08):
-    """Input elements of exponents within spread of centre, a few of them zero or subnormal."""
+    """Input elements of exponents within spread of centre, a few of them zero or subnormal.
+
+    INT8 elements are drawn from the whole range, half of them from its ends.
+    """
+    if in_fmt == mm.IN_INT8:
+        ends = rng.choice([0x7F, 0x7E, 0x80, 0x81, 0xFF, 0x00, 0x01], shape)
+        return np.where(rng.random(shape) < 0.5, ends, rng.integers(0, 256, shape))
     sign = rng.integers(0, 2, shape)
     man = mantissas(rng, shape)
     top = 31 if in_fmt == mm.IN_FP16 else 255
@@ -176,7 +185,8 @@ def random_math(rng, reference, style, ops, blocks, last, clear_rate, reread=Fal
     half = int(rng.integers(0, 2))
     base = int(rng.choice(blocks))
     elementwise = op != mm.MATMUL
-    passes = 4 if four_passes else 1 if op in (mm.ELWADD, mm.ELWSUB) else int(rng.integers(1, 5))
+    passes = 4 if four_passes else 1 if op in (mm.ELWADD, mm.ELWSUB) or style == mm.OPND_INT8 else \
+        int(rng.integers(1, 5))
     m_count = int(rng.integers(1, 5 if elementwise else 3))
     n_count = 1 if elementwise else int(rng.integers(1, 3))
     written = reference.written_fmt.get((half, base))
@@ -244,12 +254,12 @@ async def check_counts(env, label, reference):
 # (input format, exponent centre, spread, edge) of each round. Edge rounds, whose centres lie near the ends of
 # the range, write blocks of their own and clear often, so that the flushes and infinities they reach do not
 # saturate the blocks that the other rounds share.
-MATMUL_ROUNDS = ((mm.IN_FP32, 127, 3, False), (mm.IN_FP16, 15, 2, False), (mm.IN_FP32, 127, 12, False),
-                 (mm.IN_BF16, 128, 1, False), (mm.IN_FP16, 12, 6, False), (mm.IN_FP32, 64, 2, True),
-                 (mm.IN_FP32, 188, 2, True), (mm.IN_FP16, 21, 1, True))
-ELEMENTWISE_ROUNDS = ((mm.IN_FP32, 127, 2, False), (mm.IN_FP16, 15, 3, False), (mm.IN_BF16, 127, 9, False),
-                      (mm.IN_FP32, 127, 14, False), (mm.IN_FP16, 23, 2, True), (mm.IN_FP32, 3, 4, True),
-                      (mm.IN_FP32, 250, 2, True), (mm.IN_FP16, 4, 4, True))
+MATMUL_ROUNDS = ((mm.IN_FP32, 127, 3, False), (mm.IN_FP16, 15, 2, False), (mm.IN_INT8, 0, 0, False),
+                 (mm.IN_FP32, 127, 12, False), (mm.IN_BF16, 128, 1, False), (mm.IN_FP16, 12, 6, False),
+                 (mm.IN_FP32, 64, 2, True), (mm.IN_FP32, 188, 2, True), (mm.IN_FP16, 21, 1, True))
+ELEMENTWISE_ROUNDS = ((mm.IN_FP32, 127, 2, False), (mm.IN_FP16, 15, 3, False), (mm.IN_INT8, 0, 0, False),
+                      (mm.IN_BF16, 127, 9, False), (mm.IN_FP32, 127, 14, False), (mm.IN_FP16, 23, 2, True),
+                      (mm.IN_FP32, 3, 4, True), (mm.IN_FP32, 250, 2, True), (mm.IN_FP16, 4, 4, True))
 SHARED_BLOCKS = (0, 3, 5, 6, 9, 17)
 EDGE_BLOCKS = (20, 21, 22)
 
@@ -268,7 +278,7 @@ def plan_rounds(rng, rounds, ops, commands_per_round):
         for number in range(commands_per_round):
             command = random_math(rng, reference, style, ops, blocks, number == commands_per_round - 1,
                                   0.6 if edge else 0.15, reread=number < 2 and not edge,
-                                  four_passes=number == 2)
+                                  four_passes=number == 2 and style != mm.OPND_INT8)
             reference.math(command)
             commands.append(command)
         plan.append((loads, commands, {key: value.copy() for key, value in reference.acc.items()}))
@@ -319,6 +329,7 @@ async def elementwise_rounding(dut):
             (TIES - {"negative lane tie"}) | {"overflow", "flush", "cancelled"})
     require(env, "elementwise_rounding", reference.phases,
             {(mm.ELWMUL, phase) for phase in range(4)} | {(mm.ELWADD, 0), (mm.ELWSUB, 0)})
+    require(env, "elementwise_rounding", reference.rereads, {(mm.ACC_FP32, mm.ACC_INT32), (mm.ACC_INT32, mm.ACC_FP32)})
     env.log.info("events %s, overflows %d, flushes %d", sorted(reference.events), reference.overflow,
                  reference.flush)
     env.finish()
