@@ -116,7 +116,7 @@ Each testbench is a pytest entry point that builds one Verilator model through d
      - Rules of the Numerics chapter and the conversions of the Interface chapter, each checked against a reference of its own, written in integer and rational arithmetic, which the model must match as well. test_input_decode takes every E4M3 and E5M2 code with scale bytes on both sides of the flush and saturation limits and 0xFF, through both unpackers, and zero, subnormal, exponent-max, infinity and NaN inputs of BF16, FP16 and FP32, each through ELWADD into an FP32 slot. An operand of exponent 255 is added to -2^128 of its sign, so that its mantissa shows. Four E4M3 tiles then take their 32 scale bytes from across the end of the scratchpad. test_input_events reads STICKY after each of 25 unpacks of elements on either side of the limits of nan_inf, scale_sat and fp8_flush. test_operand_style reads FP16 operands as EXP8, BF16 operands as FP16 and INT8, and INT8 operands as EXP8. test_empty_lane_dst rounds FP32 Dst data of up to 22 fraction bits below exponent 97 with FP16 lanes that have no product, over one to four passes, and checks that EXP8 lanes and an FP16 slot keep them. test_rounding_edges makes BF16 and FP32 results round into and out of the flush and overflow limits (the lane sum (1 - 2^-9) x 2^-126 is 2^-126 in a BF16 slot and a flush in an FP32 slot), and exact cancellations, which must give +0, and compares OVF_COUNT and FLUSH_COUNT with the reference's counts. test_pack_edges packs FP8 outputs on both sides of 448 and 57344 and INT8 outputs on both sides of -128 and 127, one block per pack with STICKY.pack_sat read after each, and packs INT32 slots as every slot format, which gives FP32 subnormals, -0, NaNs and INT32 values whose rounding to FP32 is a tie. test_model_input_conversions and test_model_pack_conversions compare the model's conversions with the same references without simulation, over every BF16, FP16 and FP8 code (FP8 with every scale byte) and 16,000 FP32 patterns, and test_model_bf16_single_rounding_example checks the worked example of the Numerics chapter (0x3F81).
    * - dv/tests/top/test_numerics_spec.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - Rules of the Numerics chapter whose results round, and the FP8 scale addressing, each checked against dv/model/mxu_arith_exact.py or the unpack rules, which share no code with the model. The model must match them as well. test_matmul_rounding and test_elementwise_rounding unpack BF16, FP16 and FP32 inputs with sparse and all-ones mantissas into both operand banks, in eight rounds, and run random MATH commands of one to four passes and one or two K steps into blocks whose accumulator format changes between commands. The streams must meet ties in lane alignment, in the alignment of positive and negative lane sums, in the Dst alignment and in the final rounding, every fidelity phase, an overflow and a flush, and test_matmul_rounding must read FP32 slots as BF16 and FP16 and the other way round. test_limits_counted runs the FP16 cases of the Status counts section (0x7BFF plus 2^16, which rounds into the clamp and is counted, and 0x7FFE plus one unit, which is 0x7FFF and is not), the sum (1 - 2^-9) x 2^-126, which is 2^-126 in a BF16 slot and a flush in an FP32 slot, and random commands whose sums, products and lanes cross the flush and overflow limits of every slot format. OVF_COUNT, FLUSH_COUNT and STICKY must equal the checker's counts after every command. test_fp8_scale_steps unpacks E4M3 and E5M2 elements over two steps of every tile or block, transposed, with gaps between rows and across the end of the scratchpad, each 32 bytes with its own scale byte, and reads every operand back through ELWADD into FP32 slots.
+     - Rules of the Numerics chapter whose results round, and the FP8 scale addressing, each checked against dv/model/mxu_arith_exact.py or the unpack rules, which share no code with the model. The model must match them as well. test_matmul_rounding and test_elementwise_rounding unpack BF16, FP16 and FP32 inputs with sparse and all-ones mantissas, and INT8 inputs, into both operand banks, in nine rounds, and run random MATH commands of one to four passes and one or two K steps into blocks whose accumulator format changes between commands. The streams must meet ties in lane alignment, in the alignment of positive and negative lane sums, in the Dst alignment and in the final rounding, every fidelity phase, an overflow and a flush, and they must read FP32 slots as INT32 and the other way round. test_matmul_rounding must also read FP32 slots as BF16 and FP16 and the other way round. test_limits_counted runs the FP16 cases of the Status counts section (0x7BFF plus 2^16, which rounds into the clamp and is counted, and 0x7FFE plus one unit, which is 0x7FFF and is not), the sum (1 - 2^-9) x 2^-126, which is 2^-126 in a BF16 slot and a flush in an FP32 slot, and random commands whose sums, products and lanes cross the flush and overflow limits of every slot format. OVF_COUNT, FLUSH_COUNT and STICKY must equal the checker's counts after every command. test_fp8_scale_steps unpacks E4M3 and E5M2 elements over two steps of every tile or block, transposed, with gaps between rows and across the end of the scratchpad, each 32 bytes with its own scale byte, and reads every operand back through ELWADD into FP32 slots.
    * - dv/tests/top/test_rates.py, test_dma_outstanding
      - mxu_top in mxu_tb_top
      - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 32 KiB load, a 32 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
@@ -608,7 +608,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_numerics_rules.py
      - Its 15 tests passed in the 8-core CI run of this release, the six simulated ones at both sizes. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
    * - dv/tests/top/test_numerics_spec.py
-     - The four tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 31 s and 67 s of processor time, the longest being test_matmul_rounding with 10 s and 28 s. They also passed with MXU_SEED set to each of 1 to 8 at ROWS = 2 and 1 to 3 at ROWS = 8. They have not yet been part of a CI run. Every slot, count and operand equalled the checker or the unpack rules, in the design and in the model. The first seed runs failed on the checks of what the stream reaches, not on any result, until the reread in another format and the command of four passes were placed in every round by rule. Four deliberate errors made the tests fail at ROWS = 2, one run each: a bit of one expected slot flipped (test_matmul_rounding), the scale byte of the neighbouring 32 bytes (test_fp8_scale_steps), one overflow too many (test_limits_counted), and lane sums aligned with ties away from zero in a copy of the checker (test_matmul_rounding and test_elementwise_rounding).
+     - The four tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 30 s and 65 s of processor time, the longest being test_matmul_rounding with 11 s and 27 s. They also passed with MXU_SEED set to each of 1 to 8 at ROWS = 2 and 1 to 3 at ROWS = 8. They have not yet been part of a CI run. Every slot, count and operand equalled the checker or the unpack rules, in the design and in the model. The first seed runs failed on the checks of what the stream reaches, not on any result, until the reread in another format and the command of four passes were placed in every round by rule. Four deliberate errors made the tests fail at ROWS = 2, one run each: a bit of one expected slot flipped (test_matmul_rounding), the scale byte of the neighbouring 32 bytes (test_fp8_scale_steps), one overflow too many (test_limits_counted), and lane sums aligned with ties away from zero in a copy of the checker (test_matmul_rounding and test_elementwise_rounding).
    * - dv/tests/top/test_spad_fairness.py
      - The four tests passed in the 8-core CI run of this release. At both sizes the short transfers of 8 beats took 32 to 34 cycles (store, bound 58) and 27 to 28 cycles (load, bound 52) beside the other traffic. On the DMA before its turn was kept until a beat is granted, test_dma_store_fairness took 652 to 657 cycles and test_dma_load_fairness 648 to 654 and both failed, while test_dma_fairness_with_pack passed, because only three requesters on bank 0 catch that fault. test_fp8_unpack_rate measured 64.0 bytes per cycle with scale_addr 0x4040 and 32.0 with 0x4000. test_dma_turn_held was added later and passed at ROWS = 2 (MXU_TOP_ROWS=2) and in the CI run of commit 4bd0c9b at ROWS = 8. On the DMA that gave the requester to the other path while a beat presented alone waited, it failed on the assertion of mxu_cover when the short store's first beat arrived.
    * - dv/tests/top/test_control_rules.py
