@@ -107,7 +107,7 @@ def exact_block(mode, a_tile, b_block, a_elw, dst, events=None):
     return result
 
 
-EVENTS = set()
+EVENTS = {}
 
 
 @pytest.mark.parametrize("mode", list(modes()), ids=mode_id)
@@ -117,7 +117,7 @@ def test_model_against_exact(mode):
     wrong = []
     for a_tile, b_block, a_elw, dst in stimulus(mode):
         model = arith.apply_instruction(op, opnd_fmt, acc_fmt, phase, clear, a_tile, b_block, a_elw, dst)
-        expected = exact_block(mode, a_tile, b_block, a_elw, dst, EVENTS)
+        expected = exact_block(mode, a_tile, b_block, a_elw, dst, EVENTS.setdefault(mode_id(mode), set()))
         for index in np.ndindex(dst.shape):
             got = (int(model.slots[index]), int(model.overflow[index]), int(model.flush[index]))
             want = tuple(int(x) for x in expected[(slice(None),) + index])
@@ -128,14 +128,16 @@ def test_model_against_exact(mode):
 
 
 def test_stimulus_reaches_every_rounding_step():
-    """Run after the comparisons: the stimulus must have met a tie at every rounding step and every limit."""
-    if len(EVENTS) == 0:
-        for mode in modes():
+    """The stimulus must meet a tie at every rounding step and every limit (reusing the comparisons' events)."""
+    reached = set()
+    for mode in modes():
+        if mode_id(mode) not in EVENTS:
             for batch in stimulus(mode):
-                exact_block(mode, *batch, EVENTS)
+                exact_block(mode, *batch, EVENTS.setdefault(mode_id(mode), set()))
+        reached |= EVENTS[mode_id(mode)]
     needed = {"lane tie", "lane sum tie", "negative lane tie", "dst tie", "final tie", "lane underflow",
               "empty lane", "cancelled", "overflow", "flush"}
-    assert needed <= EVENTS, f"never reached: {sorted(needed - EVENTS)}"
+    assert needed <= reached, f"never reached: {sorted(needed - reached)}"
 
 
 # rules stated in the Numerics chapter, checked on both implementations
