@@ -16,7 +16,7 @@ In short, each output position is served by a pair of lanes of eight multipliers
 Operands
 --------
 
-An operand is 19 bits in the layout of the reference page's Operand. It is zero exactly when its exp field is 0. Every mantissa and exponent bit takes part in the arithmetic, and exponent 255 (31 for FP16 operands) is an ordinary exponent, not an infinity or NaN.
+An operand is 19 bits in the layout of the reference page's Operand. It is zero exactly when its exp field is 0. Every mantissa and exponent bit is read, whatever the source format, except bit 0 of an A operand's mantissa in MATMUL and ELWMUL, which no multiplier sees, and exponent 255 (31 for FP16 operands) is an ordinary exponent, not an infinity or NaN.
 
 .. list-table:: Operand fields
    :header-rows: 1
@@ -57,7 +57,7 @@ A MATMUL instruction computes, for every slot (i, j) of a ROWS x 16 block, Dst(i
 
 A command with P passes runs fidelity phases 0 to P - 1, so pass p uses phase p. ELWADD and ELWSUB run one pass. Contributions to one block are applied in the order of K step, then pass, and each of them rounds into the accumulator once. A command's result therefore depends on this order, and the Python model follows it.
 
-The command's clear flag applies to the first contribution to each block (K step 0, pass 0). That instruction uses a Dst datum of +0 and does not read the accumulator. For ELWADD and ELWSUB this is the reference page's AddDst cleared. For MATMUL and ELWMUL the +0 datum is an ordinary zero Dst, which gives the same result.
+The command's clear flag applies to every instruction of K step 0 and pass 0. Each of them uses a Dst datum of +0 and does not read the accumulator, so when the strides send two of them into one block, the later one replaces the earlier. For ELWADD and ELWSUB this is the reference page's AddDst cleared. For MATMUL and ELWMUL the +0 datum is an ordinary zero Dst, which gives the same result.
 
 An instruction issued while the previous contribution to its block is still in the pipeline takes its Dst datum from that contribution's result instead of the accumulator RAM. The forwarded datum has exactly the bits that the slot receives, overflow to infinity, underflow to +0, the FP16 clamp and INT32 saturation included, so the result does not depend on the distance between the two instructions. Forwarding never crosses a change of accumulator format, because the sequencer holds such an instruction until the older write is in the RAM (see the MATH command in the Interface chapter).
 
