@@ -186,7 +186,7 @@ Unit layouts
    :widths: 24 16 40 20
    :delim: |
 
-   ``mxu_csr_r2`` | ``mxu_csr`` | ROWS = 2 | 9,806
+   ``mxu_csr_r2`` | ``mxu_csr`` | ROWS = 2 | 9,708
    ``mxu_cmd_r2`` | ``mxu_cmd`` | ROWS = 2 | 28,622 (8 macros)
    ``mxu_seq_r2`` | ``mxu_seq`` | ROWS = 2 | 5,051
    ``mxu_dma`` | ``mxu_dma`` | none | 40,867
@@ -246,14 +246,14 @@ Every build is checked by ``syn/pnr_report.tcl`` on the final database with the 
 Layout results
 --------------
 
-``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4``, the packer's three parts and the scratchpad's parts were laid out on the current RTL. ``mxu_seq_r2``, ``mxu_csr_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempt at ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
+``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4``, the packer's three parts and the scratchpad's parts were laid out on the current RTL, apart from later changes to comments and checks. ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempt at ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
 
 .. csv-table:: Sign-off figures of the passed builds (``make pnr-<build>``, ``build/pnr/<build>.summary``), slack and TNS in ps
    :header: Build, Cells, Area (um²), Die (um²), WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, DRC, Unrouted nets
    :widths: 16 10 9 9 10 10 10 10 6 10
    :delim: |
 
-   ``mxu_csr_r2`` | 11,229 | 1,391.4 | 3,446.9 | 348.2 / 0 | 21.5 / 0 | 1,046.9 / 0 | 12.0 / 0 | 0 | 0
+   ``mxu_csr_r2`` | 11,234 | 1,390.8 | 3,444.9 | 455.9 / 0 | 24.3 / 0 | 772.0 / 0 | 12.6 / 0 | 0 | 0
    ``mxu_cmd_r2`` | 30,841 (8 macros) | 5,978.9 | 14,709.3 | 85.7 / 0 | 29.3 / 0 | 563.2 / 0 | 5.1 / 0 | 0 | 0
    ``mxu_dma`` | 41,230 | 5,839.8 | 14,582.7 | 798.8 / 0 | 26.2 / 0 | 880.9 / 0 | 13.5 / 0 | 0 | 0
    ``mxu_seq_r2`` | 5,966 | 804.4 | 2,034.6 | 682.7 / 0 | 9.2 / 0 | 821.8 / 0 | 7.8 / 0 | 0 | 0
@@ -279,7 +279,7 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    :delim: |
 
    ``mxu_seq_r2`` | 3 | 41 min | 31 min | | 2.7 GB
-   ``mxu_csr_r2`` | 3 | 54 min | 38 min | | 4.0 GB
+   ``mxu_csr_r2`` | 3 | 15 min | 9 min | 2,431, 191, 114, 6, 0 | 4.0 GB
    ``mxu_acc_r2`` | 3 | 2 h 57 min | 2 h 20 min | 5,823, 1,053, 636, ..., 0 after the ninth | 10.9 GB
    ``mxu_cmd_r2`` | 3 | 2 h 17 min | 1 h 4 min | 7,463, 942, 573, 9, 0 | 10.8 GB
    ``mxu_dma`` | 5 | 1 h 24 min | 48 min | 9,343, 906, 392, 10, 0 | 13.7 GB
@@ -297,6 +297,7 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    :widths: 28 18 18 12 24
    :delim: |
 
+   ``mxu_csr_r2`` | 30 | 13.53% | 0 | 419.2 ps
    ``mxu_dma`` | 38 | 13.81% | 0 | 791.1 ps
    ``mxu_pack_ctrl_r2`` | 10 | 13.47% | 0 | 53.4 ps
    ``mxu_pack_ring_r2`` | 27 | 16.21% | 0 | 293.1 ps
@@ -359,7 +360,7 @@ Gate-level checks
 Gate-level results
 ------------------
 
-The runs on the earlier RTL took place before the last changes to the RTL, which moved constants into the packages, renamed local signals and changed assertions. The netlists of ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and ``mxu_math_array_r2`` were synthesized again after those changes and are identical to those of the runs apart from source line attributes, so the runs were not repeated. The sources of the other netlists changed only by the new package constants and were not synthesized again. Later renames leave unchanged the netlists of ``make synth-unit UNIT=mxu_dma`` and ``UNIT=mxu_combine`` (the same cells per type and connections once the names are mapped), of ``UNIT=mxu_unpack`` at the sizes of ``mxu_unpack_r2_w1_b2`` and ``mxu_unpack_r2_bb`` (apart from source line attributes and the renamed registers, across the move of its beat and walk types out of a class), and of ``UNIT=mxu_csr`` and ``UNIT=mxu_seq`` at ``UNIT_PARAMS='ROWS 2'`` (apart from source line attributes, across the package's named tag width and derived granule address width). ``mxu_cmd_r2`` and ``mxu_dma`` were checked again on the current RTL, after the registered refill decision and after the change of the DMA unit's scratchpad turn, and the packer's parts after its split. The latest renames and the checks written against the ports leave unchanged the netlists of ``make synth-unit`` for ``mxu_seq`` (5,051 cells) and ``mxu_acc`` (12,347 cells) at ``UNIT_PARAMS='ROWS 2'``, ``mxu_srcrf`` at the sizes of its layout build (36,666 cells), ``mxu_lane`` (9,000 cells), ``mxu_math_array`` at ROWS = 2 with the lanes and combiners as black boxes (14,464 cells), ``mxu_spad`` at the sizes of its former layout build before its split (30,196 cells), and ``mxu_unpack`` at full size with the conversions as black boxes (106,849 cells), in each case the same text once source attributes are stripped and renamed signals are mapped.
+The runs on the earlier RTL took place before the last changes to the RTL, which moved constants into the packages, renamed local signals and changed assertions. The netlists of ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_seq_r2``, ``mxu_dma``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv``, ``mxu_fwd_sel_row`` and ``mxu_math_array_r2`` were synthesized again after those changes and are identical to those of the runs apart from source line attributes, so the runs were not repeated. The sources of the other netlists changed only by the new package constants and were not synthesized again. Later renames leave unchanged the netlists of ``make synth-unit UNIT=mxu_dma`` and ``UNIT=mxu_combine`` (the same cells per type and connections once the names are mapped), of ``UNIT=mxu_unpack`` at the sizes of ``mxu_unpack_r2_w1_b2`` and ``mxu_unpack_r2_bb`` (apart from source line attributes and the renamed registers, across the move of its beat and walk types out of a class), and of ``UNIT=mxu_csr`` and ``UNIT=mxu_seq`` at ``UNIT_PARAMS='ROWS 2'`` (apart from source line attributes, across the package's named tag width and derived granule address width). ``mxu_cmd_r2`` and ``mxu_dma`` were checked again on the current RTL, after the registered refill decision and after the change of the DMA unit's scratchpad turn, and the packer's parts after its split. The latest renames and the checks written against the ports leave unchanged the netlists of ``make synth-unit`` for ``mxu_seq`` (5,051 cells) and ``mxu_acc`` (12,347 cells) at ``UNIT_PARAMS='ROWS 2'``, ``mxu_srcrf`` at the sizes of its layout build (36,666 cells), ``mxu_lane`` (9,000 cells), ``mxu_math_array`` at ROWS = 2 with the lanes and combiners as black boxes (14,464 cells), ``mxu_spad`` at the sizes of its former layout build before its split (30,196 cells), and ``mxu_unpack`` at full size with the conversions as black boxes (106,849 cells), in each case the same text once source attributes are stripped and renamed signals are mapped. After the layouts of this release, the checks were rewritten against the ports and for the formal proofs, and the comments were shortened. Those changes leave unchanged the netlists of ``make synth-unit`` for ``mxu_seq`` (5,051 cells), ``mxu_cmd`` (28,622 cells), ``mxu_csr`` (9,806 cells) and ``mxu_acc`` (12,347 cells) at ``UNIT_PARAMS='ROWS 2'``, ``mxu_srcrf`` at the sizes of its layout build (36,666 cells), ``mxu_spad_access`` at the sizes of its layout build (5,193 cells), ``mxu_pack_wq`` (23,127 cells), ``mxu_unpack_conv`` (6,639 cells) and ``mxu_pack_conv`` (6,826 cells, whose constants were named), each against the RTL before them, and every other changed source file is the same once comments and white space are removed. The layouts of ``mxu_csr_r2``, ``mxu_unpack_r2_w1_b2`` and ``mxu_srcrf_r2_a1_e4`` ran on RTL before those changes.
 
 .. csv-table:: ``make gls-<build>`` on the earlier RTL, synthesis and check in wall time
    :header: Build, Cells, Synthesis, Check, Result

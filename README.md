@@ -60,10 +60,10 @@ Each figure names the make target or test that produced it on this repository's 
 | test plan cover points | 40 of 40 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +368.8 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +345.6 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
-| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds, `mxu_cmd_r2`, `mxu_dma`, `mxu_unpack_r2_w1_b2` and the parts of the packer and the scratchpad on the current RTL, the others on earlier RTL whose sources changed since only by renames, assertions and package constants of the same values (`doc/physical.rst` names the netlists compared) | `make gls-<build>` |
-| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `cmd`, `dma`, `pack` and `spad` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames, assertions and package constants of the same values | `make gls-units` |
+| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds, `mxu_csr_r2`, `mxu_cmd_r2`, `mxu_dma`, `mxu_unpack_r2_w1_b2` and the parts of the packer and the scratchpad on the current RTL, the others on earlier RTL whose sources changed since only by renames, assertions and package constants of the same values (`doc/physical.rst` names the netlists compared) | `make gls-<build>` |
+| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `csr`, `cmd`, `dma`, `math_array`, `pack` and `spad` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames, assertions and package constants of the same values | `make gls-units` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for sixteen builds of seventeen, so `make pnr` fails. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. `mxu_seq_r2`, `mxu_csr_r2`, `mxu_acc_r2`, `mxu_lane`, `mxu_combine`, `mxu_pack_conv` and `mxu_fwd_sel_row` were laid out on earlier RTL of this release, the others on the current RTL. The reduced build of the operand file (`mxu_srcrf_r2_a1_e4`) has not passed. The builds, their attempts and their figures are in the Physical design chapter (`doc/physical.rst`) and in `doc/known_issues.rst`.
+Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for all seventeen builds, each with `make pnr-<build>`. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. `mxu_seq_r2`, `mxu_acc_r2`, `mxu_lane`, `mxu_combine`, `mxu_pack_conv` and `mxu_fwd_sel_row` were laid out on earlier RTL of this release, and the others on RTL that has changed since only in comments and checks. In every case the synthesized netlist of the current RTL is the same text once source attributes are stripped, as the Physical design chapter (`doc/physical.rst`) records with the builds' attempts and figures.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
@@ -73,7 +73,7 @@ Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for sixteen builds of
 | mxu_acc_r2 | 22,017 + 32 macros | 9,881.8 um² | +529.5 / +746.9 ps | +35.0 / +19.9 ps | 0 | 0 | all nets | `make pnr-mxu_acc_r2` |
 | mxu_lane | 8,871 | 1,132.3 um² | +293.6 / +1,030.4 ps | +18.2 / +9.7 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
 | mxu_combine | 8,662 | 1,021.9 um² | +49.7 / +1,070.5 ps | +58.6 / +20.6 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
-| mxu_csr_r2 | 11,229 | 1,391.4 um² | +348.2 / +1,046.9 ps | +21.5 / +12.0 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
+| mxu_csr_r2 | 11,234 | 1,390.8 um² | +455.9 / +772.0 ps | +24.3 / +12.6 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
 | mxu_pack_conv | 6,538 | 743.6 um² | +104.5 / +914.1 ps | +34.7 / +17.4 ps | 0 | 0 | all nets | `make pnr-mxu_pack_conv` |
 | mxu_fwd_sel_row | 7,270 | 979.1 um² | +78.8 / +168.0 ps | +37.6 / +17.3 ps | 0 | 0 | all nets | `make pnr-mxu_fwd_sel_row` |
 | mxu_pack_ctrl_r2 | 19,492 | 2,631.5 um² | +57.8 / +159.3 ps | +27.2 / +13.8 ps | 0 | 0 | all nets | `make pnr-mxu_pack_ctrl_r2` |
@@ -83,3 +83,4 @@ Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for sixteen builds of
 | mxu_spad_return_b2_write | 15,077 | 2,001.6 um² | +625.4 / +691.0 ps | +25.7 / +13.6 ps | 0 | 0 | all nets | `make pnr-mxu_spad_return_b2_write` |
 | mxu_spad_access_b2_d256 | 8,259 + 2 macros | 3,723.3 um² | +248.6 / +622.3 ps | +79.8 / +17.6 ps | 0 | 0 | all nets | `make pnr-mxu_spad_access_b2_d256` |
 | mxu_unpack_r2_w1_b2 | 32,599 | 4,320.6 um² | +494.3 / +1,125.0 ps | +28.3 / +13.6 ps | 0 | 0 | all nets | `make pnr-mxu_unpack_r2_w1_b2` |
+| mxu_srcrf_r2_a1_e4 | 37,733 | 4,710.9 um² | +716.1 / +1,213.5 ps | +39.2 / +22.9 ps | 0 | 0 | all nets | `make pnr-mxu_srcrf_r2_a1_e4` |
