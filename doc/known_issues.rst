@@ -19,8 +19,8 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs
      - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` and ``make ci`` prove the four equivalent rows again with register cuts, 26 s on one job.
-   * - Unit layouts not finished
-     - Of the seventeen builds of ``make pnr``, sixteen have passed sign-off and the target fails. ``mxu_srcrf_r2_a1_e4`` routed globally with no overflow at both of its earlier runs (691.1 ps of estimated WC setup slack), and both detailed routers were stopped for memory beside other routers, the first at 9.4 GB. It has not had a detailed router with the machine to itself. The wires between the parts of the packer and of the scratchpad are timed only by ``make synth``, without wire models. The Physical design chapter gives every attempt with its best figures under Layout results.
+   * - Wires between layout parts
+     - Every build of ``make pnr`` passes sign-off, but the packer and the scratchpad are laid out by parts and the math array by its lanes, combiners and one row of the Dst select, so the wires between the parts are timed only by ``make synth``, without wire models. No layout of the whole engine is run.
    * - FP8 unpack beside its scale granules
      - An unpacker reads a row's E8M0 scale granule in the same cycle as the row and does not schedule it apart, so a scale granule in the bank of a row read with it costs a cycle. The Interface chapter states this as part of the bank rule. With a row stride of 0x210 and scale_addr 0x4000, E4M3 unpacks at 32 bytes per cycle instead of 64 (test_fp8_unpack_rate of dv/tests/top/test_spad_fairness.py).
    * - Wide enables not yet placed at full size
