@@ -189,7 +189,7 @@ module mxu_acc
   // read results against a model of the halves kept from the ports alone
   // a read must return its block as left by every math write requested no later than the
   // read, which a math write and a pack grant of one block in one cycle would break, and
-  // blocks not written since power-up are not compared
+  // blocks not written since reset are not compared
   localparam int unsigned READ_LATENCY = 1 + ACC_RD_LATENCY;
   localparam int unsigned READERS = 2;
   localparam int unsigned MATH = 0;
@@ -203,21 +203,14 @@ module mxu_acc
 
   // model contents, written with the data a cycle after the request
   block_t                             model_q             [ACC_HALVES*ACC_BLOCKS];
+  logic   [ACC_HALVES*ACC_BLOCKS-1:0] model_known_q;
   logic                               model_write_q;
   where_t                             model_write_where_q;
 
-  // the model starts empty at power-up, which is the start of the simulation, and a reset
-  // keeps it but for a block whose write lost its data cycle to the reset
-  // verilator lint_off PROCASSINIT
-  logic   [ACC_HALVES*ACC_BLOCKS-1:0] model_known_q = '0;
-  // verilator lint_on PROCASSINIT
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      model_known_q <= '0;
       model_write_q <= 1'b0;
-      if (model_write_q) begin
-        model_known_q[model_write_where_q] <= 1'b0;
-      end
     end else begin
       model_write_q <= math_wr_i.valid;
       if (model_write_q) begin
