@@ -595,7 +595,7 @@ Every job count follows from ``nproc``, which counts only the cores that ``tasks
    * - tests
      - dv/mxu_runner.py runs every simulated test in a pytest process of its own, one process per core. The first test of each testbench runs alone and builds the models, which the other tests of the testbench then share, one build per configuration. The top-level tests thus share the ROWS = 8 coverage build, except the ROWS = 2 cases of test_math_stream, test_numerics_rules and test_numerics_spec, which share an uninstrumented build, because the coverage figures are those of the ROWS = 8 build. A lock on each build folder keeps two processes from building the same model. The model tests run one process per file. Each test's wall-clock and processor seconds go to build/test-times.txt. The runner takes the outcome of each process from its exit code and its JUnit report and prints it as PASS, XFAIL or FAIL. XFAIL is a test marked as an expected failure that failed, and the closing line counts these apart from the passes. Every such mark runs as strict, so an unexpected pass fails, and so do a skipped test and a report that is missing, unreadable or empty.
    * - mutants
-     - One job per core, each keeping one copy of the tree (``make mutants``, which also proves the equivalent rows, runs three). The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. The baselines and rows are ordered so that no job compiles a model that the cache is about to hold or waits while another item is ready (:doc:`mutants`). Every top-level row uses the ROWS = 2 build (:doc:`mutants`), so the mutant stage builds no top-level model at ROWS = 8. The proofs of the four equivalent rows are left to ``make mutants`` and are not part of ``make ci``.
+     - One job per core, each keeping one copy of the tree (``make mutants`` runs three). The models are built from source paths relative to the build folder, so the generated C++ is the same in every copy, and ccache serves every object that a fault leaves unchanged to all jobs. The baselines and rows are ordered so that no job compiles a model that the cache is about to hold or waits while another item is ready (:doc:`mutants`). Every top-level row uses the ROWS = 2 build (:doc:`mutants`), so the mutant stage builds no top-level model at ROWS = 8. The proofs of the four equivalent rows run with the mutants and take about 26 s of one job.
 
 Every model is compiled at ``-O1`` (MXU_OPT_FAST in dv/mxu_runner.py) instead of Verilator's default ``-Os``. On the largest file of the top-level ROWS = 8 coverage build (4.5 MB of C++), gcc took 33 s of processor time at ``-Os``, 12 s at ``-O1`` and 8 s at ``-O0``. The unit cmd test simulated in 21 s at both ``-Os`` and ``-O1``.
 
@@ -610,49 +610,49 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
    :widths: 16 17 17 17 17 16
 
    * - Stage
+     - 8 cores, this release (commit f4879d5)
      - 8 cores, this release (commit 565a570)
      - 8 cores, this release (commit 4bd0c9b)
      - 8 cores, this release (commit c5e9054)
-     - 8 cores, this release (commit d815a5e)
      - 2 cores, previous release (commit 3f7330c)
    * - lint
+     - 64 s (65 s)
      - 56 s (61 s)
      - 97 s (102 s)
      - 648 s (113 s)
-     - 245 s (129 s)
      - 158 s (83 s)
    * - elab
+     - 102 s (70 s)
      - 99 s (79 s)
      - 170 s (136 s)
      - 909 s (142 s)
-     - 470 s (215 s)
      - 337 s (116 s)
    * - formal
+     - 413 s (219 s)
      - 302 s (134 s)
      - 569 s (258 s)
      - 2039 s (272 s)
-     - 1421 s (409 s)
      - 1454 s (243 s)
    * - tests
+     - 412 s (2470 s), coverage report passed
      - 579 s (2910 s), coverage report passed
      - 544 s (3430 s), coverage report passed
      - 1864 s (3677 s), coverage report passed
-     - 1278 s (5018 s), coverage report passed
      - 1387 s (2204 s), coverage report passed
    * - mutants
+     - 638 s (1676 s)
      - 637 s (1765 s)
      - 870 s (2786 s)
      - 2493 s (3069 s)
-     - 1946 s (3795 s)
      - 2663 s (2547 s)
    * - .ci/run
      - 648 s, passed
+     - 648 s, passed
      - 885 s, passed
      - 2784 s, passed
-     - 1969 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits 565a570 and 4bd0c9b had the machine to itself. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The run of commit d815a5e shared the machine with the detailed routing of one layout for its first 13 minutes and the placement and global routing of another throughout, so its wall-clock figures are upper bounds. The tests stage of this release holds 116 top-level tests, twelve of them also at ROWS = 2. Commits after the run of commit 565a570 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits f4879d5, 565a570 and 4bd0c9b had the machine to itself. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The tests stage of this release holds 137 top-level tests, sixteen of them also at ROWS = 2. Commits after the run of commit f4879d5 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------
@@ -678,7 +678,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/math
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - In the 8-core CI run of this release's final state (commit 565a570) the 128 top-level test runs (116 tests, with test_math_stream, six tests of test_numerics_rules and the five of test_perf_split also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
+     - In the 8-core CI run of this release's final state (commit f4879d5) the 153 top-level test runs (137 tests, with test_math_stream, six tests of test_numerics_rules, the five of test_perf_split and the four of test_numerics_spec also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
    * - dv/tests/top/test_perf_split.py
      - The five tests passed at both sizes in the CI run of commit 565a570, and before it with MXU_SEED 1 to 4. The counters agreed with the Interface chapter in every stream. test_perf_hazard counted 81, 45, 35 and 29 hazard cycles in its four streams, 9 down to 0 for reads 1 to 10 instructions behind a write of another accumulator format, and none with every command in FP32. test_perf_bank_wait counted 77, 78, 125 and 269 bank-wait cycles for the first K step with the load's R beats held 48, 49, 96 and 240 cycles, each equal to the delay of math's interrupt against a run whose bank was already valid. Four deliberate errors in the expected values, one run each at ROWS = 2, made the tests fail: the hazard rule one cycle short, the bank wait one cycle long, ten instead of thirty empty cycles for three commands with math idle between them, and the lower bound of PERF[5] in the mix one higher.
    * - dv/tests/top/test_spec.py
@@ -708,7 +708,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_datamove_spec.py
      - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, on a loaded machine, in 75 s of processor time at ROWS = 2 and 114 s at ROWS = 8, the longest being test_unpack_stride_rates with 31 s at ROWS = 8. At ROWS = 2 they also passed with MXU_SEED set to 1 to 4, and test_dma_random_stream with 1 to 8. No design fault was found. With AWREADY held low the DMA sent its first W beat within 9 cycles of the push of every store, and up to 20 beats of several bursts before any AW request was accepted. Every unpack case at a full-rate stride or a multiple of 512 bytes took exactly the cycles of its bound, 128 bytes per cycle (64 for E4M3, at all 30 values) or one row per cycle, and the other strides took cycles in between, for example 128 busy cycles for four BF16 steps of unpacker B at a row stride of 0xB0 (ROWS = 8) against 64 at full rate. All twelve rounds of test_load_store_granules stored old and new granules together, and the load and the store of test_requester_alone moved half a beat per cycle each (998 R and 998 W beats in 1,996 cycles at ROWS = 8). A trace of the same transfers at ROWS = 2 showed them alternating cycle by cycle. A reading of the model against the DMA section found the model, not the design, wrong. It did not take AXI addresses modulo 2^48, and it indexed its memory image with the whole address, so a row past the top of the AXI space or above the image failed in the model. test_address_wrap and test_dma_error_beats therefore push equivalent commands to the model. The model now wraps row and burst addresses modulo 2^48 and repeats its memory image as the testbench memory does, and test_dma_wrap_records pushes such rows to both. Four deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: one bit flipped in the first byte of every loaded granule, 15 instead of 16 outstanding bursts, one bit flipped in each expected record address, and every unpack bound one cycle lower, which failed 240 of the 252 cases. The other twelve are unpacker B cases at ROWS = 2 outside the table, where a block of two rows is read faster than one row per cycle.
 
-Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 116 instrumented top-level test runs, after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit 565a570 timed above:
+Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 137 instrumented top-level test runs (141 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit f4879d5 timed above:
 
 .. list-table::
    :header-rows: 1
@@ -723,33 +723,33 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 100.00% (32/32)
      - 100.00% (12/12)
    * - cmd
-     - 100.00% (182/182)
-     - 100.00% (108/108)
-     - 100.00% (74/74)
+     - 100.00% (231/231)
+     - 100.00% (132/132)
+     - 100.00% (99/99)
    * - common
      - 100.00% (16/16)
      - 100.00% (12/12)
      - 100.00% (4/4)
    * - csr
-     - 98.50% (131/133)
-     - 96.67% (58/60)
-     - 100.00% (73/73)
+     - 98.66% (147/149)
+     - 97.14% (68/70)
+     - 100.00% (79/79)
    * - dma
      - 100.00% (171/171)
      - 100.00% (108/108)
      - 100.00% (63/63)
    * - math
-     - 100.00% (269/269)
-     - 100.00% (164/164)
-     - 100.00% (105/105)
+     - 100.00% (272/272)
+     - 100.00% (166/166)
+     - 100.00% (106/106)
    * - pack
-     - 100.00% (242/242)
-     - 100.00% (132/132)
-     - 100.00% (110/110)
+     - 100.00% (252/252)
+     - 100.00% (138/138)
+     - 100.00% (114/114)
    * - seq
-     - 100.00% (95/95)
-     - 100.00% (68/68)
-     - 100.00% (27/27)
+     - 100.00% (105/105)
+     - 100.00% (76/76)
+     - 100.00% (29/29)
    * - spad
      - 100.00% (89/89)
      - 100.00% (38/38)
@@ -759,13 +759,13 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 100.00% (22/22)
      - 100.00% (30/30)
    * - unpack
-     - 98.22% (166/169)
-     - 98.89% (89/90)
-     - 97.47% (77/79)
+     - 98.31% (174/177)
+     - 98.94% (93/94)
+     - 97.59% (81/83)
    * - total
-     - 99.66% (1457/1462)
-     - 99.64% (831/834)
-     - 99.68% (626/628)
+     - 99.68% (1553/1558)
+     - 99.66% (885/888)
+     - 99.70% (668/670)
 
 Every unit meets the 90% line and branch target. The points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr, and four in the unpacker at the sizes of the engine: the rate cap in beat_rate of mxu_unpack_addr, the clearing of beat rows above the tile height in mxu_unpacker, which no unpacker of ROWS = 8 has, and two blocks of mxu_unpack_pkg, the slot count function and the class of the sized types, which are evaluated at elaboration only. The class has since been replaced by typedefs in the modules that use its two structs, and coverage has not been run again on that RTL. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of an earlier CI run. The 2-core CI run of this release hit all 39.
 

@@ -22,6 +22,8 @@ Sombor-MXU is the matrix engine of one accelerator tile. A host programs it over
 - Packer with copies, exact widening, round-to-nearest-even conversion to BF16 and FP16, saturating FP8, INT32 to FP32, INT8 with per-column scale, and ReLU, at two cycles per block for a dense FP32 output.
 - Sticky status, saturating overflow and flush counts, interrupts and 14 performance counters, which account for every math-active cycle. The C register header is `sw/mxu_regs.h`.
 
+This is release 1.0. Every feature above is built and tested, `make pnr` passes all seventeen layout builds, and no entry of `doc/known_issues.rst` is a data corruption or a hang.
+
 The specification is in `doc/`: `interface.rst` (ports, registers, commands, ordering, reset), `numerics.rst` (arithmetic contract and error bound), `verification.rst`, `mutants.rst`, `design_review.rst`, `physical.rst` and `known_issues.rst`.
 
 ## Building and testing
@@ -48,15 +50,15 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, the split of the math-active counter, scratchpad fairness, pack stress and random packs, command lists and semaphores under back-pressure, whole-engine soaks | 116 of 116 tests pass, twelve of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
+| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, the split of the math-active counter, scratchpad fairness, pack stress and random packs, command lists and semaphores under back-pressure, whole-engine soaks, tests of the control plane, data movement and numerics written from the specification, the numerics against an exact rational checker | 137 of 137 tests pass, sixteen of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
 | one-instruction MATH commands, operands resident, alone and beside DMA command starts | one instruction per cycle across command boundaries (48 in 48 cycles) | `make test`, test_rates.py::test_math_short_commands, test_math_short_commands_beside_dma, test_math_stream.py |
 | dense FP32 pack, 64 columns | 2.00 busy cycles per block for every output format (specified: two) | `make test`, test_rates.py::test_pack_rate |
 | back-to-back accumulation into one block, M = N = 1 over many K steps and passes | one instruction per cycle, hazard stall counter 0 | `make test`, test_corners.py::test_single_block_rate |
 | utilization, four back-to-back 64x64x64 one-pass BF16 GEMMs, halves alternating | 512 instructions in 559 math-active cycles, 91.6% (target 90%), checked in CI | `make test`, test_utilization |
 | strict utilization, the same GEMMs, every cycle from the first issue to the last | 512 instructions in 523 cycles, 97.9% (target 90%), checked in CI | `make test`, test_utilization_strict |
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
-| formal proofs (semaphores, operand banks, forwarding of the accumulator operand) | all pass by k-induction | `make formal` |
-| line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.6% branch over the RTL, every unit at 96% or more (target 90%) | `make coverage` |
+| formal proofs (semaphores, operand banks, forwarding of the accumulator operand) with the proved units' own assertions, except those listed in `doc/known_issues.rst` | all pass by k-induction | `make formal` |
+| line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.7% branch over the RTL, every unit at 97% or more (target 90%) | `make coverage` |
 | test plan cover points | 40 of 40 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +368.8 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +345.6 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
