@@ -170,6 +170,18 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_pack_random.py, test_pack_pipeline
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - Fourteen jobs on alternating halves, each a short MATMUL, a random pack of its half that waits on it and a store of the pack's first rows that waits on the pack, which the next math of the same half waits on in turn, with AXI stalls. Each pack runs beside the math of the other half, and at least one pack must start with no idle cycle of pack before it. The whole scratchpad, the accumulator, the AXI bytes, SEM, LAST_TAG[4] and IRQ_STATUS.done[4] are compared with the model.
+   * - dv/tests/top/test_pack_spec.py, test_scale_words_at_start
+     - mxu_top in mxu_tb_top
+     - Six INT8 packs of INT32 slots from an INT8 MATMUL, each with its scale table where its own outputs land: under the first rows, under the last rows, across the gaps between rows and under the middle rows of packs of one to four column blocks. Multipliers have both signs, shifts lie near the slots' magnitude, and bits 31:22 of every word are random. Every output must equal the INT8 rule of the PACK section, computed in Python integers with the words as they were when the pack started, with and without relu, and STICKY.pack_sat must be set after exactly the packs that saturate. The words that the outputs leave must change some expected outputs, and relu must keep negative outputs of negative multipliers.
+   * - dv/tests/top/test_pack_spec.py, test_scale_words_after_wait
+     - mxu_top in mxu_tb_top
+     - Four INT8 packs that wait on the post of an FP32 copy pack, whose last four rows overwrite a stale table with their 64 scale words. Every output must follow the copied words, which are the FP32 slots, so a scale read made while the waiting pack sits in its decode register is caught. The stale and the copied words must give different outputs.
+   * - dv/tests/top/test_pack_spec.py, test_row_strides_wrap
+     - mxu_top in mxu_tb_top
+     - The scratchpad is filled with random bytes, and eleven packs run one at a time, one for each pair of slot and output format, from INT32 slots and from FP32 slots read as FP32, BF16 and FP16. Their row strides are 2^18 bytes or more, among them 2^19 minus the row width and minus 512, which walk downwards, with random block strides and 16 to 64 output rows, so that their rows pass the end of the scratchpad about thirty times per pack. Each output word is read at the address that the PACK section gives, taken modulo 2^19, and compared with the model's conversion of the model's slot, and the whole scratchpad is compared with the model after every pack.
+   * - dv/tests/top/test_pack_spec.py, test_whole_block_reads
+     - mxu_top in mxu_tb_top
+     - ELWADD of INT8 operands adds 300 K steps into two INT32 blocks of half 0 from a bank left valid, one instruction per cycle, while twelve packs without a semaphore copy each of the two blocks 64 / ROWS times. Some packs read the same blocks of half 1 instead, or two blocks of half 0 that math does not write. The operands give every slot a nonzero sum per instruction, so every copy of a watched block must equal one whole number of sums, the same in all of its slots and between the preset 7 and 307, and every other copy must equal its block before the command. At least three copies must fall inside the command.
    * - dv/tests/top/test_spad_fairness.py, test_dma_store_fairness, test_dma_load_fairness
      - mxu_top in mxu_tb_top
      - Unpackers A and B read INT8 rows at a row stride of 512 bytes, so that both keep presenting a granule to bank 0 for 40 steps, while math consumes the steps. A long DMA transfer of 512 rows of 32 bytes at a scratchpad stride of 512 bytes moves data through banks 4 and 5, and a short transfer of the other direction, 8 such rows, moves a beat through banks 0 and 1 in each row. In test_dma_store_fairness the long transfer is a load and the short one a store, which starts when the host posts its semaphore. In test_dma_load_fairness the long transfer is a store and the short one a load, whose R beats the memory holds back until the same moment. That moment is shifted by one cycle over four runs, and the short transfer must arrive on cycles of both parities. Its time runs from its start to its last B response (store) or from its first R beat to irq_o (load). It must stay within the time of the same transfer alone on idle banks plus five cycles per beat, which allows one turn of the other direction (the DMA serves its load and its store in alternate cycles) and four cycles for bank 0 (a requester that keeps presenting a granule is granted within four cycles). The unpackers and the long transfer must still be at work when it ends. The scratchpad, the accumulator and the AXI bytes are compared with the model after every run.
