@@ -178,7 +178,7 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
      - Four INT8 packs that wait on the post of an FP32 copy pack, whose last four rows overwrite a stale table with their 64 scale words. Every output must follow the copied words, which are the FP32 slots, so a scale read made while the waiting pack sits in its decode register is caught. The stale and the copied words must give different outputs.
    * - dv/tests/top/test_pack_spec.py, test_row_strides_wrap
      - mxu_top in mxu_tb_top
-     - The scratchpad is filled with random bytes, and eleven packs run one at a time, one for each pair of slot and output format, from INT32 slots and from FP32 slots read as FP32, BF16 and FP16. Their row strides are 2^18 bytes or more, among them 2^19 minus the row width and minus 512, which walk downwards, with random block strides and 16 to 64 output rows, so that their rows pass the end of the scratchpad about thirty times per pack. Each output word is read at the address that the PACK section gives, taken modulo 2^19, and compared with the model's conversion of the model's slot, and the whole scratchpad is compared with the model after every pack.
+     - The scratchpad is filled with random bytes, and eleven packs run one at a time, one for each pair of slot and output format, from INT32 slots and from FP32 slots read as FP32, BF16 and FP16. Their row strides are 2^18 bytes or more, among them 2^19 minus the row width and minus 512, which walk downwards, with random block strides and 16 to 64 output rows, so that their rows pass the end of the scratchpad about fifty times per pack. Each output word is read at the address that the PACK section gives, taken modulo 2^19, and compared with the model's conversion of the model's slot, and the whole scratchpad is compared with the model after every pack.
    * - dv/tests/top/test_pack_spec.py, test_whole_block_reads
      - mxu_top in mxu_tb_top
      - ELWADD of INT8 operands adds 300 K steps into two INT32 blocks of half 0 from a bank left valid, one instruction per cycle, while twelve packs without a semaphore copy each of the two blocks 64 / ROWS times. Some packs read the same blocks of half 1 instead, or two blocks of half 0 that math does not write. The operands give every slot a nonzero sum per instruction, so every copy of a watched block must equal one whole number of sums, the same in all of its slots and between the preset 7 and 307, and every other copy must equal its block before the command. At least three copies must fall inside the command.
@@ -703,6 +703,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The four tests passed in the 8-core CI run of this release, and before it at ROWS = 2 (MXU_TOP_ROWS=2) on the packer before and after its change. In test_pack_strides, the FP32 to FP16 pack of three column blocks at a row stride of 32 bytes left 64 of the 128 granules that it writes with several values (16 of 128 at ROWS = 8) holding a value other than the one written last in command order, which the Interface chapter allows. In test_pack_reset the cut packs held 88 and 368 new granules (ROWS = 2) of 256 and 512, and none outside their old and new values.
    * - dv/tests/top/test_pack_random.py
      - The three tests passed in the CI run of commit 4bd0c9b. Before it, run by dv/mxu_runner.py with two jobs on the builds without coverage, on a shared and loaded machine, all three passed at ROWS = 8 (test_pack_corners in 54 s, test_pack_traffic in 60 s and test_pack_pipeline in 42 s of processor time, 157 s together) and at ROWS = 2 (28, 29 and 23 s, 80 s together). Every output datum matched the reference conversion and the model. In test_pack_corners every pair of slot format and FP8 or INT8 output was packed with and without saturation, and pack_sat, numeric, done[4] and irq_o followed the rules after each of the 120 packs. In test_pack_traffic math held pack reads for 552 cycles at ROWS = 8 and 742 at ROWS = 2, and 17 packs started with no idle cycle of pack before them at each size. Two deliberate errors put into the test's reference conversion for one run each (the FP16 NaN pattern 0x7E01, and INT8 ties rounded downwards) made test_pack_corners fail at ROWS = 2.
+   * - dv/tests/top/test_pack_spec.py
+     - The four tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 36 s and 57 s of processor time, the longest being test_row_strides_wrap with 22 s and 37 s. They also passed with MXU_SEED set to 1 to 4 at ROWS = 2 and to 1 and 2 at ROWS = 8. They found no fault of the design, and a reading of the model's pack against the PACK section found no disagreement. In test_whole_block_reads the packed copies held 142 different counts of sums from inside the math command at ROWS = 2 and 64 at ROWS = 8, every copy a whole block. In test_row_strides_wrap the last rows of the eleven packs passed the end of the scratchpad 592 times at ROWS = 2 and 560 times at ROWS = 8. Four deliberate errors in a copy of the file, each run once at ROWS = 2, made their tests fail: one bit flipped in the first expected INT8 output of every pack (test_scale_words_at_start), the outputs expected from the stale scale words (test_scale_words_after_wait), bit 7 flipped in the last expected word of every pack (test_row_strides_wrap) and one slot of the expected sum off by one (test_whole_block_reads).
    * - dv/tests/top/test_numerics_rules.py
      - Its 15 tests passed in the 8-core CI run of this release, the six simulated ones at both sizes. Their first run found the model, not the design, wrong: an FP32 input with exponent field 0 whose rounding to ten mantissa bits carries (0x007FFFFF) became the operand 2^-126 in the model, while the unpack rules make every input of exponent field 0 zero, and the design does. The model is corrected, and its unit test of the FP32 conversion holds two such inputs.
    * - dv/tests/top/test_numerics_spec.py
