@@ -805,7 +805,7 @@ Unlike math, pack reads the FP32 value of an FP32 or BF16 slot as IEEE 754 does.
      - 0x7E, 0xFE
      - ml_dtypes' astype to float8_e5m2.
 
-For INT8 output, the 32-bit scale word of column c is read from scale_addr + 4c when the command starts. Its bits [15:0] are a signed multiplier and bits [21:16] a shift. The slot x gives y = x * multiplier, exact in 48 bits. When the shift is above 0, y becomes (y + 2^(shift - 1)) >> shift, arithmetic. y is then saturated to -128 to 127, and a saturation raises pack_sat.
+For INT8 output, the 32-bit scale word of column c is read from scale_addr + 4c when the command starts. Its bits [15:0] are a signed multiplier and bits [21:16] a shift, and bits [31:22] are ignored. The slot x gives y = x * multiplier, exact in 48 bits. When the shift is above 0, y becomes (y + 2^(shift - 1)) >> shift, arithmetic. y is then saturated to -128 to 127, and a saturation raises pack_sat.
 
 Completion
 ----------
@@ -959,4 +959,4 @@ Densely stored rows (a row stride of 64, 32 or 16 bytes) run at full rate. A row
 
 An FP8 row's scale granule is read in the same cycle as the row, and it counts as one more row of one granule in the bank rule above. The E4M3 and E5M2 strides of the table therefore give 64 bytes per cycle only when no scale granule falls in a bank of a row read with it. A scale granule in the bank of its own row, for example a row stride of 0x210 with scale_addr 0x4000, halves the rate.
 
-For an FP32 output pack writes two rows of two column-adjacent blocks per cycle, 16 granules. A dense output 64 columns wide (a row stride of 256 bytes) is conflict free and takes two cycles per block.
+For an FP32 output pack writes two rows of two column-adjacent blocks per cycle, 16 granules. A dense output 64 columns wide (a row stride of 256 bytes) is conflict free and takes two cycles per block at ROWS = 8.
