@@ -21,7 +21,7 @@ ROWS = streams.ROWS
 GROUPS = 16 // ROWS
 ROW_GROUPS = 64 // ROWS
 SEEDS = {"math_random_fields": 8101, "math_loop_order": 8202, "math_forward_gaps": 8303,
-         "math_completion_places": 8404, "math_semaphore_wait": 8505}
+         "math_completion_places": 8404, "math_semaphore_wait": 8505, "math_wait_split": 8606}
 
 # figures of the MATH section and the Status section
 START_TO_ISSUE = 2
@@ -60,6 +60,8 @@ B_OF_STYLE = {style: {slot for slot, fmt in enumerate(B_FORMATS) if streams.OPND
 
 def perf_parts(env, label, perf, expected):
     """PERF counters against exact values, and the partition of PERF[1]."""
+    env.log.info("%s: PERF[1] %d, PERF[2] %d, PERF[3] %d, PERF[4] %d, PERF[5] %d, PERF[13] %d", label, perf[ACTIVE],
+                 perf[ISSUED], perf[BANK], perf[SEMAPHORE], perf[HAZARD], perf[EMPTY])
     for n, value in expected.items():
         if perf[n] != value:
             env.fail(f"{label}: PERF[{n}] ({env_module.PERF_NAMES[n]}) {perf[n]}, expected {value}")
@@ -631,6 +633,59 @@ async def math_semaphore_wait(dut):
     env.finish()
 
 
+# bank wait against hazard
+
+def resident_unpacks(tag, **head):
+    """Unpacks of the resident images into the next write bank of both unpackers, unpacker A with head fields."""
+    return [mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, release_step=1, spad_addr=RESIDENT_A, row_stride=ROW_STRIDE,
+                      slot_stride=TILE_BYTES, count=4, first_slot=0, k_steps=1, tag=tag & 0xFF, **head),
+            mm.unpack(unit_b=1, in_fmt=mm.IN_BF16, release_step=1, spad_addr=RESIDENT_B, row_stride=ROW_STRIDE,
+                      slot_stride=BLOCK_BYTES, count=8, first_slot=0, k_steps=1, tag=(tag + 1) & 0xFF)]
+
+
+@cocotb.test()
+async def math_wait_split(dut):
+    """A read behind a write of another acc_fmt that is also the first of a K step: its wait counts as hazard while
+    the next bank is valid, and as bank wait alone while it is not."""
+    name = "math_wait_split"
+    env = MxuEnv(dut, SEEDS[name], name=name, rows=ROWS, backpressure=0)
+    await env.start()
+    await resident_bank(env)
+    await run_burst(env, clear_halves(0xE0))
+    fill_sem = 4
+    delay = 200
+
+    def pair(tag, block):
+        return [mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_BF16, clear=1, release_step=1, passes=1,
+                        m_count=1, n_count=1, half=0, k_steps=1, acc_base=block, a_base=1, b_base=3, tag=tag),
+                mm.math(op=mm.MATMUL, opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, clear=0, release_step=0, passes=1,
+                        m_count=1, n_count=1, half=0, k_steps=1, acc_base=block, a_base=2, b_base=5, tag=tag + 1)]
+
+    # the other bank is valid before the release, so the read waits for its write alone
+    await env.run_stream(resident_unpacks(0x30))
+    label = "next bank valid"
+    perf = await run_burst(env, pair(0x40, 7))
+    perf_parts(env, label, perf, {ISSUED: 2, BANK: 0, SEMAPHORE: 0, HAZARD: WRITE_LATENCY, EMPTY: IDLE_EMPTY,
+                                  ACTIVE: 2 + WRITE_LATENCY + IDLE_EMPTY})
+
+    # the next bank is filled only when the host posts, long after the write has landed
+    label = "next bank filled later"
+    await env.write_ok(reg("CTRL"), 0)
+    await env.push_all(pair(0x50, 9) + resident_unpacks(0x52, wait_en=1, wait_sem=fill_sem))
+    await env.write_ok(reg("PERF_CLEAR"), 0)
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await ClockCycles(dut.clk, delay)
+    await env.write_ok(reg("SEM_POST"), fill_sem)
+    env.model.sem_post(fill_sem)
+    await env.wait_idle(poll=8)
+    perf = await env.perf()
+    perf_parts(env, label, perf, {ISSUED: 2, SEMAPHORE: 0, HAZARD: 0, EMPTY: IDLE_EMPTY})
+    if perf[BANK] < delay - 20:
+        env.fail(f"{label}: PERF[3] {perf[BANK]}, expected the wait of about {delay} cycles for the host's post")
+    await env.check(name, final=True)
+    env.finish()
+
+
 # pytest entry points, on the top-level builds at both sizes
 
 SIZES = [pytest.param(2, id="rows2"), pytest.param(8, id="rows8")]
@@ -663,3 +718,8 @@ def test_math_completion_places(rows):
 @pytest.mark.parametrize("rows", SIZES)
 def test_math_semaphore_wait(rows):
     run_case("math_semaphore_wait", rows)
+
+
+@pytest.mark.parametrize("rows", SIZES)
+def test_math_wait_split(rows):
+    run_case("math_wait_split", rows)
