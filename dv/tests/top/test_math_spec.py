@@ -70,13 +70,12 @@ def perf_parts(env, label, perf, expected):
         env.fail(f"{label}: PERF[1] {perf[ACTIVE]}, but PERF[2] + PERF[3] + PERF[5] + PERF[13] = {parts}")
 
 
-async def run_burst(env, commands, irq_clear=True):
+async def run_burst(env, commands):
     """Pushes commands with run clear, clears PERF and IRQ_STATUS, sets run and waits for idle."""
     await env.write_ok(reg("CTRL"), 0)
     await env.push_all(commands)
     await env.write_ok(reg("PERF_CLEAR"), 0)
-    if irq_clear:
-        await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
+    await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
     await env.write_ok(reg("CTRL"), CTRL_RUN)
     await env.wait_idle(poll=8)
     return await env.perf()
@@ -628,7 +627,9 @@ async def math_semaphore_wait(dut):
     low, high = post - issues[long_count + 1] - 2, post - issues[long_count - 1] + 4
     if not low <= perf[SEMAPHORE] <= high:
         env.fail(f"PERF[4] {perf[SEMAPHORE]}, expected {low} to {high} from the issue cycles and the post")
-    perf_parts(env, name, perf, {ISSUED: long_count + 3, BANK: 0, HAZARD: 0})
+    # math goes idle before the waiting command starts
+    perf_parts(env, name, perf, {ISSUED: long_count + 3, BANK: 0, HAZARD: 0, EMPTY: 2 * IDLE_EMPTY,
+                                 ACTIVE: long_count + 3 + 2 * IDLE_EMPTY})
     await env.check(name, final=True)
     env.finish()
 
