@@ -272,6 +272,9 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_perf_split.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - Each part of PERF[1] is predicted from the command stream and the Interface chapter alone, compared exactly or within bounds, and PERF[1] must equal PERF[2] + PERF[3] + PERF[5] + PERF[13]. test_perf_hazard runs MATH commands from a resident operand bank that accumulate into one block in alternating acc_fmt, read a block 1 to 10 instructions after a write of another acc_fmt, clear over such a write, read behind an older write of another format and a newer one of their own, change operand style or passes, use the other half, or wait inside a command. A read is due 10 cycles after the newest write of another acc_fmt to its block, so every issue cycle and the hazard count follow, and the same streams in FP32 alone must count no hazard. test_perf_bank_wait holds the R beats of the load that feeds unpacker A for 48, 49, 96 and 240 cycles after run is set, while math waits for that bank at its first K step, at its second and at the start of the next command. The chapter gives neither the delay from run to a start nor the one from the last R beat to the issue, so PERF[3] must equal the delay of math's irq_o against a run whose bank is already valid, must move cycle for cycle with the last R beat, and must lie within bounds taken from the last R beat and irq_o. test_perf_empty expects 10 empty cycles for one instruction, for one command and for twelve commands back to back, 30 for three commands with math idle between them and 20 when math waits on its own post. test_perf_mix_0 and test_perf_mix_1 fill eight banks through loads under AXI stalls of 0.3 and 0.6 for random MATH commands of every format pair. PERF[2] must equal the model's instruction count and PERF[13] must be 10. Every instruction inside a K step must issue in the cycle that the acc_fmt rule gives, seen through the issue count of mxu_cover, which makes its hazard cycles exact, and PERF[3] and PERF[5] must lie within the bounds that the issue cycles leave after each release.
+   * - dv/tests/top/test_math_spec.py
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - Rules of the MATH section and the math counters of the Status section, with expected values from the model or from the chapter. test_math_random_fields draws every field of up to 14 MATH commands per burst over its whole width and keeps those that push validation accepts and whose operand slots hold the command's own operand style. Eight bursts run with run clear beside the unpacks that refill and release both operand banks, four commands per unpacker and bank, the first three without release_step. The bursts must reach A tile, B block, row group and accumulator block indices that wrap, two clearing instructions of one command into one block, every op and format pair, both halves, and K steps with and without release. Every accumulator datum, LAST_TAG of both unpackers and math, IRQ_STATUS.done[3], PERF[2], PERF[13] and the PERF[1] partition are compared after each burst. test_math_loop_order runs five MATMUL, ELWMUL and ELWADD commands whose m and n indices meet in shared blocks, and the test computes each result with the loops of the chapter and with six other nestings. At least one other nesting must give another image, and the design must give the chapter's. test_math_forward_gaps reads a block 2 to 10 cycles after its last write at a distance of two instructions, the cycles set by a format wait on another block, and 1 to 10 instructions after its last write with no wait. Every issue cycle must follow the acc_fmt rule, and every datum is compared with the model. test_math_completion_places pushes 20 one-instruction commands that post a semaphore at max 0, the seventeenth also waiting on a semaphore at 0. Exactly 16 must start, with PERF[4] at 0 and QUEUE[3].count at 4. Each host write of value 0 and max 1 must then accept the oldest completion (LAST_TAG[3] and done[3]) and let one more command start, adding 10 to PERF[13], and PERF[4] must count every cycle in which the seventeenth could start but for its wait. test_math_semaphore_wait holds a command that waits on a semaphore behind a command of 320 instructions and two started commands, where PERF[4] must stay 0, and PERF[4] must then count every cycle until the host posts. test_math_wait_split makes a read behind a write of another acc_fmt the first instruction of a K step on the next bank. With that bank valid it must wait 9 hazard cycles and no bank cycle, and with the bank filled only after a host post it must count bank wait alone, PERF[5] staying 0.
 
 Testbench probes
 ----------------
@@ -707,6 +710,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The six tests passed in the CI run of commit 4bd0c9b.
    * - dv/tests/top/test_datamove_spec.py
      - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, on a loaded machine, in 75 s of processor time at ROWS = 2 and 114 s at ROWS = 8, the longest being test_unpack_stride_rates with 31 s at ROWS = 8. At ROWS = 2 they also passed with MXU_SEED set to 1 to 4, and test_dma_random_stream with 1 to 8. No design fault was found. With AWREADY held low the DMA sent its first W beat within 9 cycles of the push of every store, and up to 20 beats of several bursts before any AW request was accepted. Every unpack case at a full-rate stride or a multiple of 512 bytes took exactly the cycles of its bound, 128 bytes per cycle (64 for E4M3, at all 30 values) or one row per cycle, and the other strides took cycles in between, for example 128 busy cycles for four BF16 steps of unpacker B at a row stride of 0xB0 (ROWS = 8) against 64 at full rate. All twelve rounds of test_load_store_granules stored old and new granules together, and the load and the store of test_requester_alone moved half a beat per cycle each (998 R and 998 W beats in 1,996 cycles at ROWS = 8). A trace of the same transfers at ROWS = 2 showed them alternating cycle by cycle. A reading of the model against the DMA section found the model, not the design, wrong. It did not take AXI addresses modulo 2^48, and it indexed its memory image with the whole address, so a row past the top of the AXI space or above the image failed in the model. test_address_wrap and test_dma_error_beats therefore push equivalent commands to the model. The model now wraps row and burst addresses modulo 2^48 and repeats its memory image as the testbench memory does, and test_dma_wrap_records pushes such rows to both. Four deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: one bit flipped in the first byte of every loaded granule, 15 instead of 16 outstanding bursts, one bit flipped in each expected record address, and every unpack bound one cycle lower, which failed 240 of the 252 cases. The other twelve are unpacker B cases at ROWS = 2 outside the table, where a block of two rows is read faster than one row per cycle.
+   * - dv/tests/top/test_math_spec.py
+     - The six tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 29 s and 44 s of processor time, the longest being test_math_random_fields with 11 s and 19 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 4. They have not yet been part of a CI run. They found no fault of the design, and the model gave the image of the chapter's loop order in every case of test_math_loop_order. With 20 commands held on their posts exactly 16 started, PERF[1] read 26 with 10 empty cycles, and each accepted completion let one more command start and added 11 to PERF[1]. PERF[4] stayed 0 while 16 completions were held and behind the long command. A read behind a write of another format at the start of a K step waited 9 hazard cycles with the next bank valid, and with that bank filled 200 cycles after run it counted 224 bank wait cycles and no hazard. Four deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: one bit of an expected accumulator datum flipped (test_math_random_fields), 15 completion places instead of 16 (test_math_completion_places), format waits one cycle shorter (test_math_forward_gaps) and the expected image taken from another loop nesting (test_math_loop_order). A wait whose bank becomes valid inside its hazard window, which the Status section splits between PERF[3] and PERF[5], is not tested, because no stimulus places that cycle.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 137 instrumented top-level test runs (141 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit f4879d5 timed above:
 
