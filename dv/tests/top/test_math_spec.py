@@ -254,12 +254,12 @@ async def math_random_fields(dut):
             reached |= reach(c)
         fills = releases + 1 - valid_ahead
         valid_ahead = 1
-        loads, unpacks = [], []
-        for index in range(fills):
-            loads += fill_images(env, index % FILL_AREAS)
-            unpacks += fill_commands(index % FILL_AREAS, 0x80 + 8 * (index % 8))
         if fills > FILL_AREAS:
             raise CheckFailure(f"{label}: {fills} fills for {FILL_AREAS} scratchpad areas")
+        loads, unpacks = [], []
+        for index in range(fills):
+            loads += fill_images(env, index)
+            unpacks += fill_commands(index, 0x80 + 8 * index)
         await env.preload(loads)
         issued = env.model.status.issued
         perf = await run_burst(env, unpacks + maths)
