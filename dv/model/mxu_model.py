@@ -526,6 +526,7 @@ class MxuModel:
                 if not self.sem_post(command.post_sem):
                     return progress
                 self.pending_post[engine].popleft()
+                self._accept(engine, command)
                 progress = True
             if self.running[engine] is None:
                 if not self.queues[engine]:
@@ -551,12 +552,17 @@ class MxuModel:
                 progress = True
 
     def _complete(self, engine, command):
-        self.status.last_tag[engine] = command.tag
-        if command.irq:
-            self.status.irq_done[engine] = True
         self.log.append((ENGINE_NAMES[engine], command))
         if command.post_en:
             self.pending_post[engine].append(command)
+        else:
+            self._accept(engine, command)
+
+    def _accept(self, engine, command):
+        # LAST_TAG and done follow the completion's acceptance, which waits for its post
+        self.status.last_tag[engine] = command.tag
+        if command.irq:
+            self.status.irq_done[engine] = True
 
     def _execute(self, command):
         if command.opcode == OPC_DMA:

@@ -15,7 +15,7 @@ from mxu_env import CTRL_RUN, MxuEnv, PoolModel, ReadGate, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import float_bits, matrix_image  # noqa: E402
 from test_cmd_flow import SPAD_BLOCKS, fill_half_one, head, one_math, preload_operands, unpack_a  # noqa: E402
-from test_cmd_flow import unpack_b  # noqa: E402
+from test_cmd_flow import sync_model, unpack_b  # noqa: E402
 from test_control_rules import PortWatch  # noqa: E402
 from test_control_spec import ErrorLog, expect  # noqa: E402
 
@@ -271,6 +271,10 @@ async def math_places(dut):
         started = position - 1 + MATH_PLACES
         if position > 1:
             expected_tag = VALID | 0x40 + position - 2
+        sync_model(env)
+        modelled = env.model.status.last_tag[mm.ENG_MATH]
+        if (0 if modelled is None else VALID | modelled) != expected_tag:
+            env.fail(f"{label}: the model's LAST_TAG[3] is {modelled}, expected {expected_tag:#x}")
         for wait in (300, 200):
             await ClockCycles(dut.clk, wait)
             await expect(env, "QUEUE", total - started, label, index=mm.ENG_MATH, mask=0x7F)
