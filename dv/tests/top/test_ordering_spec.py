@@ -11,7 +11,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, MxuEnv, PoolModel, ReadGate, reg  # noqa: E402
+from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, PoolModel, ReadGate, pauses, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import float_bits, matrix_image  # noqa: E402
 from test_cmd_flow import SPAD_BLOCKS, fill_half_one, head, one_math, preload_operands, unpack_a  # noqa: E402
@@ -32,6 +32,8 @@ MATH_PLACES = 16
 MATH_IDLE_EMPTY = 10
 IRQ_DONE_DMA = 1
 DOWNWARDS = mm.SPAD_BYTES
+# cycles a push may wait for list room while the engines run
+PUSH_LIMIT = 50_000
 
 # scratchpad areas
 SPAD_TILE_LOAD = 0x60000
@@ -52,6 +54,14 @@ AXI_STORE = 0x340000
 
 def make_env(dut, name, **options):
     return MxuEnv(dut, SEEDS[name], name=name, rows=ROWS, **options)
+
+
+def set_stalls(env, probabilities):
+    # a channel left paused by the generator it had keeps its ready or valid low without a new one
+    for channel, probability in zip(env.axi.channels, probabilities):
+        channel.set_pause_generator(pauses(env.rng, probability) if probability else None)
+        if not probability:
+            channel.pause = False
 
 
 class SemaphoreTrace:
@@ -455,7 +465,12 @@ async def push_by_room(env, command, counts, give_up=False, pool=None):
     read at least 1. With give_up the first refusal ends the attempt. A pool model, kept while run is clear,
     must predict the reason."""
     engine = command.engine
+    first = env.cycle
     while True:
+        if env.cycle - first > PUSH_LIMIT:
+            await env.report_state()
+            tags = [hex(await env.read(reg("LAST_TAG", list_number))) for list_number in range(5)]
+            raise CheckFailure(f"no room for {command} in {PUSH_LIMIT} cycles (hang), LAST_TAG {tags}")
         room = await env.read(reg("QUEUE", engine)) >> 16 & 0x7F
         free = await env.read(reg("POOL")) & 0x7F
         reason = await env.push(command, retry=False)
@@ -482,14 +497,14 @@ async def chain_single_buffer(dut):
     """Two programs of single-buffer jobs whose every dependency is a semaphore chosen at random, pushed with
     run set as list room appears, under random AXI stalls. Every result, the tokens left on the semaphores
     and LAST_TAG of every list are compared with the model and the chain."""
-    env = make_env(dut, "chain_single_buffer", backpressure=0)
+    env = make_env(dut, "chain_single_buffer", backpressure=0, watchdog_cycles=400_000)
     await env.start()
     rng = env.rng
     await env.fill_spad()
     counts = {"accepted": 0, "refused": 0}
     area = 0
     for program_number in range(2):
-        env.axi.set_backpressure(rng, rng.choice((0.0, 0.2, 0.5)))
+        set_stalls(env, [rng.choice((0.0, 0.2, 0.5)) for _ in env.axi.channels])
         chain = SingleBufferChain(env, jobs=8 if ROWS == 2 else 6, first_area=area)
         for edge, index in chain.sem.items():
             await env.sem_write(index, int(edge in chain.FIRST_TOKEN), rng.randint(1, 15))
