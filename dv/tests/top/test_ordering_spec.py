@@ -441,9 +441,9 @@ class SingleBufferChain:
         rng = self.env.rng
         slot = self.area
         self.area += 1
-        return mm.dma(dir_store=0, axi_addr=AXI_COPY + 0x40 * rng.randrange(64),
-                      spad_addr=SPAD_BACKGROUND + 0x40 * (slot % 8) + 0x1000 * (slot // 8), row_bytes=0x40,
-                      rows=rng.randint(1, 4), axi_stride=0x800, spad_stride=0x200, **head(self._tag()))
+        return mm.dma(dir_store=0, axi_addr=AXI_COPY + 0x100 * rng.randrange(64), spad_addr=SPAD_BACKGROUND + 0x400 * slot,
+                      row_bytes=0x100, rows=rng.randint(1, 4), axi_stride=0x800, spad_stride=0x100,
+                      **head(self._tag()))
 
     def program(self):
         """Every command in an order that never pushes a command ahead of one that it depends on."""
@@ -517,8 +517,19 @@ async def chain_single_buffer(dut):
         while queued < len(commands) and await push_by_room(env, commands[queued], counts, True, pool):
             queued += 1
         await env.write_ok(reg("CTRL"), CTRL_RUN)
-        for command in commands[queued:]:
-            await push_by_room(env, command, counts)
+
+        # run is cleared again now and then, so that later pushes also meet full lists while chains run
+        pause = queued + rng.randint(4, 12)
+        while queued < len(commands):
+            if queued == pause:
+                await env.write_ok(reg("CTRL"), 0)
+                while queued < len(commands) and await push_by_room(env, commands[queued], counts, True):
+                    queued += 1
+                await env.write_ok(reg("CTRL"), CTRL_RUN)
+                pause = queued + rng.randint(4, 12)
+                continue
+            await push_by_room(env, commands[queued], counts)
+            queued += 1
         await env.wait_idle(limit=400_000)
         label = f"program {program_number}, semaphores {chain.sem}"
         for edge, index in chain.sem.items():
@@ -529,8 +540,8 @@ async def chain_single_buffer(dut):
         for engine, tag in last.items():
             await expect(env, "LAST_TAG", VALID | tag, label, index=engine)
         await env.check(f"chain_single_buffer_{program_number}")
-        env.log.info("%s: %d commands, %d queued with run clear, pushes accepted %d and refused %d so far",
-                     label, len(commands), queued, counts["accepted"], counts["refused"])
+        env.log.info("%s: %d commands, pushes accepted %d and refused %d so far", label, len(commands),
+                     counts["accepted"], counts["refused"])
     await env.check("chain_single_buffer", final=True)
     env.finish()
 
