@@ -272,6 +272,21 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_perf_split.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - Each part of PERF[1] is predicted from the command stream and the Interface chapter alone, compared exactly or within bounds, and PERF[1] must equal PERF[2] + PERF[3] + PERF[5] + PERF[13]. test_perf_hazard runs MATH commands from a resident operand bank that accumulate into one block in alternating acc_fmt, read a block 1 to 10 instructions after a write of another acc_fmt, clear over such a write, read behind an older write of another format and a newer one of their own, change operand style or passes, use the other half, or wait inside a command. A read is due 10 cycles after the newest write of another acc_fmt to its block, so every issue cycle and the hazard count follow, and the same streams in FP32 alone must count no hazard. test_perf_bank_wait holds the R beats of the load that feeds unpacker A for 48, 49, 96 and 240 cycles after run is set, while math waits for that bank at its first K step, at its second and at the start of the next command. The chapter gives neither the delay from run to a start nor the one from the last R beat to the issue, so PERF[3] must equal the delay of math's irq_o against a run whose bank is already valid, must move cycle for cycle with the last R beat, and must lie within bounds taken from the last R beat and irq_o. test_perf_empty expects 10 empty cycles for one instruction, for one command and for twelve commands back to back, 30 for three commands with math idle between them and 20 when math waits on its own post. test_perf_mix_0 and test_perf_mix_1 fill eight banks through loads under AXI stalls of 0.3 and 0.6 for random MATH commands of every format pair. PERF[2] must equal the model's instruction count and PERF[13] must be 10. Every instruction inside a K step must issue in the cycle that the acc_fmt rule gives, seen through the issue count of mxu_cover, which makes its hazard cycles exact, and PERF[3] and PERF[5] must lie within the bounds that the issue cycles leave after each release.
+   * - dv/tests/top/test_ordering_spec.py, test_load_completion_seen
+     - mxu_top in mxu_tb_top
+     - Six rounds in which a load writes an A tile and a load writes a copy area, both at a scratchpad stride that wraps downwards, so that each load's last row is the first row read by the command that waits on its post, unpacker A and a store. The R beats are held back for 20 to 300 cycles, and most rounds run a pack of rows in the same banks beside them. The accumulator, the scratchpad and the stored bytes are compared with the model.
+   * - dv/tests/top/test_ordering_spec.py, test_held_posts_in_order
+     - mxu_top in mxu_tb_top
+     - Five rounds of three to six stores, about a third of them failing, that receive their B responses while an earlier load waits for its R beats, followed by a second load, each command posting a semaphore of its own. The semaphore values, sampled every cycle at the command unit (mxu_cover), must not move before the load completes, and then each post must come in a later cycle than the one before it, in queue order. LAST_TAG[0], done[0], dma_error and the error records are compared after each round.
+   * - dv/tests/top/test_ordering_spec.py, test_math_places
+     - mxu_top in mxu_tb_top
+     - One-instruction MATH commands from a bank left valid, the first, a middle or a late one posting a semaphore whose max is 0. Math must start the commands before it and exactly 16 from it on, which QUEUE[3], PERF[2] and LAST_TAG[3] must show 300 and 500 cycles after run is set, with the model's LAST_TAG[3] agreeing. A SEM write with room must then complete the rest.
+   * - dv/tests/top/test_ordering_spec.py, test_unpack_completion_valid
+     - mxu_top in mxu_tb_top
+     - Eight rounds in which one unpacker fills its region of one or both banks, the other waits on its post and fills its own, and a MATMUL waits on the post of the second. Some rounds fill a region with two commands, the first without release_step. Math must count no bank wait, PERF[13] must be 10 and PERF[1] must be PERF[2] + 10, as for one command from idle.
+   * - dv/tests/top/test_ordering_spec.py, test_chain_single_buffer
+     - mxu_top in mxu_tb_top
+     - Two programs of jobs (load A and B, unpack, MATMUL, pack, store) on one set of buffers and accumulator blocks, so that every job overwrites what the job before it read. Each of the seven edges, four of them write after read, has its own semaphore drawn at random with a random max, and independent loads fill the DMA list. The lists are filled with run clear up to the first refused push, which the pool rule must predict, and again now and then while the chains run, under random AXI stalls per channel. A push refused for room after QUEUE.room read at least 1, or for a full pool after POOL read at least 1, fails the test. The data, the tokens left on the semaphores and LAST_TAG of every list are compared with the model.
 
 Testbench probes
 ----------------
@@ -707,6 +722,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The six tests passed in the CI run of commit 4bd0c9b.
    * - dv/tests/top/test_datamove_spec.py
      - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, on a loaded machine, in 75 s of processor time at ROWS = 2 and 114 s at ROWS = 8, the longest being test_unpack_stride_rates with 31 s at ROWS = 8. At ROWS = 2 they also passed with MXU_SEED set to 1 to 4, and test_dma_random_stream with 1 to 8. No design fault was found. With AWREADY held low the DMA sent its first W beat within 9 cycles of the push of every store, and up to 20 beats of several bursts before any AW request was accepted. Every unpack case at a full-rate stride or a multiple of 512 bytes took exactly the cycles of its bound, 128 bytes per cycle (64 for E4M3, at all 30 values) or one row per cycle, and the other strides took cycles in between, for example 128 busy cycles for four BF16 steps of unpacker B at a row stride of 0xB0 (ROWS = 8) against 64 at full rate. All twelve rounds of test_load_store_granules stored old and new granules together, and the load and the store of test_requester_alone moved half a beat per cycle each (998 R and 998 W beats in 1,996 cycles at ROWS = 8). A trace of the same transfers at ROWS = 2 showed them alternating cycle by cycle. A reading of the model against the DMA section found the model, not the design, wrong. It did not take AXI addresses modulo 2^48, and it indexed its memory image with the whole address, so a row past the top of the AXI space or above the image failed in the model. test_address_wrap and test_dma_error_beats therefore push equivalent commands to the model. The model now wraps row and burst addresses modulo 2^48 and repeats its memory image as the testbench memory does, and test_dma_wrap_records pushes such rows to both. Four deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: one bit flipped in the first byte of every loaded granule, 15 instead of 16 outstanding bursts, one bit flipped in each expected record address, and every unpack bound one cycle lower, which failed 240 of the 252 cases. The other twelve are unpacker B cases at ROWS = 2 outside the table, where a block of two rows is read faster than one row per cycle.
+   * - dv/tests/top/test_ordering_spec.py
+     - The five tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py on the builds without coverage, in 37 s and 59 s of processor time, the longest being test_chain_single_buffer with 20 s and 35 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 8. No design fault was found. After each held load every later DMA command posted in the next cycle after the one before it, so a round of four stores and a load posted in the five cycles after the load's post. Math started exactly 16 commands from the one whose post was held, and every unpack round counted no bank wait. test_chain_single_buffer queued 69 commands with run clear before the first refusal in every program, 64 in the pool and 5 in the decode registers. A reading of the model against the Completion section found the model wrong. It set LAST_TAG and done when a command finished, before its post was granted, which no test saw because the model was compared at idle only. It now sets them when the post is granted, and test_math_places compares its LAST_TAG[3] while a post is held. Five deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: the first two posts expected in swapped order, 15 completion places instead of 16, PERF[13] expected one lower, one bit flipped in the first stored byte of each copy, and a token expected on the pack's semaphore.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 137 instrumented top-level test runs (141 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit f4879d5 timed above:
 
