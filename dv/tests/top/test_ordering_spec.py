@@ -441,9 +441,9 @@ class SingleBufferChain:
         rng = self.env.rng
         slot = self.area
         self.area += 1
-        return mm.dma(dir_store=0, axi_addr=AXI_COPY + 0x100 * rng.randrange(64), spad_addr=SPAD_BACKGROUND + 0x400 * slot,
-                      row_bytes=0x100, rows=rng.randint(1, 4), axi_stride=0x800, spad_stride=0x100,
-                      **head(self._tag()))
+        return mm.dma(dir_store=0, axi_addr=AXI_COPY + 0x100 * rng.randrange(64),
+                      spad_addr=SPAD_BACKGROUND + 0x400 * slot, row_bytes=0x100, rows=rng.randint(1, 4),
+                      axi_stride=0x800, spad_stride=0x100, **head(self._tag()))
 
     def program(self):
         """Every command in an order that never pushes a command ahead of one that it depends on."""
