@@ -287,6 +287,21 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_math_spec.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - Rules of the MATH section and the math counters of the Status section, with expected values from the model or from the chapter. test_math_random_fields draws every field of up to 14 MATH commands per burst over its whole width and keeps those that push validation accepts and whose operand slots hold the command's own operand style. Eight bursts run with run clear beside the unpacks that refill and release both operand banks, four commands per unpacker and bank, the first three without release_step. The bursts must reach A tile, B block, row group and accumulator block indices that wrap, two clearing instructions of one command into one block, every op and format pair, both halves, and K steps with and without release. Every accumulator datum, LAST_TAG of both unpackers and math, IRQ_STATUS.done[3], PERF[2], PERF[13] and the PERF[1] partition are compared after each burst. test_math_loop_order runs five MATMUL, ELWMUL and ELWADD commands whose m and n indices meet in shared blocks, and the test computes each result with the loops of the chapter and with six other nestings. At least one other nesting must give another image, and the design must give the chapter's. test_math_forward_gaps reads a block 2 to 10 cycles after its last write at a distance of two instructions, the cycles set by a format wait on another block, and 1 to 10 instructions after its last write with no wait. Every issue cycle must follow the acc_fmt rule, and every datum is compared with the model. test_math_completion_places pushes 20 one-instruction commands that post a semaphore at max 0, the seventeenth also waiting on a semaphore at 0. Exactly 16 must start, with PERF[4] at 0 and QUEUE[3].count at 4. Each host write of value 0 and max 1 must then accept the oldest completion (LAST_TAG[3] and done[3]) and let one more command start, adding 10 to PERF[13], and PERF[4] must count every cycle in which the seventeenth could start but for its wait. test_math_semaphore_wait holds a command that waits on a semaphore behind a command of 320 instructions and two started commands, where PERF[4] must stay 0, and PERF[4] must then count every cycle until the host posts. test_math_wait_split makes a read behind a write of another acc_fmt the first instruction of a K step on the next bank. With that bank valid it must wait 9 hazard cycles and no bank cycle, and with the bank filled only after a host post it must count bank wait alone, PERF[5] staying 0.
+   * - dv/tests/top/test_ordering_spec.py, test_load_completion_seen
+     - mxu_top in mxu_tb_top
+     - Six rounds in which a load writes an A tile and a load writes a copy area, both at a scratchpad stride that wraps downwards, so that each load's last row is the first row read by the command that waits on its post, unpacker A and a store. The R beats are held back for 20 to 300 cycles, and most rounds run a pack of rows in the same banks beside them. The accumulator, the scratchpad and the stored bytes are compared with the model.
+   * - dv/tests/top/test_ordering_spec.py, test_held_posts_in_order
+     - mxu_top in mxu_tb_top
+     - Five rounds of three to six stores, about a third of them failing, that receive their B responses while an earlier load waits for its R beats, followed by a second load, each command posting a semaphore of its own. The semaphore values, sampled every cycle at the command unit (mxu_cover), must not move before the load completes, and then each post must come in a later cycle than the one before it, in queue order. LAST_TAG[0], done[0], dma_error and the error records are compared after each round.
+   * - dv/tests/top/test_ordering_spec.py, test_math_places
+     - mxu_top in mxu_tb_top
+     - One-instruction MATH commands from a bank left valid, the first, a middle or a late one posting a semaphore whose max is 0. Math must start the commands before it and exactly 16 from it on, which QUEUE[3], PERF[2] and LAST_TAG[3] must show 300 and 500 cycles after run is set, with the model's LAST_TAG[3] agreeing. A SEM write with room must then complete the rest.
+   * - dv/tests/top/test_ordering_spec.py, test_unpack_completion_valid
+     - mxu_top in mxu_tb_top
+     - Eight rounds in which one unpacker fills its region of one or both banks, the other waits on its post and fills its own, and a MATMUL waits on the post of the second. Some rounds fill a region with two commands, the first without release_step. Math must count no bank wait, PERF[13] must be 10 and PERF[1] must be PERF[2] + 10, as for one command from idle.
+   * - dv/tests/top/test_ordering_spec.py, test_chain_single_buffer
+     - mxu_top in mxu_tb_top
+     - Two programs of jobs (load A and B, unpack, MATMUL, pack, store) on one set of buffers and accumulator blocks, so that every job overwrites what the job before it read. Each of the seven edges, four of them write after read, has its own semaphore drawn at random with a random max, and independent loads fill the DMA list. The lists are filled with run clear up to the first refused push, which the pool rule must predict, and again now and then while the chains run, under random AXI stalls per channel. A push refused for room after QUEUE.room read at least 1, or for a full pool after POOL read at least 1, fails the test. The data, the tokens left on the semaphores and LAST_TAG of every list are compared with the model.
 
 Testbench probes
 ----------------
@@ -726,6 +741,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, on a loaded machine, in 75 s of processor time at ROWS = 2 and 114 s at ROWS = 8, the longest being test_unpack_stride_rates with 31 s at ROWS = 8. At ROWS = 2 they also passed with MXU_SEED set to 1 to 4, and test_dma_random_stream with 1 to 8. No design fault was found. With AWREADY held low the DMA sent its first W beat within 9 cycles of the push of every store, and up to 20 beats of several bursts before any AW request was accepted. Every unpack case at a full-rate stride or a multiple of 512 bytes took exactly the cycles of its bound, 128 bytes per cycle (64 for E4M3, at all 30 values) or one row per cycle, and the other strides took cycles in between, for example 128 busy cycles for four BF16 steps of unpacker B at a row stride of 0xB0 (ROWS = 8) against 64 at full rate. All twelve rounds of test_load_store_granules stored old and new granules together, and the load and the store of test_requester_alone moved half a beat per cycle each (998 R and 998 W beats in 1,996 cycles at ROWS = 8). A trace of the same transfers at ROWS = 2 showed them alternating cycle by cycle. A reading of the model against the DMA section found the model, not the design, wrong. It did not take AXI addresses modulo 2^48, and it indexed its memory image with the whole address, so a row past the top of the AXI space or above the image failed in the model. test_address_wrap and test_dma_error_beats therefore push equivalent commands to the model. The model now wraps row and burst addresses modulo 2^48 and repeats its memory image as the testbench memory does, and test_dma_wrap_records pushes such rows to both. Four deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: one bit flipped in the first byte of every loaded granule, 15 instead of 16 outstanding bursts, one bit flipped in each expected record address, and every unpack bound one cycle lower, which failed 240 of the 252 cases. The other twelve are unpacker B cases at ROWS = 2 outside the table, where a block of two rows is read faster than one row per cycle.
    * - dv/tests/top/test_math_spec.py
      - The six tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 29 s and 44 s of processor time, the longest being test_math_random_fields with 11 s and 19 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 4. They have not yet been part of a CI run. They found no fault of the design, and the model gave the image of the chapter's loop order in every case of test_math_loop_order. With 20 commands held on their posts exactly 16 started, PERF[1] read 26 with 10 empty cycles, and each accepted completion let one more command start and added 11 to PERF[1]. PERF[4] stayed 0 while 16 completions were held and behind the long command. A read behind a write of another format at the start of a K step waited 9 hazard cycles with the next bank valid, and with that bank filled 200 cycles after run it counted 224 bank wait cycles and no hazard. Four deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: one bit of an expected accumulator datum flipped (test_math_random_fields), 15 completion places instead of 16 (test_math_completion_places), format waits one cycle shorter (test_math_forward_gaps) and the expected image taken from another loop nesting (test_math_loop_order). A wait whose bank becomes valid inside its hazard window, which the Status section splits between PERF[3] and PERF[5], is not tested, because no stimulus places that cycle.
+   * - dv/tests/top/test_ordering_spec.py
+     - The five tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py on the builds without coverage, in 37 s and 59 s of processor time, the longest being test_chain_single_buffer with 20 s and 35 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 8. No design fault was found. After each held load every later DMA command posted in the next cycle after the one before it, so a round of four stores and a load posted in the five cycles after the load's post. Math started exactly 16 commands from the one whose post was held, and every unpack round counted no bank wait. test_chain_single_buffer queued 69 commands with run clear before the first refusal in every program, 64 in the pool and 5 in the decode registers. A reading of the model against the Completion section found the model wrong. It set LAST_TAG and done when a command finished, before its post was granted, which no test saw because the model was compared at idle only. It now sets them when the post is granted, and test_math_places compares its LAST_TAG[3] while a post is held. Five deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: the first two posts expected in swapped order, 15 completion places instead of 16, PERF[13] expected one lower, one bit flipped in the first stored byte of each copy, and a token expected on the pack's semaphore.
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 137 instrumented top-level test runs (141 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit f4879d5 timed above:
 
