@@ -183,6 +183,9 @@ class AxiMemory(Memory):
     def set_backpressure(self, rng, probability):
         for channel in self.channels:
             channel.set_pause_generator(pauses(rng, probability) if probability else None)
+            # without a generator a channel keeps the pause it was in, so it is released here
+            if not probability:
+                channel.pause = False
 
     def image(self):
         return np.frombuffer(self.mem, dtype=np.uint8, count=self.size)

@@ -58,6 +58,9 @@ def make_env(dut, name, backpressure=0.0, watchdog_cycles=300_000):
 def set_stalls(env, stalls):
     for channel, probability in zip(env.axi.channels, stalls):
         channel.set_pause_generator(pauses(env.rng, probability) if probability else None)
+        # without a generator a channel keeps the pause it was in
+        if not probability:
+            channel.pause = False
 
 
 def head(tag, wait=None, post=None, irq=0):
