@@ -254,6 +254,21 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_control_spec.py, test_halt_before_waiter
      - mxu_top in mxu_tb_top
      - With halt_on_error set and run clear, a load whose second beat answers SLVERR and posts SEM[4] is pushed with a command that waits on SEM[4], once an unpack A and once a store behind the load in the DMA list. After run is set, the engine must halt with LAST_TAG[0] holding the load, SEM[4] at 1 and the waiter still queued and not complete. Once run is set again the waiter must complete and take the post.
+   * - dv/tests/top/test_reset_spec.py, test_reset_keeps_rams
+     - mxu_top in mxu_tb_top
+     - A load and a MATMUL complete, and the next load, slowed on R, and a MATMUL of 3,000 instructions into one block are cut by rst_ni. Every other scratchpad granule and accumulator block of both halves must keep its contents, those of the completed load and MATMUL included, and each granule of the cut load must hold its old or its new value, except at most the six granules that the DMA writes in three cycles.
+   * - dv/tests/top/test_reset_spec.py, test_reset_cuts_engines
+     - mxu_top in mxu_tb_top
+     - rst_ni cuts a load and a store with 16 bursts each outstanding (R and B held), unpacker B and math waiting halfway through their commands for an operand region, and unpacker A and pack holding their completions at a semaphore whose max is 0. With run set for 400 cycles after the reset no AXI request, completion, post, interrupt, instruction or busy cycle may follow, and STATUS, POOL, QUEUE, SEM, LAST_TAG and the counters must keep their reset values. A new load and store must again reach exactly 16 bursts outstanding per direction, a store must read the scratchpad as it was before the reset, and a MATH command after the reset must wait for its A region until an unpack after the reset writes it.
+   * - dv/tests/top/test_reset_spec.py, test_reset_operand_file
+     - mxu_top in mxu_tb_top
+     - rst_ni is asserted while both regions of operand bank 0 are valid and the unpackers write next into bank 1. A MATH command pushed alone after the reset must not issue in 300 cycles, and must count bank waits (PERF[3]), and unpacks of new operands pushed after it must reach it through bank 0, so the accumulator matches the model.
+   * - dv/tests/top/test_reset_spec.py, test_halt_while_running
+     - mxu_top in mxu_tb_top
+     - Random lists of independent commands on all five engines are queued with run clear and run with halt_on_error set, until an illegal push halts them. STATUS must read halted without run at once, and quiet and halted later. QUEUE.count of every list must then stay still, LAST_TAG must name the last command that the count leaves started, PERF[11] must hold the bytes of exactly the started DMA commands, and no busy counter may move. Setting run again must complete every list, and the results are compared with the model.
+   * - dv/tests/top/test_reset_spec.py, test_status_against_axi
+     - mxu_top in mxu_tb_top
+     - Six rounds of random loads and stores, some answering SLVERR or DECERR on one beat, under AXI stalls of 0.5, with run cleared soon after the pushes. STATUS is read back to back and a monitor counts the bursts outstanding in the cycle of each read. A read that shows quiet must find none outstanding and run clear, and then QUEUE[0], LAST_TAG[0] and PERF[11] must show every started DMA command complete, no AXI request may follow, and quiet must come within 64 cycles of the last response. With run set again, quiet must never read 1, and the read that shows idle must find no burst outstanding, the DMA list empty and every command counted. The data are compared with the model after each round.
    * - dv/tests/top/test_cmd_flow.py, every test
      - mxu_top in mxu_tb_top
      - A monitor samples the outputs of the command unit in every cycle (below). Every start must carry the next pushed command of its list and come while run is set. A semaphore may fall by no more than the waits of the commands that start in that cycle, and the rest of its change counts as posts, which must stay within the room below max and within the started commands and accepted host posts that still owe one. At idle every command must have started and every post must have been made. QUEUE.count read while the engines run must equal the list's commands not yet started in one of the ten cycles before the read, and a push may be refused for room only when QUEUE.room read 0 just before it. An engine busy for 30,000 cycles without a new start, or 30,000 cycles without any start while a pushed command waits and run is set, fails the test. After the program POOL and every QUEUE must read their idle values, LAST_TAG must name each list's last command, and SEM, the scratchpad, the accumulator and the AXI memory are compared with the model.
