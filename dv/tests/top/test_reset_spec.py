@@ -90,13 +90,15 @@ async def reset_keeps_rams(dut):
     model = env.model
 
     # old contents: operands, a kept area, the areas of the two loads, blocks of both halves
-    gemm, loads, unpacks = bank_setup(env, 0x02000)
+    _, loads, unpacks = bank_setup(env, 0x02000)
     kept_area, first_area, cut_area, cut_bytes = 0x10000, 0x20000, 0x30000, 0x4000
     loads += [(kept_area, rng.integers(0, 256, 0x1000, dtype=np.uint8).tobytes()),
               (first_area, rng.integers(0, 256, 0x800, dtype=np.uint8).tobytes()),
               (cut_area, rng.integers(0, 256, cut_bytes, dtype=np.uint8).tobytes())]
     await env.preload(loads)
-    await env.run_stream(unpacks + [matmul(0, 2, 1, 0x10), matmul(1, 3, 1, 0x11), matmul(1, 4, 1, 0x12)])
+    cut_block, first_block = env.rng.sample(range(mm.P["ACC_BLOCKS"]), 2)
+    await env.run_stream(unpacks + [matmul(half, block, 1, 0x10) for half in range(2)
+                                    for block in range(mm.P["ACC_BLOCKS"]) if (half, block) != (1, cut_block)])
     old_cut = model.spad[cut_area:cut_area + cut_bytes].copy()
 
     # a load and a math command that complete, then a load and a math command that the reset cuts
@@ -109,18 +111,18 @@ async def reset_keeps_rams(dut):
     read_data.set_pause_generator(pauses(env.rng, 0.7))
     await env.push(mm.dma(dir_store=0, axi_addr=first_axi, spad_addr=first_area, row_bytes=0x800, rows=1,
                           tag=0x20))
-    await env.push(matmul(1, 6, 4, 0x21))
+    await env.push(matmul(1, first_block, 4, 0x21, clear=0))
     cut_tags = (0x22, 0x23)
     for command in (mm.dma(dir_store=0, axi_addr=cut_axi, spad_addr=cut_area, row_bytes=0x1000, rows=4,
                            axi_stride=0x1000, spad_stride=0x1000, tag=cut_tags[0]),
-                    matmul(1, 9, 3000, cut_tags[1])):
+                    matmul(1, cut_block, 3000, cut_tags[1])):
         if await push_raw(env, command):
             env.fail(f"push of {command} refused")
     await poll(env, "LAST_TAG", 0, lambda value: value == VALID | 0x20, "first load")
     await poll(env, "LAST_TAG", 3, lambda value: value == VALID | 0x21, "first math command")
     env.model.run()
     beats = len(watch.handshakes["r"])
-    while len(watch.handshakes["r"]) - beats < 0x4000 // 32 // 3:
+    while len(watch.handshakes["r"]) - beats < cut_bytes // 32 * env.rng.randint(10, 60) // 100:
         await ClockCycles(dut.clk, 8)
     tags = [await env.read(reg("LAST_TAG", index)) for index in (0, 3)]
     busy = await env.read(reg("PERF", PERF_BUSY + mm.ENG_MATH))
@@ -134,13 +136,14 @@ async def reset_keeps_rams(dut):
     await env.reset(cycles=6)
     read_data.set_pause_generator(None)
     read_data.pause = False
-    env.log.info("reset after %d of %d R beats of the cut load", received, cut_bytes // 32)
+    env.log.info("reset after %d of %d R beats of the cut load, block %d of half 1 cut", received,
+                 cut_bytes // 32, cut_block)
 
     # everything but the cut load's area and the cut block as before the reset
     model.spad[:], model.spad_defined[:], model.acc[:], model.acc_defined[:], model.acc_written[:] = snapshot
     model.spad_written[:] = model.spad_defined
     model.spad_defined[cut_area:cut_area + cut_bytes] = False
-    model.acc_defined[1, 9] = False
+    model.acc_defined[1, cut_block] = False
     await env.write_ok(reg("CTRL"), CTRL_RUN)
     await env.check("reset_keeps_rams", final=True)
 
