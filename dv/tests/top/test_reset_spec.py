@@ -20,6 +20,7 @@ from test_control_rules import PortWatch, push_raw  # noqa: E402
 mm = env_module.mm
 ROWS = streams.ROWS
 SEEDS = {"reset_keeps_rams": 9311, "reset_cuts_engines": 9412, "reset_operand_file": 9715,
+         "reset_releases_access": 9816,
          "halt_while_running": 9513, "status_against_axi": 9614}
 VALID = 1 << 31
 STATUS_IDLE, STATUS_QUIET, STATUS_RUN, STATUS_HALTED = (env_module.STATUS_IDLE, env_module.STATUS_QUIET,
@@ -316,6 +317,106 @@ async def reset_operand_file(dut):
     env.finish()
 
 
+# APB accesses that rst_ni releases
+
+async def access_across_reset(env, address, write, data, before):
+    """An APB access set up while rst_ni is low, rst_ni released `before` cycles into it; returns
+    (value, PSLVERR, cycles from the release of rst_ni to the end of the access, PREADY seen early)."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    env.axi.set_reset(True)
+    await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = int(write)
+    dut.s_apb_paddr.value = address
+    dut.s_apb_pwdata.value = data
+    dut.s_apb_pstrb.value = 0xF
+    dut.s_apb_pprot.value = 0
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    early = False
+    for _ in range(before):
+        await FallingEdge(dut.clk)
+        early |= str(dut.s_apb_pready.value) != "0"
+    dut.rst_n.value = 1
+    env.axi.set_reset(False)
+    env.model.reset()
+    env.sticky_host = 0
+    env.acc_dumped = [None, None]
+
+    # the block leaves reset at the second rising edge with rst_ni high
+    cycles = 0
+    while True:
+        await FallingEdge(dut.clk)
+        cycles += 1
+        if int(dut.s_apb_pready.value):
+            break
+        if cycles > 64:
+            env.fail(f"access to {address:#05x} across the release of rst_ni: PREADY low for 64 cycles")
+            break
+    value, error = int(dut.s_apb_prdata.value), bool(int(dut.s_apb_pslverr.value))
+    await RisingEdge(dut.clk)
+    for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb"):
+        getattr(dut, f"s_apb_{name}").value = 0
+    return value, error, cycles, early
+
+
+@cocotb.test()
+async def reset_releases_access(dut):
+    """APB accesses set up while rst_ni is low and still in progress when it rises are held with PREADY low until the
+    block leaves reset and then served normally: reads of ID, writes of CMD, CTRL, SEM and SEM_POST, and a DOORBELL
+    write that pushes the cleared staging words and is refused as illegal."""
+    env = make_env(dut, "reset_releases_access", backpressure=0)
+    await env.start()
+    rng = env.rng
+    cases = []
+    for before in (1, 2, 3):
+        cases += [(before, "ID", reg("ID"), False, 0),
+                  (before, "CMD[3]", reg("CMD", 3), True, rng.getrandbits(32)),
+                  (before, "CTRL", reg("CTRL"), True, CTRL_RUN),
+                  (before, "SEM[2]", reg("SEM", 2), True, 5 | 9 << 8),
+                  (before, "SEM_POST", reg("SEM_POST"), True, 4),
+                  (before, "DOORBELL", reg("DOORBELL"), True, 0)]
+    rng.shuffle(cases)
+    for before, name, address, write, data in cases:
+        label = f"{'write' if write else 'read'} of {name} set up in reset, rst_ni released {before} cycles into it"
+        value, error, cycles, early = await access_across_reset(env, address, write, data, before)
+        if early or cycles < 2:
+            env.fail(f"{label}: PREADY high in reset (in reset {early}, {cycles} falling edges after the release)")
+        if name == "ID":
+            if value != 0x4D585530 or error:
+                env.fail(f"{label}: {value:#x}, PSLVERR {error}")
+        elif name == "DOORBELL":
+            if not error:
+                env.fail(f"{label}: the push of the cleared staging words was not refused")
+            await expect(env, "PUSH_STATUS", mm.REFUSE_OPCODE, label)
+            await expect(env, "ILLEGAL", mm.REFUSE_OPCODE, label)
+            await expect(env, "STICKY", env_module.STICKY_ILLEGAL, label)
+            await expect(env, "POOL", 64, label)
+        elif error:
+            env.fail(f"{label}: PSLVERR")
+        if name == "CMD[3]":
+            await expect(env, "CMD", data, label, 3)
+        if name == "CTRL":
+            await expect(env, "STATUS", STATUS_IDLE | STATUS_RUN, label)
+        if name == "SEM[2]":
+            await expect(env, "SEM", data, label, 2)
+        if name == "SEM_POST":
+            await expect(env, "SEM", 15 << 8 | 1, label, 4)
+        env.log.info("%s: PREADY at the %d-th falling edge after the release", label, cycles)
+
+    # the engine works after the last of them
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await env.preload([(0x04000, env.np_rng.integers(0, 256, 0x400, dtype=np.uint8).tobytes())])
+    await env.run_stream([mm.dma(dir_store=1, axi_addr=0x190000, spad_addr=0x04000, row_bytes=0x400, rows=1,
+                                 tag=4)])
+    await env.check("reset_releases_access", final=True)
+    env.finish()
+
+
 # halt from an illegal push while every list runs
 
 @cocotb.test()
@@ -587,6 +688,10 @@ def test_reset_cuts_engines():
 
 def test_reset_operand_file():
     run_reset("reset_operand_file")
+
+
+def test_reset_releases_access():
+    run_reset("reset_releases_access")
 
 
 def test_halt_while_running():
