@@ -256,7 +256,7 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
      - With halt_on_error set and run clear, a load whose second beat answers SLVERR and posts SEM[4] is pushed with a command that waits on SEM[4], once an unpack A and once a store behind the load in the DMA list. After run is set, the engine must halt with LAST_TAG[0] holding the load, SEM[4] at 1 and the waiter still queued and not complete. Once run is set again the waiter must complete and take the post.
    * - dv/tests/top/test_reset_spec.py, test_reset_keeps_rams
      - mxu_top in mxu_tb_top
-     - A load and a MATMUL complete, and the next load, slowed on R, and a MATMUL of 3,000 instructions into one block are cut by rst_ni. Every other scratchpad granule and accumulator block of both halves must keep its contents, those of the completed load and MATMUL included, and each granule of the cut load must hold its old or its new value, except at most the six granules that the DMA writes in three cycles.
+     - Every accumulator block of both halves is written, and a load and a MATMUL into a random block then complete. The next load, slowed on R, and a MATMUL of 3,000 instructions into another random block of half 1 are cut by rst_ni after 10% to 60% of the load's beats. Every other scratchpad granule and accumulator block must keep its contents, those of the completed load and MATMUL included, and each granule of the cut load must hold its old or its new value, except at most the six granules that the DMA writes in three cycles.
    * - dv/tests/top/test_reset_spec.py, test_reset_cuts_engines
      - mxu_top in mxu_tb_top
      - rst_ni cuts a load and a store with 16 bursts each outstanding (R and B held), unpacker B and math waiting halfway through their commands for an operand region, and unpacker A and pack holding their completions at a semaphore whose max is 0. With run set for 400 cycles after the reset no AXI request, completion, post, interrupt, instruction or busy cycle may follow, and STATUS, POOL, QUEUE, SEM, LAST_TAG and the counters must keep their reset values. A new load and store must again reach exactly 16 bursts outstanding per direction, a store must read the scratchpad as it was before the reset, and a MATH command after the reset must wait for its A region until an unpack after the reset writes it.
