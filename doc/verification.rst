@@ -266,6 +266,9 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_reset_spec.py, test_reset_releases_access
      - mxu_top in mxu_tb_top
      - Reads of ID and writes of CMD[3], CTRL, SEM[2], SEM_POST and DOORBELL are set up while rst_ni is low, and rst_ni is released one, two or three cycles into their access phase. PREADY must stay low until the second rising edge with rst_ni high, and each access must then be served as usual: the read returns ID, each write takes effect, and the DOORBELL write pushes the cleared staging words and is refused as illegal with PSLVERR, PUSH_STATUS, ILLEGAL and STICKY set.
+   * - dv/tests/top/test_reset_spec.py, test_reset_short_pulse
+     - mxu_top in mxu_tb_top
+     - rst_ni is pulsed low for 40% of a clock period between two rising edges, while a load with post and irq waits for its R beats, a second load is queued and CTRL, SEM, STICKY, ILLEGAL, IRQ_ENABLE, IRQ_STATUS and CMD are away from their reset values. Every valid, ready and irq output must be low within the pulse and after each of the two rising edges that follow it, every register must then read its reset value, and with run set for 400 cycles no AXI request, completion, post or interrupt may follow.
    * - dv/tests/top/test_reset_spec.py, test_halt_while_running
      - mxu_top in mxu_tb_top
      - Random lists of independent commands on all five engines are queued with run clear and run with halt_on_error set, until an illegal push halts them. STATUS must read halted without run at once, and quiet and halted later. QUEUE.count of every list must then stay still, LAST_TAG must name the last command that the count leaves started, PERF[11] must hold the bytes of exactly the started DMA commands, and no busy counter may move. Setting run again must complete every list, and the results are compared with the model.

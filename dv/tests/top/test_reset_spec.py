@@ -15,12 +15,13 @@ import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_HALT_ON_ERROR, CTRL_RUN, MxuEnv, pauses, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import Gemm, float_bits  # noqa: E402
-from test_control_rules import PortWatch, push_raw  # noqa: E402
+from test_control_rules import RESET_LOW, PortWatch, push_raw  # noqa: E402
 
 mm = env_module.mm
 ROWS = streams.ROWS
 SEEDS = {"reset_keeps_rams": 9311, "reset_cuts_engines": 9412, "reset_operand_file": 9715,
          "reset_releases_access": 9816,
+         "reset_short_pulse": 9917,
          "halt_while_running": 9513, "status_against_axi": 9614}
 VALID = 1 << 31
 STATUS_IDLE, STATUS_QUIET, STATUS_RUN, STATUS_HALTED = (env_module.STATUS_IDLE, env_module.STATUS_QUIET,
@@ -315,6 +316,97 @@ async def reset_operand_file(dut):
     await expect(env, "LAST_TAG", VALID | fresh.tags[2], "after the unpacks", mm.ENG_MATH)
     await env.check("reset_operand_file", final=True)
     env.finish()
+
+
+# a pulse of rst_ni between two clock edges
+
+@cocotb.test()
+async def reset_short_pulse(dut):
+    """A pulse of rst_ni that holds no rising clock edge, given while a load waits for R beats, a second load is
+    queued and the registers are away from their reset values. Every valid, ready and irq output must fall within
+    the pulse and stay low until the second rising edge after it, every register must then read its reset value,
+    and nothing cut by the pulse may request, complete, post or interrupt afterwards."""
+    env = make_env(dut, "reset_short_pulse", backpressure=0)
+    await env.start()
+    watch = PortWatch(env)
+
+    # registers away from their reset values, a load held on R and another queued
+    await env.write_ok(reg("IRQ_ENABLE"), 0x1FF)
+    await env.push(mm.encode(0, tag=0x51))
+    await env.sem_write(3, 2, 7)
+    await env.write_ok(reg("CTRL"), CTRL_RUN | CTRL_HALT_ON_ERROR)
+    hold(env.axi.channels[R], True)
+    for index in range(2):
+        command = mm.dma(dir_store=0, axi_addr=0x40000 + 0x4000 * index, spad_addr=0x10000 + 0x4000 * index,
+                         row_bytes=0x800, rows=4, axi_stride=0x800, spad_stride=0x800, post_en=1, post_sem=3,
+                         irq=1, tag=0x52 + index)
+        if await push_raw(env, command):
+            env.fail(f"push of {command} refused")
+    await env.write_ok(reg("CMD", 6), 0x1234)
+    await ClockCycles(dut.clk, 100)
+    if not watch.handshakes["ar"] or str(dut.irq.value) != "1":
+        env.fail(f"before the pulse: {len(watch.handshakes['ar'])} AR handshakes, irq {dut.irq.value}; the case "
+                 f"does not reach its state")
+
+    # rst_ni low from 20% to 60% of a clock period after a rising edge, across the falling edge only
+    await RisingEdge(dut.clk)
+    await Timer(env_module.CLOCK_PS // 5, unit="ps")
+    dut.rst_n.value = 0
+    env.axi.set_reset(True)
+    await Timer(env_module.CLOCK_PS // 5, unit="ps")
+    high = [name for name in RESET_LOW if str(getattr(dut, name).value) != "0"]
+    await Timer(env_module.CLOCK_PS // 5, unit="ps")
+    dut.rst_n.value = 1
+    env.axi.set_reset(False)
+    hold(env.axi.channels[R], False)
+    released = env.cycle
+    if high:
+        env.fail(f"{high} not low within a pulse of rst_ni")
+    for edge in range(2):
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ps")
+        high = [name for name in RESET_LOW if str(getattr(dut, name).value) != "0"]
+        if high:
+            env.fail(f"{high} high after rising edge {edge + 1} that follows the pulse")
+    env.model.reset()
+    env.sticky_host = 0
+    env.acc_dumped = [None, None]
+
+    # every register at its reset value, and nothing of the cut load afterwards
+    for name, (offset, count, access) in env_module.REGISTERS.items():
+        if access == "WO" or name in ("DMA_ERR_INFO", "DMA_ERR_ADDR_LO", "DMA_ERR_ADDR_HI"):
+            continue
+        for index in range(count):
+            value = await env.read(offset + 4 * index)
+            if name == "PERF" and index == env_module.PERF_CYCLES:
+                if not 0 < value <= env.cycle - released:
+                    env.fail(f"PERF[0] {value} with {env.cycle - released} cycles since the pulse")
+            elif value != reset_value(name, index):
+                env.fail(f"{name}[{index}] {value:#x} after the pulse, expected {reset_value(name, index):#x}")
+    requests = len(watch.requests)
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await ClockCycles(dut.clk, 400)
+    label = "400 cycles after the pulse, with run set"
+    if len(watch.requests) != requests:
+        env.fail(f"{label}: AXI requests in {len(watch.requests) - requests} cycles")
+    await expect(env, "SEM", 15 << 8, label, 3)
+    await expect(env, "LAST_TAG", 0, label)
+    await expect(env, "IRQ_STATUS", 0, label)
+    await expect(env, "STATUS", STATUS_IDLE | STATUS_RUN, label)
+
+    # the engine works after the pulse
+    await env.preload([(0x04000, env.np_rng.integers(0, 256, 0x400, dtype=np.uint8).tobytes())])
+    await env.run_stream([mm.dma(dir_store=1, axi_addr=0x190000, spad_addr=0x04000, row_bytes=0x400, rows=1,
+                                 tag=4)])
+    await env.check("reset_short_pulse", final=True)
+    watch.task.cancel()
+    env.finish()
+
+
+def reset_value(name, index):
+    values = {"ID": 0x4D585530, "CONFIG": ROWS | 10 << 8 | 4 << 16, "STATUS": STATUS_IDLE | STATUS_QUIET,
+              "POOL": 64, "QUEUE": 48 << 16, "SEM": 15 << 8}
+    return values.get(name, 0)
 
 
 # APB accesses that rst_ni releases
@@ -692,6 +784,10 @@ def test_reset_operand_file():
 
 def test_reset_releases_access():
     run_reset("reset_releases_access")
+
+
+def test_reset_short_pulse():
+    run_reset("reset_short_pulse")
 
 
 def test_halt_while_running():
