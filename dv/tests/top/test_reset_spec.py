@@ -488,6 +488,7 @@ async def reset_releases_access(dut):
             await expect(env, "ILLEGAL", mm.REFUSE_OPCODE, label)
             await expect(env, "STICKY", env_module.STICKY_ILLEGAL, label)
             await expect(env, "POOL", 64, label)
+            env.sticky_host |= env_module.STICKY_ILLEGAL
         elif error:
             env.fail(f"{label}: PSLVERR")
         if name == "CMD[3]":
