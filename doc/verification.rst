@@ -723,7 +723,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_races.py
      - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. The halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
    * - dv/tests/top/test_reset_spec.py
-     - The seven tests were added after the CI run of this release. They passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 28 s and 35 s of processor time, the longest being test_halt_while_running with 8 s at ROWS = 8. They also passed with MXU_SEED set to 1 to 24 at ROWS = 2 and 1 to 4 at ROWS = 8. No design fault was found. In test_reset_keeps_rams the reset came after 88 of the 512 beats of the cut load, which left 178 granules new, 846 old and none of other values, and every other granule and block kept its contents at both sizes. In test_reset_cuts_engines 16 AR and 16 AW requests were accepted before the reset and again after it. In test_status_against_axi STATUS read quiet 5 to 8 cycles after the last AXI response in all six rounds, and test_halt_while_running halted with 11 of its 46 commands still queued at ROWS = 2. An ordinary access set up in reset was answered at the third falling edge after rst_ni rose, and a DOORBELL, SEM or SEM_POST write two or three edges later. Four deliberate errors put into the expected values of a copy, each run once at ROWS = 2, made their tests fail: one bit flipped in a kept accumulator slot (test_reset_keeps_rams), PERF[11] expected 16 bytes higher at quiet (test_status_against_axi), LAST_TAG expected to name the command before the last one started (test_halt_while_running) and 15 read bursts expected after the reset (test_reset_cuts_engines).
+     - The seven tests were added after the CI run of this release. They passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 34 s and 35 s of processor time, the longest being test_halt_while_running with 8 s at ROWS = 8. They also passed with MXU_SEED set to 1 to 24 at ROWS = 2 and 1 to 4 at ROWS = 8. No design fault was found. In test_reset_keeps_rams the reset came after 88 of the 512 beats of the cut load, which left 178 granules new, 846 old and none of other values, and every other granule and block kept its contents at both sizes. In test_reset_cuts_engines 16 AR and 16 AW requests were accepted before the reset and again after it. In test_status_against_axi STATUS read quiet 5 to 8 cycles after the last AXI response in all six rounds, and test_halt_while_running halted with 11 of its 46 commands still queued at ROWS = 2. An ordinary access set up in reset was answered at the third falling edge after rst_ni rose, and a DOORBELL, SEM or SEM_POST write two or three edges later. Four deliberate errors put into the expected values of a copy, each run once at ROWS = 2, made their tests fail: one bit flipped in a kept accumulator slot (test_reset_keeps_rams), PERF[11] expected 16 bytes higher at quiet (test_status_against_axi), LAST_TAG expected to name the command before the last one started (test_halt_while_running) and 15 read bursts expected after the reset (test_reset_cuts_engines).
    * - dv/tests/top/test_control_spec.py
      - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 35 s and 45 s of processor time on the shared machine. They found no fault of the design. Five deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: STATUS.halted expected clear after an illegal push with run clear (test_halt_events), ILLEGAL taken from every illegal push (test_refusal_effects), a clear in the event's cycle expected to clear the bit (test_clear_races), the error records expected newest first (test_held_completions) and the first AR request expected one cycle later (test_refused_host_race). No bit outside a field read back as 1. In test_clear_races the numeric events came 9 to 33 cycles after run was set and the dropped record 12, and a DMA_ERR_POP[1] in the cycle of the drop left the overflow flag set and the dropped count at 1. In test_refusal_effects the pushes reached every reason at least three times, with 64 accepted. test_address_decode, test_register_fields, test_irq_matrix and test_refusal_effects also passed with MXU_SEED set to each of 1 to 8 at ROWS = 2.
    * - dv/tests/top/test_cmd_flow.py
