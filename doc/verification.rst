@@ -266,6 +266,27 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_control_spec.py, test_halt_before_waiter
      - mxu_top in mxu_tb_top
      - With halt_on_error set and run clear, a load whose second beat answers SLVERR and posts SEM[4] is pushed with a command that waits on SEM[4], once an unpack A and once a store behind the load in the DMA list. After run is set, the engine must halt with LAST_TAG[0] holding the load, SEM[4] at 1 and the waiter still queued and not complete. Once run is set again the waiter must complete and take the post.
+   * - dv/tests/top/test_reset_spec.py, test_reset_keeps_rams
+     - mxu_top in mxu_tb_top
+     - Every accumulator block of both halves is written, and a load and a MATMUL into a random block then complete. The next load, slowed on R, and a MATMUL of 3,000 instructions into another random block of half 1 are cut by rst_ni after 10% to 60% of the load's beats. Every other scratchpad granule and accumulator block must keep its contents, those of the completed load and MATMUL included, and each granule of the cut load must hold its old or its new value, except at most the six granules that the DMA writes in three cycles.
+   * - dv/tests/top/test_reset_spec.py, test_reset_cuts_engines
+     - mxu_top in mxu_tb_top
+     - rst_ni cuts a load and a store with 16 bursts each outstanding (R and B held), unpacker B and math waiting halfway through their commands for an operand region, and unpacker A and pack holding their completions at a semaphore whose max is 0. With run set for 400 cycles after the reset no AXI request, completion, post, interrupt, instruction or busy cycle may follow, and STATUS, POOL, QUEUE, SEM, LAST_TAG and the counters must keep their reset values. A new load and store must again reach exactly 16 bursts outstanding per direction, a store must read the scratchpad as it was before the reset, and a MATH command after the reset must wait for its A region until an unpack after the reset writes it.
+   * - dv/tests/top/test_reset_spec.py, test_reset_operand_file
+     - mxu_top in mxu_tb_top
+     - rst_ni is asserted while both regions of operand bank 0 are valid and the unpackers write next into bank 1. A MATH command pushed alone after the reset must not issue in 300 cycles, and must count bank waits (PERF[3]), and unpacks of new operands pushed after it must reach it through bank 0, so the accumulator matches the model.
+   * - dv/tests/top/test_reset_spec.py, test_reset_releases_access
+     - mxu_top in mxu_tb_top
+     - Reads of ID and writes of CMD[3], CTRL, SEM[2], SEM_POST and DOORBELL are set up while rst_ni is low, and rst_ni is released one, two or three cycles into their access phase. PREADY must stay low until the second rising edge with rst_ni high, and each access must then be served as usual: the read returns ID, each write takes effect, and the DOORBELL write pushes the cleared staging words and is refused as illegal with PSLVERR, PUSH_STATUS, ILLEGAL and STICKY set.
+   * - dv/tests/top/test_reset_spec.py, test_reset_short_pulse
+     - mxu_top in mxu_tb_top
+     - rst_ni is pulsed low for 40% of a clock period between two rising edges, while a load with post and irq waits for its R beats, a second load is queued and CTRL, SEM, STICKY, ILLEGAL, IRQ_ENABLE, IRQ_STATUS and CMD are away from their reset values. Every valid, ready and irq output must be low within the pulse and after each of the two rising edges that follow it, every register must then read its reset value, and with run set for 400 cycles no AXI request, completion, post or interrupt may follow.
+   * - dv/tests/top/test_reset_spec.py, test_halt_while_running
+     - mxu_top in mxu_tb_top
+     - Random lists of independent commands on all five engines are queued with run clear and run with halt_on_error set, until an illegal push halts them. STATUS must read halted without run at once, and quiet and halted later. QUEUE.count of every list must then stay still, LAST_TAG must name the last command that the count leaves started, PERF[11] must hold the bytes of exactly the started DMA commands, and no busy counter may move. Setting run again must complete every list, and the results are compared with the model.
+   * - dv/tests/top/test_reset_spec.py, test_status_against_axi
+     - mxu_top in mxu_tb_top
+     - Six rounds of random loads and stores, some answering SLVERR or DECERR on one beat, under AXI stalls of 0.5, with run cleared soon after the pushes. STATUS is read back to back and a monitor counts the bursts outstanding in the cycle of each read. A read that shows quiet must find none outstanding and run clear, and then QUEUE[0], LAST_TAG[0] and PERF[11] must show every started DMA command complete, no AXI request may follow, and quiet must come within 64 cycles of the last response. With run set again, quiet must never read 1, and the read that shows idle must find no burst outstanding, the DMA list empty and every command counted. The data are compared with the model after each round.
    * - dv/tests/top/test_cmd_flow.py, every test
      - mxu_top in mxu_tb_top
      - A monitor samples the outputs of the command unit in every cycle (below). Every start must carry the next pushed command of its list and come while run is set. A semaphore may fall by no more than the waits of the commands that start in that cycle, and the rest of its change counts as posts, which must stay within the room below max and within the started commands and accepted host posts that still owe one. At idle every command must have started and every post must have been made. QUEUE.count read while the engines run must equal the list's commands not yet started in one of the ten cycles before the read, and a push may be refused for room only when QUEUE.room read 0 just before it. An engine busy for 30,000 cycles without a new start, or 30,000 cycles without any start while a pushed command waits and run is set, fails the test. After the program POOL and every QUEUE must read their idle values, LAST_TAG must name each list's last command, and SEM, the scratchpad, the accumulator and the AXI memory are compared with the model.
@@ -733,6 +754,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The twelve tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 74 s of wall-clock and 97 s of processor time at ROWS = 8 on a loaded machine, and they passed in the 8-core CI run of this release. Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
    * - dv/tests/top/test_races.py
      - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. The halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
+   * - dv/tests/top/test_reset_spec.py
+     - The seven tests were added after the CI run of this release. They passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 34 s and 35 s of processor time, the longest being test_halt_while_running with 8 s at ROWS = 8. They also passed with MXU_SEED set to 1 to 24 at ROWS = 2 and 1 to 4 at ROWS = 8. No design fault was found. In test_reset_keeps_rams the reset came after 88 of the 512 beats of the cut load, which left 178 granules new, 846 old and none of other values, and every other granule and block kept its contents at both sizes. In test_reset_cuts_engines 16 AR and 16 AW requests were accepted before the reset and again after it. In test_status_against_axi STATUS read quiet 5 to 8 cycles after the last AXI response in all six rounds, and test_halt_while_running halted with 11 of its 46 commands still queued at ROWS = 2. An ordinary access set up in reset was answered at the third falling edge after rst_ni rose, and a DOORBELL, SEM or SEM_POST write two or three edges later. Four deliberate errors put into the expected values of a copy, each run once at ROWS = 2, made their tests fail: one bit flipped in a kept accumulator slot (test_reset_keeps_rams), PERF[11] expected 16 bytes higher at quiet (test_status_against_axi), LAST_TAG expected to name the command before the last one started (test_halt_while_running) and 15 read bursts expected after the reset (test_reset_cuts_engines).
    * - dv/tests/top/test_control_spec.py
      - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 35 s and 45 s of processor time on the shared machine. They found no fault of the design. Five deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: STATUS.halted expected clear after an illegal push with run clear (test_halt_events), ILLEGAL taken from every illegal push (test_refusal_effects), a clear in the event's cycle expected to clear the bit (test_clear_races), the error records expected newest first (test_held_completions) and the first AR request expected one cycle later (test_refused_host_race). No bit outside a field read back as 1. In test_clear_races the numeric events came 9 to 33 cycles after run was set and the dropped record 12, and a DMA_ERR_POP[1] in the cycle of the drop left the overflow flag set and the dropped count at 1. In test_refusal_effects the pushes reached every reason at least three times, with 64 accepted. test_address_decode, test_register_fields, test_irq_matrix and test_refusal_effects also passed with MXU_SEED set to each of 1 to 8 at ROWS = 2.
    * - dv/tests/top/test_cmd_flow.py
