@@ -661,49 +661,49 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
    :widths: 16 17 17 17 17 16
 
    * - Stage
-     - 8 cores, this release (commit f4879d5)
+     - 8 cores, this release (commit cfebf62)
      - 8 cores, this release (commit 565a570)
      - 8 cores, this release (commit 4bd0c9b)
      - 8 cores, this release (commit c5e9054)
      - 2 cores, previous release (commit 3f7330c)
    * - lint
-     - 64 s (65 s)
+     - 57 s (59 s)
      - 56 s (61 s)
      - 97 s (102 s)
      - 648 s (113 s)
      - 158 s (83 s)
    * - elab
-     - 102 s (70 s)
+     - 100 s (71 s)
      - 99 s (79 s)
      - 170 s (136 s)
      - 909 s (142 s)
      - 337 s (116 s)
    * - formal
-     - 413 s (219 s)
+     - 331 s (209 s)
      - 302 s (134 s)
      - 569 s (258 s)
      - 2039 s (272 s)
      - 1454 s (243 s)
    * - tests
-     - 412 s (2470 s), coverage report passed
+     - 433 s (2617 s), coverage report passed
      - 579 s (2910 s), coverage report passed
      - 544 s (3430 s), coverage report passed
      - 1864 s (3677 s), coverage report passed
      - 1387 s (2204 s), coverage report passed
    * - mutants
-     - 638 s (1676 s)
+     - 648 s (1596 s)
      - 637 s (1765 s)
      - 870 s (2786 s)
      - 2493 s (3069 s)
      - 2663 s (2547 s)
    * - .ci/run
-     - 648 s, passed
+     - 658 s, passed
      - 648 s, passed
      - 885 s, passed
      - 2784 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits f4879d5, 565a570 and 4bd0c9b had the machine to itself. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The tests stage of this release holds 137 top-level tests, sixteen of them also at ROWS = 2. Commits after the run of commit f4879d5 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits cfebf62, 565a570 and 4bd0c9b had the machine to itself. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The tests stage of this release holds 159 top-level tests, 22 of them also at ROWS = 2. Commits after the run of commit cfebf62 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------
@@ -729,7 +729,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/math
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - In the 8-core CI run of this release's final state (commit f4879d5) the 153 top-level test runs (137 tests, with test_math_stream, six tests of test_numerics_rules, the five of test_perf_split and the four of test_numerics_spec also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
+     - In the 8-core CI run of this release's final state (commit cfebf62) the 181 top-level test runs (159 tests, with test_math_stream, six tests of test_numerics_rules, the five of test_perf_split, the four of test_numerics_spec and the six of test_math_spec also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
    * - dv/tests/top/test_perf_split.py
      - The five tests passed at both sizes in the CI run of commit 565a570, and before it with MXU_SEED 1 to 4. The counters agreed with the Interface chapter in every stream. test_perf_hazard counted 81, 45, 35 and 29 hazard cycles in its four streams, 9 down to 0 for reads 1 to 10 instructions behind a write of another accumulator format, and none with every command in FP32. test_perf_bank_wait counted 77, 78, 125 and 269 bank-wait cycles for the first K step with the load's R beats held 48, 49, 96 and 240 cycles, each equal to the delay of math's interrupt against a run whose bank was already valid. Four deliberate errors in the expected values, one run each at ROWS = 2, made the tests fail: the hazard rule one cycle short, the bank wait one cycle long, ten instead of thirty empty cycles for three commands with math idle between them, and the lower bound of PERF[5] in the mix one higher.
    * - dv/tests/top/test_spec.py
@@ -753,11 +753,11 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_control_rules.py
      - The twelve tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 74 s of wall-clock and 97 s of processor time at ROWS = 8 on a loaded machine, and they passed in the 8-core CI run of this release. Three rows of the mutant table, run against these tests instead of their own (M001 against test_post_order, M004 against test_wait_at_start and M030 against test_error_log_full, at ROWS = 2), were killed. At ROWS = 8 test_clear_race measured done[0] set 15 cycles after the edge that ends the doorbell's setup cycle, and in test_wait_at_start the unpack behind the held one had started and taken its semaphore.
    * - dv/tests/top/test_races.py
-     - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. The halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
+     - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. Before the run bit followed a halt in its own cycle, the halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
    * - dv/tests/top/test_reset_spec.py
-     - The seven tests were added after the CI run of this release. They passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 34 s and 35 s of processor time, the longest being test_halt_while_running with 8 s at ROWS = 8. They also passed with MXU_SEED set to 1 to 24 at ROWS = 2 and 1 to 4 at ROWS = 8. No design fault was found. In test_reset_keeps_rams the reset came after 88 of the 512 beats of the cut load, which left 178 granules new, 846 old and none of other values, and every other granule and block kept its contents at both sizes. In test_reset_cuts_engines 16 AR and 16 AW requests were accepted before the reset and again after it. In test_status_against_axi STATUS read quiet 5 to 8 cycles after the last AXI response in all six rounds, and test_halt_while_running halted with 11 of its 46 commands still queued at ROWS = 2. An ordinary access set up in reset was answered at the third falling edge after rst_ni rose, and a DOORBELL, SEM or SEM_POST write two or three edges later. Four deliberate errors put into the expected values of a copy, each run once at ROWS = 2, made their tests fail: one bit flipped in a kept accumulator slot (test_reset_keeps_rams), PERF[11] expected 16 bytes higher at quiet (test_status_against_axi), LAST_TAG expected to name the command before the last one started (test_halt_while_running) and 15 read bursts expected after the reset (test_reset_cuts_engines).
+     - The seven tests passed in the CI run of commit cfebf62, and before it at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 34 s and 35 s of processor time, the longest being test_halt_while_running with 8 s at ROWS = 8. They also passed with MXU_SEED set to 1 to 24 at ROWS = 2 and 1 to 4 at ROWS = 8. No design fault was found. In test_reset_keeps_rams the reset came after 88 of the 512 beats of the cut load, which left 178 granules new, 846 old and none of other values, and every other granule and block kept its contents at both sizes. In test_reset_cuts_engines 16 AR and 16 AW requests were accepted before the reset and again after it. In test_status_against_axi STATUS read quiet 5 to 8 cycles after the last AXI response in all six rounds, and test_halt_while_running halted with 11 of its 46 commands still queued at ROWS = 2. An ordinary access set up in reset was answered at the third falling edge after rst_ni rose, and a DOORBELL, SEM or SEM_POST write two or three edges later. Four deliberate errors put into the expected values of a copy, each run once at ROWS = 2, made their tests fail: one bit flipped in a kept accumulator slot (test_reset_keeps_rams), PERF[11] expected 16 bytes higher at quiet (test_status_against_axi), LAST_TAG expected to name the command before the last one started (test_halt_while_running) and 15 read bursts expected after the reset (test_reset_cuts_engines).
    * - dv/tests/top/test_control_spec.py
-     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 35 s and 45 s of processor time on the shared machine. They found no fault of the design. Five deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: STATUS.halted expected clear after an illegal push with run clear (test_halt_events), ILLEGAL taken from every illegal push (test_refusal_effects), a clear in the event's cycle expected to clear the bit (test_clear_races), the error records expected newest first (test_held_completions) and the first AR request expected one cycle later (test_refused_host_race). No bit outside a field read back as 1. In test_clear_races the numeric events came 9 to 33 cycles after run was set and the dropped record 12, and a DMA_ERR_POP[1] in the cycle of the drop left the overflow flag set and the dropped count at 1. In test_refusal_effects the pushes reached every reason at least three times, with 64 accepted. test_address_decode, test_register_fields, test_irq_matrix and test_refusal_effects also passed with MXU_SEED set to each of 1 to 8 at ROWS = 2.
+     - The first eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 35 s and 45 s of processor time on the shared machine. They found no fault of the design, but a probe written beside them found that a command waiting on the post of a failing load started although halt_on_error was set, which test_halt_before_waiter now checks. It failed on the RTL before the fix and passed after it, and all nine passed in the CI run of commit cfebf62. Five deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: STATUS.halted expected clear after an illegal push with run clear (test_halt_events), ILLEGAL taken from every illegal push (test_refusal_effects), a clear in the event's cycle expected to clear the bit (test_clear_races), the error records expected newest first (test_held_completions) and the first AR request expected one cycle later (test_refused_host_race). No bit outside a field read back as 1. In test_clear_races the numeric events came 9 to 33 cycles after run was set and the dropped record 12, and a DMA_ERR_POP[1] in the cycle of the drop left the overflow flag set and the dropped count at 1. In test_refusal_effects the pushes reached every reason at least three times, with 64 accepted. test_address_decode, test_register_fields, test_irq_matrix and test_refusal_effects also passed with MXU_SEED set to each of 1 to 8 at ROWS = 2.
    * - dv/tests/top/test_cmd_flow.py
      - The six tests passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on this release's RTL, run by dv/mxu_runner.py with one job on the builds without coverage. At ROWS = 8 they took 150 s of processor time, the longest being test_chain_full_queues with 47 s, and at ROWS = 2 they took 73 s. Other work kept the load average of the 8-core machine near 25, so the wall-clock times (308 s and 93 s) are upper bounds. test_random_mix_0 also passed with MXU_SEED set to each of 1 to 16 at ROWS = 2 and 1 to 4 at ROWS = 8. In test_math_every_cycle the 36 instructions issued in 36 cycles with PERF[1] at 46 and PERF[13] at 10, the five lists started in one cycle, and 21 cycles started commands of two to five lists (ROWS = 8), and the stream with a bank stall issued its 24 instructions in 46 cycles with 22 bank wait cycles (ROWS = 2). In test_semaphore_values the three lists that a value of 3 admits started in one cycle, and at max - 1 the post of pack was granted first. At ROWS = 2 test_chain_full_queues queued 69 of its 160 commands with run clear before the pool was full, and 276 later pushes were refused for room while the engines ran. The six tests passed in the CI run of commit 4bd0c9b.
    * - dv/tests/top/test_datamove_spec.py
@@ -767,7 +767,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_ordering_spec.py
      - The five tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py on the builds without coverage, in 37 s and 59 s of processor time, the longest being test_chain_single_buffer with 20 s and 35 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 8. No design fault was found. After each held load every later DMA command posted in the next cycle after the one before it, so a round of four stores and a load posted in the five cycles after the load's post. Math started exactly 16 commands from the one whose post was held, and every unpack round counted no bank wait. test_chain_single_buffer queued 69 commands with run clear before the first refusal in every program, 64 in the pool and 5 in the decode registers. A reading of the model against the Completion section found the model wrong. It set LAST_TAG and done when a command finished, before its post was granted, which no test saw because the model was compared at idle only. It now sets them when the post is granted, and test_math_places compares its LAST_TAG[3] while a post is held. Five deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: the first two posts expected in swapped order, 15 completion places instead of 16, PERF[13] expected one lower, one bit flipped in the first stored byte of each copy, and a token expected on the pack's semaphore.
 
-Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 137 instrumented top-level test runs (141 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit f4879d5 timed above:
+Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 159 instrumented top-level test runs (163 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit cfebf62 timed above:
 
 .. list-table::
    :header-rows: 1

@@ -50,7 +50,7 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, the split of the math-active counter, scratchpad fairness, pack stress and random packs, command lists and semaphores under back-pressure, whole-engine soaks, tests of the control plane, data movement and numerics written from the specification, the numerics against an exact rational checker | 137 of 137 tests pass, sixteen of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
+| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, the split of the math-active counter, scratchpad fairness, pack stress and random packs, command lists and semaphores under back-pressure, whole-engine soaks, tests of the control plane, data movement, ordering, MATH, PACK, reset and numerics written from the specification, the numerics against an exact rational checker | 159 of 159 tests pass, 22 of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
 | one-instruction MATH commands, operands resident, alone and beside DMA command starts | one instruction per cycle across command boundaries (48 in 48 cycles) | `make test`, test_rates.py::test_math_short_commands, test_math_short_commands_beside_dma, test_math_stream.py |
 | dense FP32 pack, 64 columns | 2.00 busy cycles per block for every output format (specified: two) | `make test`, test_rates.py::test_pack_rate |
 | back-to-back accumulation into one block, M = N = 1 over many K steps and passes | one instruction per cycle, hazard stall counter 0 | `make test`, test_corners.py::test_single_block_rate |
