@@ -60,7 +60,7 @@ Each figure names the make target or test that produced it on this repository's 
 | formal proofs (semaphores, operand banks, forwarding of the accumulator operand) with the proved units' own assertions, except those listed in `doc/known_issues.rst` | all pass by k-induction | `make formal` |
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.7% branch over the RTL, every unit at 97% or more (target 90%) | `make coverage` |
 | test plan cover points | 40 of 40 hit | `make coverage` |
-| mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent (3 by register cuts, 1 with eqy), 2 waived | `make mutants` |
+| mutants (deliberate one-line test bugs applied to copies) | 24 of 30 killed, 4 proved equivalent by register cuts (one also with eqy), proved again in every CI run, 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +368.8 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +345.6 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
 | reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds, `mxu_csr_r2`, `mxu_cmd_r2`, `mxu_dma`, `mxu_unpack_r2_w1_b2` and the parts of the packer and the scratchpad on the current RTL, the others on earlier RTL whose sources changed since only by renames, assertions and package constants of the same values (`doc/physical.rst` names the netlists compared) | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `csr`, `cmd`, `dma`, `math_array`, `pack` and `spad` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames, assertions and package constants of the same values | `make gls-units` |
