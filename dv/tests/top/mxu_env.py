@@ -180,12 +180,16 @@ class AxiMemory(Memory):
         for unit in (self.write_if, self.read_if) + self.channels:
             unit.assert_reset(asserted)
 
-    def set_backpressure(self, rng, probability):
-        for channel in self.channels:
+    def set_stalls(self, rng, probabilities):
+        """One stall probability per channel, in the order AW, W, B, AR, R, 0 for none."""
+        for channel, probability in zip(self.channels, probabilities):
             channel.set_pause_generator(pauses(rng, probability) if probability else None)
             # without a generator a channel keeps the pause it was in, so it is released here
             if not probability:
                 channel.pause = False
+
+    def set_backpressure(self, rng, probability):
+        self.set_stalls(rng, [probability] * len(self.channels))
 
     def image(self):
         return np.frombuffer(self.mem, dtype=np.uint8, count=self.size)

@@ -13,7 +13,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, CheckFailure, IssueTrace, MxuEnv, PoolModel, pauses, reg  # noqa: E402
+from mxu_env import CTRL_RUN, CheckFailure, IssueTrace, MxuEnv, PoolModel, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import OPND_OF_INPUT, align, float_bits, matrix_image  # noqa: E402
 
@@ -53,14 +53,6 @@ AXI_OUTPUT = 0x300000
 def make_env(dut, name, backpressure=0.0, watchdog_cycles=300_000):
     return MxuEnv(dut, CASES[name]["seed"], name=name, rows=ROWS, backpressure=backpressure,
                   watchdog_cycles=watchdog_cycles)
-
-
-def set_stalls(env, stalls):
-    for channel, probability in zip(env.axi.channels, stalls):
-        channel.set_pause_generator(pauses(env.rng, probability) if probability else None)
-        # without a generator a channel keeps the pause it was in
-        if not probability:
-            channel.pause = False
 
 
 def head(tag, wait=None, post=None, irq=0):
@@ -494,7 +486,7 @@ async def pool_lists(dut):
     await env.start()
     await preload_operands(env)
     await fill_half_one(env)
-    set_stalls(env, case["stalls"])
+    env.axi.set_stalls(env.rng, case["stalls"])
     pack_sem = 5
     await env.sem_write(pack_sem, 0, 15)
     flow = CommandFlow(env)
@@ -698,7 +690,7 @@ async def math_every_cycle(dut):
     await fill_half_one(env)
     # fill_half_one releases an even number of steps, so load_bank fills the bank math reads next
     await load_bank(env)
-    set_stalls(env, case["stalls"])
+    env.axi.set_stalls(env.rng, case["stalls"])
     rate_sem, chain_sem = 2, 4
     await env.sem_write(rate_sem, 15, 15)
     await env.sem_write(chain_sem, 0, 15)
@@ -970,7 +962,7 @@ async def chain_run(env, name, jobs, buffers, maxima, stalls, banked=True, host_
     for index in range(SEMAPHORES):
         value = initial.get(index, 0)
         await flow.sem_write(index, value, max(value, maxima[index]))
-    set_stalls(env, stalls)
+    env.axi.set_stalls(env.rng, stalls)
 
     await env.write_ok(reg("CTRL"), 0)
     pending = deque(program.commands)

@@ -15,7 +15,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import MxuEnv, pauses, reg  # noqa: E402
+from mxu_env import MxuEnv, reg  # noqa: E402
 from mxu_runner import probe_seeds, run_top_level  # noqa: E402
 
 mm = env_module.mm
@@ -199,13 +199,6 @@ def write_report(name, lines):
     return path.resolve()
 
 
-def set_channel_pauses(env, probabilities):
-    for channel, probability in zip(env.axi.channels, probabilities):
-        channel.set_pause_generator(pauses(env.rng, probability) if probability else None)
-        if not probability:
-            channel.pause = False
-
-
 def hold_channel(channel):
     channel.set_pause_generator(itertools.repeat(True))
 
@@ -254,7 +247,7 @@ async def dma_round_trip(dut):
     for seed in probe_seeds(case("dma_round_trip")["shape_seeds"]):
         rng = np.random.default_rng(seed)
         probabilities = [float(p) for p in rng.choice([0.0, 0.2, 0.5, 0.8], 5)]
-        set_channel_pauses(env, probabilities)
+        env.axi.set_stalls(env.rng, probabilities)
         # the second scratchpad range may wrap past the top of the scratchpad
         transfers = [random_transfer(rng, 0x100000 + 0x80000 * index, 0x10000 + 0x50000 * index)
                      for index in range(2)]
@@ -276,7 +269,7 @@ async def dma_round_trip(dut):
         for index, t in enumerate(transfers):
             compare_rows(env, f"round trip seed {seed} transfer {index}", t["load_axi"], t["load_stride"],
                          t["store_axi"], t["store_stride"], t["rows"], t["row_bytes"])
-        set_channel_pauses(env, [0.3] * 5)
+        env.axi.set_stalls(env.rng, [0.3] * 5)
         await env.check(f"dma_round_trip_seed{seed}")
     await env.check("dma_round_trip", final=True)
     monitor.finish()

@@ -13,7 +13,7 @@ import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
 from mxu_env import CTRL_RUN, MxuEnv, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
-from test_datamove import AxiMonitor, expected_bursts, hold_channel, release_channel, set_channel_pauses  # noqa: E402
+from test_datamove import AxiMonitor, expected_bursts, hold_channel, release_channel  # noqa: E402
 
 mm = env_module.mm
 ROWS = streams.ROWS
@@ -180,7 +180,7 @@ async def axi_handshake_rules(dut):
     # mixed traffic with random stalls, and each channel held long in the middle of it
     write_if.w_channel.queue_occupancy_limit = 2
     for round_index, channel in enumerate(env.axi.channels):
-        set_channel_pauses(env, [0.5] * 5)
+        env.axi.set_stalls(env.rng, [0.5] * 5)
         commands = []
         for index in range(3):
             offset = 0x2000 * index + 0x10 * int(env.rng.randint(0, 3))
@@ -195,10 +195,10 @@ async def axi_handshake_rules(dut):
         hold_channel(channel)
         await env.push_all(commands[2:])
         await ClockCycles(dut.clk, 300)
-        set_channel_pauses(env, [0.5] * 5)
+        env.axi.set_stalls(env.rng, [0.5] * 5)
         await env.wait_idle()
         monitor.check_idle(f"channel {round_index} held")
-    set_channel_pauses(env, [0.0] * 5)
+    env.axi.set_stalls(env.rng, [0.0] * 5)
     await env.check("axi_handshake_rules", final=True)
     check.finish(least_stalls=100)
     monitor.finish()
@@ -366,7 +366,7 @@ async def load_store_granules(dut):
         env.stage_axi(source, new)
 
         # the command that starts first is slowed on its data channel, so the other one overtakes it
-        set_channel_pauses(env, [0.0, 0.0, 0.0, 0.0, 0.6] if load_first else [0.0, 0.6, 0.0, 0.0, 0.0])
+        env.axi.set_stalls(env.rng, [0.0, 0.0, 0.0, 0.0, 0.6] if load_first else [0.0, 0.6, 0.0, 0.0, 0.0])
 
         # a store that walks downwards (a stride that wraps) meets the load from the other end
         order = list(range(rows - 1, -1, -1)) if downwards else list(range(rows))
@@ -406,7 +406,7 @@ async def load_store_granules(dut):
     env.log.info("%d of 12 rounds stored old and new granules together", mixed)
     if mixed < 4:
         env.fail(f"only {mixed} rounds stored old and new granules together, the case must race in at least 4")
-    set_channel_pauses(env, [0.0] * 5)
+    env.axi.set_stalls(env.rng, [0.0] * 5)
     await env.check("load_store_granules", final=True)
     monitor.finish()
     env.finish()
@@ -583,7 +583,7 @@ async def requester_alone(dut):
             env.fail(f"{label}: {conflicts} scratchpad conflict cycles with one requester alone")
 
     # a load and a store that both have beats take turns at the requester, one beat per cycle between them
-    set_channel_pauses(env, [0.0] * 5)
+    env.axi.set_stalls(env.rng, [0.0] * 5)
     beats = []
 
     async def count_beats():
@@ -677,7 +677,7 @@ async def dma_random_stream(dut):
     rng = env.np_rng
     await env.preload([(0x00000, random_bytes(env, 0x20000))])
     for batch in range(4):
-        set_channel_pauses(env, [float(p) for p in rng.choice([0.0, 0.2, 0.5, 0.8], 5)])
+        env.axi.set_stalls(env.rng, [float(p) for p in rng.choice([0.0, 0.2, 0.5, 0.8], 5)])
 
         # every load writes scratchpad bytes of its own, and every store and every failing load uses AXI bytes of
         # its own, with a beat to spare on either side
@@ -746,7 +746,7 @@ async def dma_random_stream(dut):
         await env.check(f"dma_random_stream_{batch}")
     if len(env.model.status.dma_errors) < 8:
         env.fail(f"only {len(env.model.status.dma_errors)} failing commands in the stream")
-    set_channel_pauses(env, [0.0] * 5)
+    env.axi.set_stalls(env.rng, [0.0] * 5)
     await env.check("dma_random_stream", final=True)
     monitor.finish()
     env.finish()

@@ -11,7 +11,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, PoolModel, ReadGate, pauses, reg  # noqa: E402
+from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, PoolModel, ReadGate, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import float_bits, matrix_image  # noqa: E402
 from test_cmd_flow import SPAD_BLOCKS, fill_half_one, head, one_math, preload_operands, unpack_a  # noqa: E402
@@ -54,14 +54,6 @@ AXI_STORE = 0x340000
 
 def make_env(dut, name, **options):
     return MxuEnv(dut, SEEDS[name], name=name, rows=ROWS, **options)
-
-
-def set_stalls(env, probabilities):
-    # a channel left paused by the generator it had keeps its ready or valid low without a new one
-    for channel, probability in zip(env.axi.channels, probabilities):
-        channel.set_pause_generator(pauses(env.rng, probability) if probability else None)
-        if not probability:
-            channel.pause = False
 
 
 class SemaphoreTrace:
@@ -504,7 +496,7 @@ async def chain_single_buffer(dut):
     counts = {"accepted": 0, "refused": 0}
     area = 0
     for program_number in range(2):
-        set_stalls(env, [rng.choice((0.0, 0.2, 0.5)) for _ in env.axi.channels])
+        env.axi.set_stalls(env.rng, [rng.choice((0.0, 0.2, 0.5)) for _ in env.axi.channels])
         chain = SingleBufferChain(env, jobs=8 if ROWS == 2 else 6, first_area=area)
         for edge, index in chain.sem.items():
             await env.sem_write(index, int(edge in chain.FIRST_TOKEN), rng.randint(1, 15))

@@ -13,7 +13,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import AXI_SPAD_DUMP, CTRL_RUN, CheckFailure, MxuEnv, pauses, reg  # noqa: E402
+from mxu_env import AXI_SPAD_DUMP, CTRL_RUN, CheckFailure, MxuEnv, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import OPND_OF_INPUT, float_bits, matrix_image, to_bytes  # noqa: E402
 
@@ -46,13 +46,6 @@ def case(name):
 
 def make_env(dut, name, **options):
     return MxuEnv(dut, case(name)["seed"], name=name, rows=ROWS, **options)
-
-
-def set_stalls(env, probabilities):
-    for channel, probability in zip(env.axi.channels, probabilities):
-        channel.set_pause_generator(pauses(env.rng, probability) if probability else None)
-        if not probability:
-            channel.pause = False
 
 
 async def fill_window(env, start, length):
@@ -970,11 +963,11 @@ async def pack_traffic(dut):
         expected_slots = env.model.acc[half].copy()
         expected_scales = {command.tag: read_scales(env.model, command) for command in packs}
         await clear_pack_status(env)
-        set_stalls(env, stalls)
+        env.axi.set_stalls(env.rng, stalls)
         trace = PackTrace(env)
         perf = await run_together(env, packs + math + operands + dma)
         trace.stop()
-        set_stalls(env, [0] * 5)
+        env.axi.set_stalls(env.rng, [0] * 5)
         held += trace.held
         beside_math += trace.beside_math
         back_to_back += trace.idle[1:].count(0)
@@ -1059,11 +1052,11 @@ async def pack_pipeline(dut):
     for command in packs:
         env.log.info("%s: %s", name, describe(command))
 
-    set_stalls(env, [setting["stall"]] * 5)
+    env.axi.set_stalls(env.rng, [setting["stall"]] * 5)
     trace = PackTrace(env)
     perf = await run_together(env, operands + maths + packs + dma)
     trace.stop()
-    set_stalls(env, [0] * 5)
+    env.axi.set_stalls(env.rng, [0] * 5)
     env.log.info("%s: %d jobs, pack busy %d, math busy %d, DMA busy %d cycles, %d scratchpad conflict cycles, %d "
                  "cycles of pack reads held, pack starts at %s, idle cycles before each %s", name, len(packs),
                  perf[PERF_BUSY_PACK], perf[9], perf[6], perf[env_module.PERF_CONFLICT], trace.held, trace.starts,

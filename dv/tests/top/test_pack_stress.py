@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, pauses, reg  # noqa: E402
+from mxu_env import CTRL_RUN, CheckFailure, MxuEnv, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import OPND_OF_INPUT, align, float_bits, matrix_image  # noqa: E402
 
@@ -59,13 +59,6 @@ def case(name):
 
 def make_env(dut, name, **options):
     return MxuEnv(dut, case(name)["seed"], name=name, rows=ROWS, **options)
-
-
-def set_stalls(env, probabilities):
-    for channel, probability in zip(env.axi.channels, probabilities):
-        channel.set_pause_generator(pauses(env.rng, probability) if probability else None)
-        if not probability:
-            channel.pause = False
 
 
 async def fill_window(env, start, length):
@@ -435,9 +428,9 @@ async def pack_contention(dut):
                    row_bytes=DMA_ROW_BYTES, rows=rows, axi_stride=DMA_ROW_BYTES, spad_stride=BANK_PERIOD, tag=tag + 5),
             pack,
         ]
-        set_stalls(env, stalls)
+        env.axi.set_stalls(env.rng, stalls)
         perf = await run_with_perf(env, commands)
-        set_stalls(env, [0] * 5)
+        env.axi.set_stalls(env.rng, [0] * 5)
         env.log.info("round %d, %s, AXI stalls %s: pack busy %d, DMA busy %d, unpack busy %d and %d, math busy %d, "
                      "scratchpad conflict %d cycles", number, describe(pack), stalls, perf[PERF_BUSY_PACK],
                      perf[PERF_BUSY_DMA], perf[PERF_BUSY_UNPACK_A], perf[PERF_BUSY_UNPACK_B], perf[PERF_BUSY_MATH],
@@ -582,11 +575,11 @@ async def pack_boundaries(dut):
                                   row_bytes=row_bytes, rows=BOUNDARY_DMA_ROWS, axi_stride=row_bytes,
                                   spad_stride=downwards, tag=0xE0 + job))
 
-    set_stalls(env, [setting["stall"]] * 5)
+    env.axi.set_stalls(env.rng, [setting["stall"]] * 5)
     trace = PackTrace(env)
     perf = await run_with_perf(env, unpack_a + unpack_b + maths + packs + dma)
     trace.task.cancel()
-    set_stalls(env, [0] * 5)
+    env.axi.set_stalls(env.rng, [0] * 5)
     env.log.info("pack starts at cycles %s, idle cycles of pack before each start %s", trace.starts, trace.idle)
     env.log.info("%d packs back to back: pack busy %d, math busy %d, DMA busy %d, scratchpad conflict %d cycles",
                  len(packs), perf[PERF_BUSY_PACK], perf[PERF_BUSY_MATH], perf[PERF_BUSY_DMA],
@@ -668,7 +661,7 @@ async def pack_reset(dut):
         # the pack's time with the same traffic, uncut
         base = 0x40 * number
         measured = pack(RESET_MEASURE, base + 0x10)
-        set_stalls(env, [setting["stall"]] * 5)
+        env.axi.set_stalls(env.rng, [setting["stall"]] * 5)
         started = await start(traffic(base, 2 * number) + [measured])
         duration = None
         while env.cycle - started < 50_000:
@@ -678,7 +671,7 @@ async def pack_reset(dut):
         if duration is None:
             raise CheckFailure(f"{label}: the uncut pack did not complete")
         await env.wait_idle()
-        set_stalls(env, [0] * 5)
+        env.axi.set_stalls(env.rng, [0] * 5)
         await env.check(f"{label}_uncut")
 
         # the same traffic, cut by rst_n
@@ -690,7 +683,7 @@ async def pack_reset(dut):
         if len(new) != len(pack_writes(model, cut)):
             raise CheckFailure(f"{label}: the cut pack writes a granule twice, the case needs distinct granules")
         old = {address: bytes(kept["spad"][address:address + GRANULE]) for address in new}
-        set_stalls(env, [setting["stall"]] * 5)
+        env.axi.set_stalls(env.rng, [setting["stall"]] * 5)
         started = await start(traffic(base + 4, 2 * number + 1) + [cut])
         reset_at = int(setting["reset_at"][number] * duration)
         await ClockCycles(dut.clk, max(0, reset_at - (env.cycle - started)))
@@ -711,7 +704,7 @@ async def pack_reset(dut):
             env._check_reset_outputs()
         dut.rst_n.value = 1
         env.axi.set_reset(False)
-        set_stalls(env, [0] * 5)
+        env.axi.set_stalls(env.rng, [0] * 5)
         released = env.cycle
         model.reset()
         for key, value in kept.items():

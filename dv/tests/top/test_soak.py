@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import mxu_env as env_module  # noqa: E402
 import mxu_streams as streams  # noqa: E402
-from mxu_env import CTRL_RUN, MxuEnv, PoolModel, pauses, reg  # noqa: E402
+from mxu_env import CTRL_RUN, MxuEnv, PoolModel, reg  # noqa: E402
 from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import OPND_OF_INPUT, align, float_bits, matrix_image  # noqa: E402
 
@@ -538,8 +538,7 @@ async def soak(dut, name, seed, stalls, make_program):
     env = MxuEnv(dut, seed, name=name, rows=ROWS, backpressure=0, watchdog_cycles=600_000)
     env.log.info("%s: seed %d, AXI stall probabilities AW W B AR R %s", name, env.seed, stalls)
     await env.start()
-    for channel, probability in zip(env.axi.channels, stalls):
-        channel.set_pause_generator(pauses(env.rng, probability) if probability else None)
+    env.axi.set_stalls(env.rng, stalls)
 
     # static tables: FP8 scales near 2^0 and INT8 output scales
     fp8_scales = env.np_rng.integers(112, 140, 0x1000).astype(np.uint8)
