@@ -425,6 +425,13 @@ class MxuEnv:
         if refused != (not self.model.sem_write(index, value, maximum)):
             self.fail(f"SEM[{index}] write {value}/{maximum}: PSLVERR {refused}")
 
+    async def read_error_record(self):
+        """The oldest DMA error record as (tag, resp, address), without popping it."""
+        info = await self.read(reg("DMA_ERR_INFO"))
+        low = await self.read(reg("DMA_ERR_ADDR_LO"))
+        high = await self.read(reg("DMA_ERR_ADDR_HI"))
+        return info & 0xFF, info >> 8 & 3, (high & 0xFFFF) << 32 | low
+
     async def wait_idle(self, limit=100_000, poll=16, mask=STATUS_IDLE):
         start = self.cycle
         while True:

@@ -747,10 +747,7 @@ async def error_log_full(dut):
     await env.write_ok(reg("DMA_ERR_POP"), 3)
     await expect(env, "DMA_ERR_STATUS", 7, "DMA_ERR_POP of 3")
     for number, record in enumerate(env.model.status.dma_errors[1:8]):
-        info = await env.read(reg("DMA_ERR_INFO"))
-        low = await env.read(reg("DMA_ERR_ADDR_LO"))
-        high = await env.read(reg("DMA_ERR_ADDR_HI"))
-        seen = (info & 0xFF, info >> 8 & 3, (high & 0xFFFF) << 32 | low)
+        seen = await env.read_error_record()
         if seen != (record.tag, record.resp, record.addr):
             env.fail(f"record {number + 1}: tag {seen[0]:#x} resp {seen[1]} addr {seen[2]:#x}, expected tag "
                      f"{record.tag:#x} resp {record.resp} addr {record.addr:#x}")

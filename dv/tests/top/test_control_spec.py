@@ -120,10 +120,7 @@ class ErrorLog:
         if not self.records:
             return
         record = self.records[0]
-        info = await env.read(reg("DMA_ERR_INFO"))
-        low = await env.read(reg("DMA_ERR_ADDR_LO"))
-        high = await env.read(reg("DMA_ERR_ADDR_HI"))
-        seen = (info & 0xFF, info >> 8 & 3, (high & 0xFFFF) << 32 | low)
+        seen = await env.read_error_record()
         if seen != (record.tag, record.resp, record.addr):
             env.fail(f"{label}: oldest record tag {seen[0]:#x} resp {seen[1]} addr {seen[2]:#x}, expected tag "
                      f"{record.tag:#x} resp {record.resp} addr {record.addr:#x}")

@@ -452,10 +452,7 @@ async def dma_errors_concurrent(dut):
     if not sticky & (1 << 5):
         env.fail(f"STICKY {sticky:#x} without dma_error")
     for index, record in enumerate(expected[:8]):
-        info = await env.read(reg("DMA_ERR_INFO"))
-        low = await env.read(reg("DMA_ERR_ADDR_LO"))
-        high = await env.read(reg("DMA_ERR_ADDR_HI"))
-        seen = (info & 0xFF, info >> 8 & 3, (high & 0xFFFF) << 32 | low)
+        seen = await env.read_error_record()
         env.log.info("error record %d: tag %#x resp %d addr %#x", index, *seen)
         if seen != (record.tag, record.resp, record.addr):
             env.fail(f"error record {index}: tag {seen[0]:#x} resp {seen[1]} addr {seen[2]:#x}, expected tag "

@@ -651,10 +651,7 @@ async def dma_wrap_records(dut):
     if status != len(expected):
         env.fail(f"DMA_ERR_STATUS {status:#x}, expected {len(expected)} records")
     for index, record in enumerate(expected):
-        info = await env.read(reg("DMA_ERR_INFO"))
-        low = await env.read(reg("DMA_ERR_ADDR_LO"))
-        high = await env.read(reg("DMA_ERR_ADDR_HI"))
-        seen = (info & 0xFF, info >> 8 & 3, (high & 0xFFFF) << 32 | low)
+        seen = await env.read_error_record()
         if seen != (record.tag, record.resp, record.addr):
             env.fail(f"error record {index}: tag {seen[0]:#x} resp {seen[1]} addr {seen[2]:#x}, expected tag "
                      f"{record.tag:#x} resp {record.resp} addr {record.addr:#x}")

@@ -747,10 +747,7 @@ async def dma_error_beats(dut):
     if not sticky & STICKY_DMA_ERROR or irq != IRQ_DMA_ERROR or not int(dut.irq.value):
         env.fail(f"STICKY {sticky:#x}, IRQ_STATUS {irq:#x}, irq {dut.irq.value} after DMA errors")
     for number, (tag, resp, address) in enumerate(records):
-        info = await env.read(reg("DMA_ERR_INFO"))
-        low = await env.read(reg("DMA_ERR_ADDR_LO"))
-        high = await env.read(reg("DMA_ERR_ADDR_HI"))
-        seen = (info & 0xFF, info >> 8 & 3, (high & 0xFFFF) << 32 | low)
+        seen = await env.read_error_record()
         if seen != (tag, resp, address):
             env.fail(f"error record {number}: tag {seen[0]:#x} resp {seen[1]} addr {seen[2]:#x}, expected tag "
                      f"{tag:#x} resp {resp} addr {address:#x}")
