@@ -661,49 +661,49 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
    :widths: 16 17 17 17 17 16
 
    * - Stage
-     - 8 cores, this release (commit cfebf62)
+     - 8 cores, this release (commit 18900e9)
      - 8 cores, this release (commit 565a570)
      - 8 cores, this release (commit 4bd0c9b)
      - 8 cores, this release (commit c5e9054)
      - 2 cores, previous release (commit 3f7330c)
    * - lint
-     - 57 s (59 s)
+     - 58 s (55 s)
      - 56 s (61 s)
      - 97 s (102 s)
      - 648 s (113 s)
      - 158 s (83 s)
    * - elab
-     - 100 s (71 s)
+     - 95 s (65 s)
      - 99 s (79 s)
      - 170 s (136 s)
      - 909 s (142 s)
      - 337 s (116 s)
    * - formal
-     - 331 s (209 s)
+     - 418 s (199 s)
      - 302 s (134 s)
      - 569 s (258 s)
      - 2039 s (272 s)
      - 1454 s (243 s)
    * - tests
-     - 433 s (2617 s), coverage report passed
+     - 421 s (2603 s), coverage report passed
      - 579 s (2910 s), coverage report passed
      - 544 s (3430 s), coverage report passed
      - 1864 s (3677 s), coverage report passed
      - 1387 s (2204 s), coverage report passed
    * - mutants
-     - 648 s (1596 s)
+     - 631 s (1562 s)
      - 637 s (1765 s)
      - 870 s (2786 s)
      - 2493 s (3069 s)
      - 2663 s (2547 s)
    * - .ci/run
-     - 658 s, passed
+     - 641 s, passed
      - 648 s, passed
      - 885 s, passed
      - 2784 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits cfebf62, 565a570 and 4bd0c9b had the machine to itself. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The tests stage of this release holds 159 top-level tests, 22 of them also at ROWS = 2. Commits after the run of commit cfebf62 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits 18900e9, 565a570 and 4bd0c9b had the machine to itself. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The tests stage of this release holds 159 top-level tests, 22 of them also at ROWS = 2. Commits after the run of commit 18900e9 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------
@@ -729,7 +729,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/math
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - In the 8-core CI run of this release's final state (commit cfebf62) the 181 top-level test runs (159 tests, with test_math_stream, six tests of test_numerics_rules, the five of test_perf_split, the four of test_numerics_spec and the six of test_math_spec also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
+     - In the 8-core CI run of this release's final state (commit 18900e9) the 181 top-level test runs (159 tests, with test_math_stream, six tests of test_numerics_rules, the five of test_perf_split, the four of test_numerics_spec and the six of test_math_spec also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
    * - dv/tests/top/test_perf_split.py
      - The five tests passed at both sizes in the CI run of commit 565a570, and before it with MXU_SEED 1 to 4. The counters agreed with the Interface chapter in every stream. test_perf_hazard counted 81, 45, 35 and 29 hazard cycles in its four streams, 9 down to 0 for reads 1 to 10 instructions behind a write of another accumulator format, and none with every command in FP32. test_perf_bank_wait counted 77, 78, 125 and 269 bank-wait cycles for the first K step with the load's R beats held 48, 49, 96 and 240 cycles, each equal to the delay of math's interrupt against a run whose bank was already valid. Four deliberate errors in the expected values, one run each at ROWS = 2, made the tests fail: the hazard rule one cycle short, the bank wait one cycle long, ten instead of thirty empty cycles for three commands with math idle between them, and the lower bound of PERF[5] in the mix one higher.
    * - dv/tests/top/test_spec.py
@@ -767,7 +767,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_ordering_spec.py
      - The five tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py on the builds without coverage, in 37 s and 59 s of processor time, the longest being test_chain_single_buffer with 20 s and 35 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 8. No design fault was found. After each held load every later DMA command posted in the next cycle after the one before it, so a round of four stores and a load posted in the five cycles after the load's post. Math started exactly 16 commands from the one whose post was held, and every unpack round counted no bank wait. test_chain_single_buffer queued 69 commands with run clear before the first refusal in every program, 64 in the pool and 5 in the decode registers. A reading of the model against the Completion section found the model wrong. It set LAST_TAG and done when a command finished, before its post was granted, which no test saw because the model was compared at idle only. It now sets them when the post is granted, and test_math_places compares its LAST_TAG[3] while a post is held. Five deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: the first two posts expected in swapped order, 15 completion places instead of 16, PERF[13] expected one lower, one bit flipped in the first stored byte of each copy, and a token expected on the pack's semaphore.
 
-Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 159 instrumented top-level test runs (163 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit cfebf62 timed above:
+Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 159 instrumented top-level test runs (163 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit 18900e9 timed above:
 
 .. list-table::
    :header-rows: 1
