@@ -3,6 +3,7 @@
 rtl/common/mxu_ram_1rw.sv
 rtl/common/mxu_ram_1r1w.sv
 rtl/common/mxu_rst_sync.sv
+rtl/common/mxu_sr_gen.sv
 -f rtl/csr/csr.f
 -f rtl/cmd/cmd.f
 -f rtl/dma/dma.f

@@ -77,6 +77,34 @@ package mxu_pkg;
     AXI_RESP_DECERR = 2'b11
   } axi_resp_e;
 
+  // stochastic rounding generators
+  localparam int unsigned SR_STATE_W = 32;
+  localparam int unsigned SR_RAND_W = 16;
+  localparam logic [SR_STATE_W-1:0] SR_MATH_KEY_STEP = 32'h9e37_79b9;
+  localparam logic [SR_STATE_W-1:0] SR_PACK_KEY_STEP = 32'h85eb_ca6b;
+
+  typedef logic [SR_STATE_W-1:0] sr_state_t;
+  typedef logic [SR_RAND_W-1:0] sr_rand_t;
+
+  // lane constant K(l), odd multiple so distinct and nonzero for every lane
+  function automatic sr_state_t sr_lane_key(sr_state_t key_step, int unsigned lane);
+    return sr_state_t'(key_step * sr_state_t'(lane + 1));
+  endfunction
+
+  function automatic sr_state_t sr_xorshift(sr_state_t state);
+    sr_state_t next;
+    next = state ^ (state << 13);
+    next = next ^ (next >> 17);
+    next = next ^ (next << 5);
+    return next;
+  endfunction
+
+  // seeding of one generator with the command's seed
+  typedef struct packed {
+    logic      load;
+    sr_state_t seed;
+  } sr_seed_t;
+
   // command store and semaphores
   localparam int unsigned TAG_W = 8;
   localparam int unsigned CMD_WORDS = 8;
@@ -217,7 +245,7 @@ package mxu_pkg;
   } math_spec_t;
 
   typedef struct packed {
-    logic [31:0]            reserved7;
+    logic [SR_STATE_W-1:0]  seed;
     logic [31:0]            reserved6;
     logic [31:0]            reserved5;
     logic [1:0]             reserved4c;
@@ -236,7 +264,10 @@ package mxu_pkg;
     logic [ACC_BLOCK_W-1:0] acc_base;
     logic [15:0]            reserved2;
     logic [15:0]            k_steps;
-    logic [6:0]             reserved1d;
+    logic [1:0]             reserved1e;
+    logic                   reseed;
+    logic                   stochastic;
+    logic [2:0]             reserved1d;
     logic                   half;
     logic [4:0]             reserved1c;
     logic [2:0]             n_count;
@@ -253,7 +284,7 @@ package mxu_pkg;
   localparam int unsigned MATH_N_MAX = 4;
 
   typedef struct packed {
-    logic     reserved;
+    logic     stochastic;
     logic     relu;
     out_fmt_e out_fmt;
     acc_fmt_e slot_fmt;
@@ -261,7 +292,7 @@ package mxu_pkg;
   } pack_spec_t;
 
   typedef struct packed {
-    logic [31:0]            reserved7;
+    logic [SR_STATE_W-1:0]  seed;
     logic [31:0]            reserved6;
     logic [12:0]            reserved5;
     logic [SPAD_ADDR_W-1:0] scale_addr;
@@ -273,7 +304,8 @@ package mxu_pkg;
     logic [ACC_BLOCK_W-1:0] n_stride;
     logic [2:0]             reserved2a;
     logic [ACC_BLOCK_W-1:0] m_stride;
-    logic [9:0]             reserved1c;
+    logic                   reseed;
+    logic [8:0]             reserved1c;
     logic [5:0]             n_count;
     logic [1:0]             reserved1b;
     logic [5:0]             m_count;
@@ -339,6 +371,8 @@ package mxu_pkg;
     logic                   half;
     logic [ACC_BLOCK_W-1:0] block;
     logic                   last;
+    logic                   stochastic;
+    sr_seed_t               reseed;
   } math_issue_t;
 
   // accumulator write
