@@ -136,7 +136,7 @@ The block has one clock, clk_i, and one reset, rst_ni. Asserting rst_ni resets t
 
 No port accepts a transfer while the block is in reset. PREADY, AWVALID, WVALID, ARVALID, BREADY, RREADY and irq_o are low. An APB access that is in progress when the block leaves reset is then served normally, so an access may start in the first cycle after rst_ni rises.
 
-Reset clears every control register, pointer, counter and valid bit to the reset values given in this chapter. In particular the pool is emptied, every semaphore is set to value 0 and maximum 15, CTRL is 0, the DMA error log is empty and the performance counters are 0.
+Reset clears every control register, pointer, counter and valid bit to the reset values given in this chapter. In particular the pool is emptied, every semaphore is set to value 0 and maximum 15, CTRL is 0, the DMA error log is empty and the performance counters are 0. Every stochastic rounding generator of math and pack is loaded as by a reseed with seed 0.
 
 Reset writes no RAM. After power-up the scratchpad, the accumulator and the command pool are undefined until written. A later reset keeps their contents, with these exceptions:
 
@@ -530,6 +530,12 @@ A command is eight 32-bit words, word w staged in CMD[w]. Word 0 has the same la
    * - 1, 24
      - half
      - Accumulator half.
+   * - 1, 28
+     - stochastic
+     - Round each result stochastically instead of to nearest. Legal with acc_fmt BF16 and FP16 only.
+   * - 1, 29
+     - reseed
+     - Load math's generators from seed before the first instruction.
    * - 2, 15:0
      - k_steps
      - Number of K steps.
@@ -554,6 +560,9 @@ A command is eight 32-bit words, word w staged in CMD[w]. Word 0 has the same la
    * - 4, 29:24
      - a_stride
      - A tile step along N (MATMUL) or A row group step along M (element-wise).
+   * - 7, 31:0
+     - seed
+     - Seed of a reseed. Read only when reseed is 1.
 
 .. list-table:: PACK command
    :header-rows: 1
@@ -574,6 +583,9 @@ A command is eight 32-bit words, word w staged in CMD[w]. Word 0 has the same la
    * - 0, 30
      - relu
      - Replace negative slots by +0 before conversion.
+   * - 0, 31
+     - stochastic
+     - Round each finite value stochastically instead of to nearest. Illegal with out_fmt INT8 and INT32.
    * - 1, 4:0
      - acc_base
      - First accumulator block.
@@ -583,6 +595,9 @@ A command is eight 32-bit words, word w staged in CMD[w]. Word 0 has the same la
    * - 1, 21:16
      - n_count
      - Blocks along N, 1 to 32.
+   * - 1, 31
+     - reseed
+     - Load pack's generators from seed before the first beat.
    * - 2, 4:0
      - m_stride
      - Accumulator block step along M.
@@ -598,6 +613,9 @@ A command is eight 32-bit words, word w staged in CMD[w]. Word 0 has the same la
    * - 5, 18:0
      - scale_addr
      - Scratchpad byte address of the INT8 scale words.
+   * - 7, 31:0
+     - seed
+     - Seed of a reseed. Read only when reseed is 1.
 
 Push validation
 ~~~~~~~~~~~~~~~
@@ -619,7 +637,7 @@ A write to DOORBELL pushes the staged command. The command is checked, and a ref
      - The opcode is not 1 to 4.
    * - 3
      - REFUSE_FORMAT
-     - UNPACK: in_fmt above 5, or transpose with unit_b. MATH: a pair (opnd_fmt, acc_fmt) other than (EXP8, FP32), (EXP8, BF16), (FP16, FP32), (FP16, FP16) and (INT8, INT32). PACK: out_fmt 7, or a pair (slot_fmt, out_fmt) missing from the pack conversion table.
+     - UNPACK: in_fmt above 5, or transpose with unit_b. MATH: a pair (opnd_fmt, acc_fmt) other than (EXP8, FP32), (EXP8, BF16), (FP16, FP32), (FP16, FP16) and (INT8, INT32), or stochastic with acc_fmt FP32 or INT32. PACK: out_fmt 7, a pair (slot_fmt, out_fmt) missing from the pack conversion table, or stochastic with out_fmt INT8 or INT32.
    * - 4
      - REFUSE_COUNT
      - DMA: rows or row_bytes is 0. UNPACK: count or k_steps is 0, or first_slot + count exceeds 4 (A) or 8 (B). MATH: passes not 1 to 4, ELWADD or ELWSUB or INT8 operands with passes other than 1, m_count not 1 to 8, n_count not 1 to 4, element-wise with n_count other than 1, k_steps 0, MATMUL with a_base above 3, element-wise with a_base of 64/ROWS or more. PACK: m_count or n_count not 1 to 32, INT8 output with n_count above 4.
@@ -806,6 +824,38 @@ Unlike math, pack reads the FP32 value of an FP32 or BF16 slot as IEEE 754 does.
      - ml_dtypes' astype to float8_e5m2.
 
 For INT8 output, the 32-bit scale word of column c is read from scale_addr + 4c when the command starts. Its bits [15:0] are a signed multiplier and bits [21:16] a shift, and bits [31:22] are ignored. The slot x gives y = x * multiplier, exact in 48 bits. When the shift is above 0, y becomes (y + 2^(shift - 1)) >> shift, arithmetic. y is then saturated to -128 to 127, and a saturation raises pack_sat.
+
+Stochastic rounding
+~~~~~~~~~~~~~~~~~~~
+
+A MATH or PACK command with stochastic set rounds with a random number R in place of round to nearest. The rounding rule and the results it gives are in the Numerics chapter. This section gives where each R comes from, so that every result is a function of the command stream and the seeds alone.
+
+Math has one generator per datum position of a block, ROWS x 16 in all, and pack has one per conversion lane, 64 in all. Each generator is a 32-bit xorshift. A step replaces the state x by x ^ (x << 13), then by x ^ (x >> 17), then by x ^ (x << 5), all modulo 2^32, and R is bits [31:16] of the state after the step. Generator l of a unit has the constant K(l) given below. A reseed with seed S loads generator l with S XOR K(l), or with K(l) where that is 0. Every constant is odd, so no two generators of a unit share one and none is 0.
+
+.. list-table:: Generator constants
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Unit
+     - Lane l
+     - K(l)
+   * - Math
+     - 16 i + j for output slot (i, j) of a block, 0 to 16 ROWS - 1
+     - (0x9E3779B9 x (l + 1)) mod 2^32
+   * - Pack
+     - conversion lane, 0 to 63
+     - (0x85EBCA6B x (l + 1)) mod 2^32
+
+The generators of a unit change only in these cases, in the order of the instructions and beats that cause them:
+
+* A command with reseed loads the unit's generators from its word 7 before its first instruction or beat, whatever its stochastic flag. The first instruction or beat of the command then uses the first step after the new seed, while instructions and beats of earlier commands that are still in the pipeline use the sequence they started with.
+* Every MATH instruction of a command with stochastic set steps every math generator once, and slot (i, j) of its result uses R of generator 16 i + j. Instructions of a command without stochastic do not step the generators.
+* Every data beat of a PACK command with stochastic set steps every pack generator once, the lanes that carry no slot in that beat included, and each lane converts its slot with R of its own generator. Beats of a command without stochastic do not step the generators. The scale read of an INT8 pack is no data beat.
+* Reset loads every generator as a reseed with seed 0.
+
+A command without reseed therefore continues the sequence where the previous command of its unit left it, stochastic or not. Generator state cannot be read or written over APB.
+
+Pack takes its blocks m = 0 to m_count - 1 in order, and within each m the blocks n from 0 upwards. While n < n_count - 1, blocks n and n + 1 are converted together as a pair. With P = 2 (1 at ROWS = 1), a pair takes ROWS / P beats, and in beat b lane 16 q + j converts slot (b P + q / 2, j) of block n + (q mod 2), for q = 0 to 2 P - 1 (integer quotient). The pair then advances n by 2. A last block (n = n_count - 1) is converted alone. With S = ROWS or 4, whichever is smaller, it takes ROWS / S beats, and in beat b lane 16 q + j converts slot (b S + q, j) for q = 0 to S - 1. Lanes above these carry no slot. A command's beats follow each other in this order, and the beats of consecutive commands follow in command order.
 
 Completion
 ----------

@@ -9,7 +9,7 @@ Every floating-point result that math writes into the accumulator is defined bit
 * Operands are used as they are read, without TruncateSrc.
 * The Wormhole normalization erratum for an accumulator value of -1 is not reproduced.
 * DstLow is always 0, also with a 16-bit accumulator.
-* Stochastic rounding is not supported.
+* The page's stochastic rounding is replaced by the rounding of section Stochastic rounding below, which only a command with its stochastic flag uses.
 
 In short, each output position is served by a pair of lanes of eight multipliers. A multiplier takes 5 bits of the A operand and 7 bits of the B operand, chosen by the fidelity phase. Each lane aligns its products to its largest exponent and rounds them to 10 fractional bits with ties away from zero. Lane r0 then aligns both lane sums (ties towards positive infinity) and the accumulator datum (ties away from zero) to their common exponent and rounds the sum once into the accumulator format. The reference page is authoritative for every detail. This chapter gives the choices that the page leaves to an implementation, the encodings and the status counts, and the error bound that the rounding steps imply.
 
@@ -104,6 +104,19 @@ Rounding of a 16-bit accumulator
 --------------------------------
 
 Without Fp32, every term is rounded to 10 fractional bits of the common exponent before the addition, and the sum is then rounded once, to 7 fractional bits for BF16 and to 10 for FP16, to nearest with ties away from zero. A BF16 result is not first rounded to 10 bits and then narrowed. For example, a BF16 Dst datum of 1.0 plus a product of 1.5 x 2^-8 gives the sum 1 + 3 x 2^-9 (0x80C000 at 23 fractional bits). Rounding it once to 7 fractional bits drops three quarters of a unit in the last place and gives 1 + 2^-7 (0x3F81), where truncating a 10-bit result would give 1.0 (0x3F80).
+
+Stochastic rounding
+-------------------
+
+A MATH command into a BF16 or FP16 accumulator and a PACK command that rounds can round stochastically, selected per command by its stochastic flag. Every result depends only on the operands, the slot values and a 16-bit random number R, whose generator and order are given in the section Stochastic rounding of the Interface chapter. With the flag clear every result is as described in the rest of this chapter.
+
+The rule is the same for both units. Let f be the bits of the result's magnitude below its last place, read as a fraction of one unit in the last place, and F the 16 bits below the last place (f truncated to 16 fractional bits, so F = floor(2^16 f)). The magnitude is increased by one unit in its last place when F + R is 2^16 or more and truncated otherwise. An exact result (f = 0) is therefore never changed, and with R uniform the expected result equals the magnitude truncated to 16 bits below its last place. The rounded magnitude then passes the overflow, underflow, clamp and saturation rules of the unit in their usual order, with the exponent after the increment.
+
+In MATH, every term of the combiner is aligned to 23 fractional bits of the common exponent instead of 10, exactly as the reference page aligns them with Fp32 set (lane sums with ties towards positive infinity, the Dst datum with ties away from zero). The lanes, the widening of the slot into DstOperand and the narrowing of the result are those of the accumulator format, as in the table of Accumulator formats. The exact sum of the aligned terms is then rounded once, to 7 fractional bits for BF16 and 10 for FP16, by the rule above. Overflow to infinity, the FP16 clamp, the flush to +0 and the status counts then follow the rules of sections Special values and Status counts. A zero result is +0. For example, a BF16 Dst datum of 1.0 plus a product of 2^-9 gives the sum 1 + 2^-9, so f is 1/4 and F is 0x4000. The result is 1 + 2^-7 (0x3F81) when R is 0xC000 or more, and 1.0 (0x3F80) otherwise. Round to nearest would always give 1.0.
+
+A forwarded Dst datum is the slot value that its instruction writes, rounded with that instruction's own R, so the result of a stochastic command does not depend on the distance between two instructions into one block either. Nearest and stochastic instructions may follow each other into one block with nothing drained between them.
+
+In PACK, the rule replaces round to nearest, ties to even, in every conversion that rounds a finite nonzero value: an FP32, BF16 or FP16 slot to BF16, FP16, E4M3 or E5M2 where that is no copy or exact widening, and an INT32 slot to FP32. The last place is that of the output format at the value's exponent, which for a result below the smallest normal magnitude is the format's subnormal unit. A BF16 or FP16 result of magnitude 2^128 or 2^16 or more after the increment is an infinity of the input's sign. Everything else follows the conversion rules of the PACK command in the Interface chapter in both modes: copies and exact widenings, the relu, NaN and infinity inputs, the E4M3 and E5M2 saturation of a magnitude above the largest finite value with pack_sat, and zero results, which keep the input's sign. For example, -2^-30 to FP16 gives -2^-24 when R is 0xFC00 or more and -0 otherwise.
 
 Special values
 --------------
