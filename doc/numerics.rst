@@ -190,4 +190,11 @@ With :math:`E_p = E_{p-1} + e_1 + e_2 + e_3`, the result :math:`R_P` after P pas
 
    |R_P - T| \le \delta_P S + E_{P-1}.
 
+A 16-bit accumulator changes only the last two steps, and the bound holds for BF16 slots with EXP8 operands and FP16 slots with FP16 operands under the same conditions, together with no FP16 clamp and no flush. Let :math:`t` be the significant bits of the slot format, 8 for BF16 and 11 for FP16.
+
+* With round to nearest, the combiner rounds its three terms to 10 fractional bits of the common exponent, so :math:`e_2 = 1.5 \cdot 2^{-10} \max(s_p Q_0, s_p Q_1, M_p)`. The final rounding with ties away from zero errs by at most half a unit in the last place, so :math:`e_3 = 2^{-t} (M_p + e_1 + e_2)`.
+* With stochastic rounding, the combiner aligns to 23 fractional bits, and :math:`e_2` is that of an FP32 accumulator. The final rounding either truncates, an error of :math:`f` units in the last place, or adds one unit, an error of :math:`1 - f` units, which happens only when :math:`F \ge 1`. Both are below one unit whatever R is. Truncating :math:`f` to :math:`F` changes only how often each outcome occurs, and a sum with :math:`F` = 0xFFFF and R = 0 is truncated by nearly a whole unit, so the step takes one full unit, :math:`e_3 = 2^{1-t} (M_p + e_1 + e_2)`.
+
+:math:`E_p` and the bound on :math:`|R_P - T|` then follow as above, with :math:`\delta_P` of the operands' row.
+
 The error-bound test evaluates this bound for each datum from the operand and Dst values alone. It compares the engine's result after each of passes 1 to 4 of a four-pass command, which is the result of a command with that many passes, with :math:`T` computed in float64 by NumPy, and adds :math:`17 \cdot 2^{-53} (|d| + S)` for the rounding of the float64 sum. Its 10,000 blocks of 8 x 16 results are split evenly between BF16 and FP16 operands. Within each block every operand exponent is drawn from a window of random width up to 40 (up to 30 for FP16), and half of the blocks start from a random FP32 Dst value, the others from a clear.
