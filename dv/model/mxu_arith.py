@@ -184,13 +184,17 @@ def narrow_result(result, acc_fmt):
     raise ValueError("narrow_result: integer slots are not narrowed")
 
 
-def lane_pair_result(ctrl, r0, r1, dst):
+def lane_pair_result(ctrl, r0, r1, dst, random=None):
     """LanePairResult with DstLow = 0.
 
     r0, r1: (exp, sum) lane sums; dst: (sign, exp, man) DstOperand.  Returns
     (result, overflow, flush): the FP32-layout result word, and per datum
     whether the result became infinity or the FP16 clamp (overflow) or became
     +0 because its exponent was 0 or less (flush).
+
+    random, when given, holds the 16-bit R of every datum of a 16-bit
+    accumulator: the terms are then aligned to 23 fractional bits and the sum
+    is rounded once by the stochastic rule of the Numerics chapter.
     """
     r0_exp, r0_sum = (_arr(v) for v in r0)
     r1_exp, r1_sum = (_arr(v) for v in r1)
@@ -207,7 +211,8 @@ def lane_pair_result(ctrl, r0, r1, dst):
         exp = np.maximum(exp, r1_exp)
     exp = np.maximum(exp, dst_exp)
 
-    low = 0 if ctrl.fp32 else 13
+    stochastic = random is not None
+    low = 0 if ctrl.fp32 or stochastic else 13
     acc = _shift_round(r0_sum << (13 - low), np.minimum(exp - r0_exp, 31)) << low
     if ctrl.sum_of_products:
         acc = acc + (_shift_round(r1_sum << (13 - low), np.minimum(exp - r1_exp, 31)) << low)
@@ -222,7 +227,12 @@ def lane_pair_result(ctrl, r0, r1, dst):
     normalized = np.where(zero, 0, mag << np.clip(28 - top, 0, 63))
 
     dropped = 5 if ctrl.fp32 else (21 if ctrl.exp8 else 18)
-    rounded = (normalized >> dropped) + ((normalized >> (dropped - 1)) & 1)
+    if stochastic:
+        below = (normalized >> (dropped - 16)) & 0xFFFF
+        increment = (below + _arr(random)) >> 16
+    else:
+        increment = (normalized >> (dropped - 1)) & 1
+    rounded = (normalized >> dropped) + increment
     carry = (rounded >> (29 - dropped)) != 0
     rounded = np.where(carry, rounded >> 1, rounded)
     result_exp = np.where(carry, result_exp + 1, result_exp)
@@ -257,12 +267,13 @@ def int32_value(slot):
     return slot - ((slot & 0x80000000) << 1)
 
 
-def sum_of_products_block(ctrl, a_tile, b_block, dst_slots, acc_fmt):
+def sum_of_products_block(ctrl, a_tile, b_block, dst_slots, acc_fmt, random=None):
     """SumOfProductsDatum for every datum of a block.
 
     a_tile: (..., 16, 16) words indexed [k][j]; b_block: (..., ROWS, 16)
-    indexed [i][k]; dst_slots: (..., ROWS, 16).  Returns (slots, overflow,
-    flush), each (..., ROWS, 16).
+    indexed [i][k]; dst_slots: (..., ROWS, 16); random: None or the R of
+    every datum, (..., ROWS, 16).  Returns (slots, overflow, flush), each
+    (..., ROWS, 16).
     """
     a_sign, a_man, a_exp, a_zero = read_operand(np.swapaxes(_arr(a_tile), -1, -2))
     b_sign, b_man, b_exp, b_zero = read_operand(b_block)
@@ -279,7 +290,7 @@ def sum_of_products_block(ctrl, a_tile, b_block, dst_slots, acc_fmt):
     lanes = LANE_PRODUCTS
     r0 = _lane_sum(ctrl, exp_sum[..., :lanes], product[..., :lanes], negative[..., :lanes])
     r1 = _lane_sum(ctrl, exp_sum[..., lanes:], product[..., lanes:], negative[..., lanes:])
-    result, overflow, flush = lane_pair_result(ctrl, r0, r1, widen_slot(dst_slots, acc_fmt))
+    result, overflow, flush = lane_pair_result(ctrl, r0, r1, widen_slot(dst_slots, acc_fmt), random)
     return narrow_result(result, acc_fmt), overflow, flush
 
 
@@ -301,17 +312,18 @@ def elementwise_lane_operands(ctrl, opnd_fmt, a_value, b_value):
     return a, b
 
 
-def elementwise_block(ctrl, opnd_fmt, a_elw, b_block, dst_slots, acc_fmt, subtract=False):
+def elementwise_block(ctrl, opnd_fmt, a_elw, b_block, dst_slots, acc_fmt, subtract=False, random=None):
     """ElementwiseDatum for every datum of a block (a_elw and b_block (..., ROWS, 16)).
 
     subtract flips the sign of every SrcB datum as it is read (ELWSUB).
+    random is None or the R of every datum, as for lane_pair_result.
     """
     b_block = _arr(b_block)
     if subtract:
         b_block = b_block ^ (1 << 18)
     a, b = elementwise_lane_operands(ctrl, opnd_fmt, a_elw, b_block)
     r0 = lane_sum_of_products(ctrl, a, b)
-    result, overflow, flush = lane_pair_result(ctrl, r0, r0, widen_slot(dst_slots, acc_fmt))
+    result, overflow, flush = lane_pair_result(ctrl, r0, r0, widen_slot(dst_slots, acc_fmt), random)
     return narrow_result(result, acc_fmt), overflow, flush
 
 
@@ -359,7 +371,7 @@ class BlockResult:
         return int(np.count_nonzero(self.flush))
 
 
-def apply_instruction(op, opnd_fmt, acc_fmt, phase, clear, a_tile, b_block, a_elw, dst_slots):
+def apply_instruction(op, opnd_fmt, acc_fmt, phase, clear, a_tile, b_block, a_elw, dst_slots, random=None):
     """One issued instruction applied to one block (or a batch of blocks).
 
     op, opnd_fmt, acc_fmt, phase, clear: the instruction (ints, as in
@@ -368,12 +380,22 @@ def apply_instruction(op, opnd_fmt, acc_fmt, phase, clear, a_tile, b_block, a_el
     a_elw: (..., ROWS, 16) SrcA words [i][j] of the element-wise ops (may be
     None for MATMUL).  dst_slots: (..., ROWS, 16) slots before the
     instruction; ignored (read as +0) when clear is set.  The pair
-    (opnd_fmt, acc_fmt) must be one of LEGAL_FORMATS.  Returns a BlockResult.
+    (opnd_fmt, acc_fmt) must be one of LEGAL_FORMATS.  random is None for an
+    instruction that rounds to nearest, or for a stochastic one (BF16 and
+    FP16 accumulators only) the 16-bit R of every datum, an integer array
+    that broadcasts to (..., ROWS, 16), R of slot (i, j) coming from math
+    generator 16 i + j.  Returns a BlockResult.
     """
     if (opnd_fmt, acc_fmt) not in LEGAL_FORMATS:
         raise ValueError(f"illegal format pair {opnd_fmt}, {acc_fmt}")
     if op in (ELWADD, ELWSUB) and phase != 0:
         raise ValueError("element-wise add and subtract run phase 0 only")
+    if random is not None:
+        if acc_fmt not in (ACC_BF16, ACC_FP16):
+            raise ValueError("stochastic rounding needs a BF16 or FP16 accumulator")
+        random = _arr(random)
+        if np.any((random < 0) | (random > 0xFFFF)):
+            raise ValueError("R is a 16-bit number")
     dst_slots = _arr(dst_slots)
     if clear:
         dst_slots = np.zeros_like(dst_slots)
@@ -384,10 +406,10 @@ def apply_instruction(op, opnd_fmt, acc_fmt, phase, clear, a_tile, b_block, a_el
 
     ctrl = lane_control(op, opnd_fmt, acc_fmt, phase, clear)
     if op == MATMUL:
-        slots, overflow, flush = sum_of_products_block(ctrl, a_tile, b_block, dst_slots, acc_fmt)
+        slots, overflow, flush = sum_of_products_block(ctrl, a_tile, b_block, dst_slots, acc_fmt, random)
     else:
         slots, overflow, flush = elementwise_block(ctrl, opnd_fmt, a_elw, b_block, dst_slots, acc_fmt,
-                                                   subtract=(op == ELWSUB))
+                                                   subtract=(op == ELWSUB), random=random)
     return BlockResult(slots, overflow, flush)
 
 

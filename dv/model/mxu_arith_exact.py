@@ -44,6 +44,26 @@ def round_away(value, unit, events=None, tie=None):
     return (-count if value < 0 else count) * unit
 
 
+def round_stochastic(value, unit, random, events=None):
+    """A non-negative value rounded to a multiple of unit by the stochastic rule with the 16-bit R random.
+
+    F is the fraction of a unit below the truncated value, cut to 16 bits; one unit is added when F + R
+    reaches 2^16.
+    """
+    units = value / unit
+    kept = math.floor(units)
+    below = math.floor((units - kept) * (1 << 16))
+    if events is not None:
+        if units == kept:
+            events.add("stochastic exact")
+        elif below + random == 1 << 16:
+            events.add("stochastic carry at the limit")
+        elif below + random == (1 << 16) - 1:
+            events.add("stochastic truncation at the limit")
+        events.add("stochastic up" if below + random >= 1 << 16 else "stochastic down")
+    return (kept + (below + random >= 1 << 16)) * unit
+
+
 def round_up(value, unit, events=None, tie=None):
     """value rounded to a multiple of unit, to nearest, ties towards positive infinity."""
     if events is not None and is_tie(value, unit):
@@ -142,14 +162,21 @@ def dst_value(slot, acc_fmt):
     return exp, (-value if sign else value)
 
 
-def encode(total, acc_fmt, events=None):
-    """(slot, overflow, flush) of an unrounded sum, rounded once into the slot format."""
+def encode(total, acc_fmt, events=None, random=None):
+    """(slot, overflow, flush) of an unrounded sum, rounded once into the slot format.
+
+    The magnitude is rounded to nearest with ties away from zero, or stochastically with the R random.
+    """
     if total == 0:
         return 0, False, False
     sign = int(total < 0)
     precision, bias = SLOT_PRECISION[acc_fmt], SLOT_BIAS[acc_fmt]
     magnitude = abs(total)
-    rounded = round_away(magnitude, power(floor_log2(magnitude) - precision + 1), events, "final tie")
+    unit = power(floor_log2(magnitude) - precision + 1)
+    if random is None:
+        rounded = round_away(magnitude, unit, events, "final tie")
+    else:
+        rounded = round_stochastic(magnitude, unit, random, events)
     exponent = floor_log2(rounded)
     biased = exponent + bias
     if events is not None and exponent > floor_log2(magnitude):
@@ -171,13 +198,16 @@ def encode(total, acc_fmt, events=None):
     return sign << 31 | biased << 23 | int(fraction) << (24 - precision), False, False
 
 
-def combine(lanes, dst, acc_fmt, events=None):
-    """Aligns the lane values (ties up) and the Dst datum (ties away) to their common exponent and rounds."""
+def combine(lanes, dst, acc_fmt, events=None, random=None):
+    """Aligns the lane values (ties up) and the Dst datum (ties away) to their common exponent and rounds.
+
+    A stochastic sum (random given) is aligned to 23 fractional bits, as an FP32 one is.
+    """
     lanes = [entry for entry in lanes if entry is not None]
     exponents = [exponent for exponent, _ in lanes] + ([] if dst is None else [dst[0]])
     if not exponents:
         return 0, False, False
-    fraction_bits = 23 if acc_fmt == ACC_FP32 else 10
+    fraction_bits = 23 if acc_fmt == ACC_FP32 or random is not None else 10
     unit = power(max(exponents) - SLOT_BIAS[acc_fmt] - fraction_bits)
     total = Fraction(0)
     for _, value in lanes:
@@ -186,7 +216,7 @@ def combine(lanes, dst, acc_fmt, events=None):
         total += round_away(dst[1], unit, events, "dst tie")
     if events is not None and total == 0:
         events.add("cancelled")
-    return encode(total, acc_fmt, events)
+    return encode(total, acc_fmt, events, random)
 
 
 # instructions
@@ -196,13 +226,16 @@ def int8(word):
     return word - 256 if word & 0x80 else word
 
 
-def datum(op, opnd_fmt, acc_fmt, phase, clear, a_words, b_words, slot, events=None):
+def datum(op, opnd_fmt, acc_fmt, phase, clear, a_words, b_words, slot, events=None, random=None):
     """(new slot, overflow, flush) of one output datum.
 
     a_words and b_words are the 16 words A[k][j] and B[i][k] of a MATMUL, or one word each for the
     element-wise instructions. slot is the slot before the instruction, not read with clear. events,
-    when given, collects the names of the rounding ties and limits that the datum meets.
+    when given, collects the names of the rounding ties and limits that the datum meets. random is None
+    to round to nearest, or the 16-bit R of a stochastic instruction into a BF16 or FP16 slot.
     """
+    if random is not None and acc_fmt not in (ACC_BF16, ACC_FP16):
+        raise ValueError("stochastic rounding needs a BF16 or FP16 slot")
     slot = 0 if clear else int(slot) & 0xFFFFFFFF
     if opnd_fmt == OPND_INT8:
         before = slot - (1 << 32) if slot >> 31 else slot
@@ -228,7 +261,7 @@ def datum(op, opnd_fmt, acc_fmt, phase, clear, a_words, b_words, slot, events=No
     else:
         b_word = b_words ^ (1 << 18) if op == ELWSUB else b_words
         lanes = [lane(bypass_terms([a_words, b_word], opnd_fmt), opnd_fmt, acc_fmt, 0, events)]
-    result = combine(lanes, dst, acc_fmt, events)
+    result = combine(lanes, dst, acc_fmt, events, None if random is None else int(random))
     if events is not None:
         events.update(name for name, flag in zip(("overflow", "flush"), result[1:]) if flag)
     return result

@@ -99,8 +99,8 @@ def shift_round(x, n):
     return (x + (1 << (n - 1))) >> n
 
 
-def lane_pair_result(c, r0, r1, d_sign, d_exp, d_man):
-    """Returns (result word, overflow, flush)."""
+def lane_pair_result(c, r0, r1, d_sign, d_exp, d_man, random=None):
+    """Returns (result word, overflow, flush); random is R of a stochastic instruction."""
     no_dst = c.add and not c.add_dst
     dst_is_zero = d_exp == 0 or no_dst
     dst_exp = 0 if no_dst else d_exp
@@ -113,7 +113,9 @@ def lane_pair_result(c, r0, r1, d_sign, d_exp, d_man):
     if dst_exp > exp:
         exp = dst_exp
 
-    low = 0 if c.fp32 else 13
+    low = 13
+    if c.fp32 or random is not None:
+        low = 0
     acc = shift_round(r0[1] << (13 - low), min(exp - r0[0], 31)) << low
     if c.sum_of_products:
         acc += shift_round(r1[1] << (13 - low), min(exp - r1[0], 31)) << low
@@ -135,7 +137,13 @@ def lane_pair_result(c, r0, r1, d_sign, d_exp, d_man):
         dropped = 21
     else:
         dropped = 18
-    rounded = (normalized >> dropped) + ((normalized >> (dropped - 1)) & 1)
+    rounded = normalized >> dropped
+    if random is None:
+        rounded += (normalized >> (dropped - 1)) & 1
+    else:
+        fraction = normalized & ((1 << dropped) - 1)
+        if (fraction >> (dropped - 16)) + random >= 1 << 16:
+            rounded += 1
     if rounded >> (29 - dropped):
         rounded >>= 1
         result_exp += 1
@@ -172,7 +180,7 @@ def to_slot(result, acc_fmt):
     return fp16 << 16
 
 
-def sum_of_products_datum(c, a_col, b_row, d_sign, d_exp, d_man):
+def sum_of_products_datum(c, a_col, b_row, d_sign, d_exp, d_man, random=None):
     a = [[None] * 8, [None] * 8]
     b = [[None] * 8, [None] * 8]
     for k in range(16):
@@ -180,10 +188,10 @@ def sum_of_products_datum(c, a_col, b_row, d_sign, d_exp, d_man):
         b[k // 8][k % 8] = read_operand(b_row[k])
     r0 = lane_sum_of_products(c, a[0], b[0])
     r1 = lane_sum_of_products(c, a[1], b[1])
-    return lane_pair_result(c, r0, r1, d_sign, d_exp, d_man)
+    return lane_pair_result(c, r0, r1, d_sign, d_exp, d_man, random)
 
 
-def elementwise_datum(c, src_a, src_b, d_sign, d_exp, d_man):
+def elementwise_datum(c, src_a, src_b, d_sign, d_exp, d_man, random=None):
     one = Operand(0, 127 if c.exp8 else 15, 0, False)
     zero = Operand(0, 0, 0, True)
     a = [zero] * 8
@@ -196,7 +204,7 @@ def elementwise_datum(c, src_a, src_b, d_sign, d_exp, d_man):
     else:
         b[0] = read_operand(src_b)
     r0 = lane_sum_of_products(c, a, b)
-    return lane_pair_result(c, r0, r0, d_sign, d_exp, d_man)
+    return lane_pair_result(c, r0, r0, d_sign, d_exp, d_man, random)
 
 
 def _int8(x):
@@ -217,12 +225,14 @@ def _saturate(value):
     return value & 0xFFFFFFFF, False
 
 
-def datum(op, opnd_fmt, acc_fmt, phase, clear, a_col, b_row, a_value, b_value, slot):
+def datum(op, opnd_fmt, acc_fmt, phase, clear, a_col, b_row, a_value, b_value, slot, random=None):
     """One output datum: returns (new slot, overflow, flush).
 
     MATMUL uses a_col (SrcA[k][j], 16 words) and b_row (SrcB[i][k]); the
     element-wise ops use a_value and b_value.  slot is the Dst slot before
-    the instruction; it is not read when clear is set.
+    the instruction; it is not read when clear is set.  random is None to
+    round to nearest, or the 16-bit R of a stochastic instruction into a
+    BF16 or FP16 slot.
     """
     slot = 0 if clear else int(slot)
     if a_col is not None:
@@ -251,12 +261,15 @@ def datum(op, opnd_fmt, acc_fmt, phase, clear, a_col, b_row, a_value, b_value, s
         new, saturated = _saturate(value)
         return new, saturated, False
 
+    if random is not None:
+        assert acc_fmt in (ACC_BF16, ACC_FP16) and 0 <= random <= 0xFFFF
+        random = int(random)
     c = Control(op, opnd_fmt, acc_fmt, phase, clear)
     d_sign, d_exp, d_man = dst_operand(slot, acc_fmt)
     if op == MATMUL:
-        result, overflow, flush = sum_of_products_datum(c, a_col, b_row, d_sign, d_exp, d_man)
+        result, overflow, flush = sum_of_products_datum(c, a_col, b_row, d_sign, d_exp, d_man, random)
     else:
         if op == ELWSUB:
             b_value ^= 1 << 18
-        result, overflow, flush = elementwise_datum(c, a_value, b_value, d_sign, d_exp, d_man)
+        result, overflow, flush = elementwise_datum(c, a_value, b_value, d_sign, d_exp, d_man, random)
     return to_slot(result, acc_fmt), overflow, flush

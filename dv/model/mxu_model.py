@@ -205,6 +205,20 @@ def from_words(words):
     return Command(sum(int(word) << (32 * index) for index, word in enumerate(words)))
 
 
+def with_rounding(command, stochastic=1, reseed=0, seed=0):
+    """A copy of a MATH or PACK command with its stochastic, reseed and seed fields replaced.
+
+    For example with_rounding(gemm.math(), reseed=1, seed=0x1234) turns the math command of a GEMM
+    into one that reseeds math's generators and rounds stochastically.
+    """
+    if command.opcode not in (OPC_MATH, OPC_PACK):
+        raise ValueError("only MATH and PACK commands round stochastically")
+    fields = dict(command.fields)
+    del fields["opcode"]
+    fields.update(stochastic=int(stochastic), reseed=int(reseed), seed=int(seed))
+    return encode(command.opcode, **fields)
+
+
 def validate(command, rows=ROWS_DEFAULT):
     """Push validation of one command (reasons other than FULL and LIST_FULL)."""
     c = command
@@ -226,6 +240,8 @@ def validate(command, rows=ROWS_DEFAULT):
     elif c.opcode == OPC_MATH:
         if (c.opnd_fmt, c.acc_fmt) not in arith.LEGAL_FORMATS:
             return REFUSE_FORMAT
+        if c.stochastic and c.acc_fmt in (ACC_FP32, ACC_INT32):
+            return REFUSE_FORMAT
         elementwise = c.op != MATMUL
         if (not 1 <= c.passes <= 4 or (c.op in (ELWADD, ELWSUB) and c.passes != 1)
                 or (c.opnd_fmt == arith.OPND_INT8 and c.passes != 1)
@@ -236,6 +252,8 @@ def validate(command, rows=ROWS_DEFAULT):
             return REFUSE_COUNT
     else:
         if c.slot_fmt not in PACK_PAIRS or c.out_fmt not in PACK_PAIRS[c.slot_fmt]:
+            return REFUSE_FORMAT
+        if c.stochastic and c.out_fmt in (OUT_INT8, OUT_INT32):
             return REFUSE_FORMAT
         if not 1 <= c.m_count <= 32 or not 1 <= c.n_count <= 32 or (c.out_fmt == OUT_INT8 and c.n_count > 4):
             return REFUSE_COUNT
@@ -385,6 +403,57 @@ def convert_output(slots, slot_fmt, out_fmt, relu=False, scales=None):
         return result, sat
 
 
+# stochastic rounding generators
+
+MATH_KEY_STEP = 0x9E3779B9
+PACK_KEY_STEP = 0x85EBCA6B
+PACK_LANES = 64
+
+
+def xorshift(state):
+    """One xorshift32 step of every state of an array: x ^= x << 13, x ^= x >> 17, x ^= x << 5."""
+    state = np.asarray(state, dtype=np.int64).astype(np.uint32)
+    state = state ^ (state << np.uint32(13))
+    state = state ^ (state >> np.uint32(17))
+    return state ^ (state << np.uint32(5))
+
+
+def lane_keys(key_step, lanes):
+    """K(l) = key_step x (l + 1) mod 2^32 of lanes l = 0 to lanes - 1."""
+    return (int(key_step) * (np.arange(lanes, dtype=np.int64) + 1)) & 0xFFFFFFFF
+
+
+class Generators:
+    """The generators of one unit, one xorshift32 state per lane.
+
+    state holds the states as uint32. Math's lane 16 i + j serves slot (i, j) of a block, and pack has
+    one lane per conversion lane of a beat.
+    """
+
+    def __init__(self, key_step, lanes):
+        self.keys = lane_keys(key_step, lanes).astype(np.uint32)
+        self.reseed(0)
+
+    def reseed(self, seed):
+        """Loads lane l with seed ^ K(l), or with K(l) where that is 0."""
+        state = self.keys ^ np.uint32(int(seed) & 0xFFFFFFFF)
+        self.state = np.where(state == 0, self.keys, state)
+
+    def steps(self, count):
+        """Steps every lane count times; returns R of each step, int64 of shape (count, lanes)."""
+        random = np.empty((count, self.state.size), dtype=np.int64)
+        state = self.state
+        for index in range(count):
+            state = xorshift(state)
+            random[index] = state >> np.uint32(16)
+        self.state = state
+        return random
+
+    def step(self):
+        """Steps every lane once; returns R of every lane."""
+        return self.steps(1)[0]
+
+
 # the model
 
 class ModelHang(Exception):
@@ -456,9 +525,21 @@ class MxuModel:
         self.sem_max = [15] * P["SEM_COUNT"]
         self.queues = [deque() for _ in range(5)]
         self.running = [None] * 5
+        self.math_generators = Generators(MATH_KEY_STEP, 16 * rows)
+        self.pack_generators = Generators(PACK_KEY_STEP, PACK_LANES)
         self.pending_post = [deque() for _ in range(5)]
         self.status = Status()
         self.log = []
+
+    def generator_state(self, unit):
+        """A copy of the generator states of unit "math" or "pack" (or ENG_MATH, ENG_PACK), int64 per lane.
+
+        Math's lane 16 i + j serves slot (i, j) and pack has lanes 0 to 63. The state is the one left by
+        every command the model has run, so it is what the next command without reseed continues from.
+        """
+        generators = {"math": self.math_generators, ENG_MATH: self.math_generators,
+                      "pack": self.pack_generators, ENG_PACK: self.pack_generators}[unit]
+        return generators.state.astype(np.int64)
 
     # host side
 
@@ -688,6 +769,8 @@ class MxuModel:
         rows = self.rows
         subblocks = 64 // rows
         per_tile = 16 // rows
+        if c.reseed:
+            self.math_generators.reseed(c.seed)
         for step in range(c.k_steps):
             yield lambda: bool(self.region_valid[self.read_bank].all())
             bank = self.read_bank
@@ -714,8 +797,9 @@ class MxuModel:
                             inputs_defined = self.opnd_a_defined[bank, tile, a_row:a_row + rows] & b_defined
                         dst = self.acc[c.half, block]
                         dst_defined = np.ones_like(inputs_defined) if clear else self.acc_defined[c.half, block]
+                        random = self.math_generators.step().reshape(rows, 16) if c.stochastic else None
                         result = arith.apply_instruction(c.op, c.opnd_fmt, c.acc_fmt, phase, clear,
-                                                         a_tile, b_block, a_elw, dst)
+                                                         a_tile, b_block, a_elw, dst, random)
                         defined = inputs_defined & dst_defined
                         self.status.uncertain_counts |= not defined.all()
                         self.acc[c.half, block] = result.slots
