@@ -1,4 +1,4 @@
-"""Result data of math instructions in exact rational arithmetic, from the Numerics chapter.
+"""Result data of math instructions and pack conversions in exact rational arithmetic, from the Numerics chapter.
 
 Each rounding step of the chapter is applied to Fraction values on a grid of powers of two,
 so that this checker shares neither code nor integer layout with mxu_arith or mxu_arith_scalar.
@@ -265,3 +265,114 @@ def datum(op, opnd_fmt, acc_fmt, phase, clear, a_words, b_words, slot, events=No
     if events is not None:
         events.update(name for name, flag in zip(("overflow", "flush"), result[1:]) if flag)
     return result
+
+
+# pack conversions
+
+OUT_FP32, OUT_BF16, OUT_FP16, OUT_E4M3, OUT_E5M2, OUT_INT8, OUT_INT32 = range(7)
+
+# precision, smallest normal exponent, the magnitude that overflows to infinity (None for FP8, which
+# saturates above its largest finite value instead), that largest value and the width
+PACK_OUTPUTS = {
+    OUT_FP32: (24, -126, power(128), None, 32),
+    OUT_BF16: (8, -126, power(128), None, 16),
+    OUT_FP16: (11, -14, power(16), None, 16),
+    OUT_E4M3: (4, -6, None, Fraction(448), 8),
+    OUT_E5M2: (3, -14, None, Fraction(57344), 8),
+}
+PACK_NAN_CODES = {OUT_BF16: 0x7FC0, OUT_FP16: 0x7E00, OUT_E4M3: 0x7F, OUT_E5M2: 0x7E}
+PACK_INFINITY_CODES = {OUT_FP32: 0x7F800000, OUT_BF16: 0x7F80, OUT_FP16: 0x7C00}
+
+
+def round_even(value, unit, events=None):
+    """A non-negative value rounded to a multiple of unit, to nearest, ties to even."""
+    units = value / unit
+    kept = math.floor(units)
+    if events is not None and units - kept == Fraction(1, 2):
+        events.add("pack tie")
+    if units - kept > Fraction(1, 2) or (units - kept == Fraction(1, 2) and kept % 2):
+        kept += 1
+    return kept * unit
+
+
+def slot_reading(slot, slot_fmt):
+    """(sign, value) of a slot as pack reads it, the value being a Fraction, "nan" or "inf"."""
+    sign = slot >> 31 & 1
+    if slot_fmt == ACC_INT32:
+        value = slot - (1 << 32) if sign else slot
+        return int(value < 0), Fraction(abs(value))
+    if slot_fmt == ACC_FP16:
+        exp = slot >> 26 & 0x1F
+        if exp == 0:
+            return 0, Fraction(0)
+        return sign, (1 + Fraction(slot >> 16 & 0x3FF, 1 << 10)) * power(exp - 15)
+    if slot_fmt == ACC_BF16:
+        slot &= 0xFFFF0000
+    exp, fraction = slot >> 23 & 0xFF, slot & 0x7FFFFF
+    if exp == 255:
+        return sign, "nan" if fraction else "inf"
+    if exp == 0:
+        return sign, Fraction(fraction) * power(-149)
+    return sign, (1 + Fraction(fraction, 1 << 23)) * power(exp - 127)
+
+
+def encode_output(magnitude, out_fmt):
+    """The unsigned code of a magnitude that out_fmt holds exactly."""
+    precision, smallest = PACK_OUTPUTS[out_fmt][:2]
+    if magnitude == 0:
+        return 0
+    exponent = floor_log2(magnitude)
+    if exponent < smallest:
+        count = magnitude / power(smallest - precision + 1)
+        assert count.denominator == 1
+        return int(count)
+    fraction = (magnitude / power(exponent) - 1) * (1 << (precision - 1))
+    assert fraction.denominator == 1
+    return (exponent - smallest + 1) << (precision - 1) | int(fraction)
+
+
+def pack_datum(slot, slot_fmt, out_fmt, relu=False, random=None, events=None):
+    """(code, saturated) of one slot converted by PACK, from the Interface and Numerics chapters.
+
+    random is None to round to nearest, ties to even, or the slot's 16-bit R. INT8 outputs are not
+    covered. events, when given, collects the rounding cases met.
+    """
+    slot = int(slot) & 0xFFFFFFFF
+    if relu and slot >> 31:
+        slot = 0
+    if out_fmt == OUT_INT32 or (slot_fmt, out_fmt) == (ACC_FP32, OUT_FP32):
+        return slot, False
+    if (slot_fmt, out_fmt) in ((ACC_BF16, OUT_BF16), (ACC_FP16, OUT_FP16)):
+        return slot >> 16, False
+    if (slot_fmt, out_fmt) == (ACC_BF16, OUT_FP32):
+        return slot & 0xFFFF0000, False
+    precision, smallest, overflow, largest, width = PACK_OUTPUTS[out_fmt]
+    sign, value = slot_reading(slot, slot_fmt)
+    sign_bit = sign << (width - 1)
+    if (slot_fmt, out_fmt) == (ACC_FP16, OUT_FP32):
+        return sign_bit | encode_output(value, out_fmt), False
+    if value == "nan":
+        return sign_bit | PACK_NAN_CODES[out_fmt], False
+    if largest is not None and (value == "inf" or value > largest):
+        if events is not None:
+            events.add("saturation")
+        return sign_bit | encode_output(largest, out_fmt), True
+    if value == "inf":
+        return sign_bit | PACK_INFINITY_CODES[out_fmt], False
+
+    if value == 0:
+        return sign_bit, False
+    unit = power(max(floor_log2(value), smallest) - precision + 1)
+    if events is not None and floor_log2(value) < smallest:
+        events.add("subnormal")
+    if random is None:
+        rounded = round_even(value, unit, events)
+    else:
+        rounded = round_stochastic(value, unit, int(random), events)
+    if events is not None and rounded == 0:
+        events.add("rounded to zero")
+    if overflow is not None and rounded >= overflow:
+        if events is not None:
+            events.add("overflow to infinity")
+        return sign_bit | PACK_INFINITY_CODES[out_fmt], False
+    return sign_bit | encode_output(rounded, out_fmt), False

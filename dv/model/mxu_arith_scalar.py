@@ -273,3 +273,106 @@ def datum(op, opnd_fmt, acc_fmt, phase, clear, a_col, b_row, a_value, b_value, s
             b_value ^= 1 << 18
         result, overflow, flush = elementwise_datum(c, a_value, b_value, d_sign, d_exp, d_man, random)
     return to_slot(result, acc_fmt), overflow, flush
+
+
+# pack conversions, one slot at a time
+
+OUT_FP32, OUT_BF16, OUT_FP16, OUT_E4M3, OUT_E5M2, OUT_INT8, OUT_INT32 = 0, 1, 2, 3, 4, 5, 6
+
+# output: (exponent bits, mantissa bits, bias, whether overflow gives an infinity)
+PACK_FORMATS = {
+    OUT_FP32: (8, 23, 127, True),
+    OUT_BF16: (8, 7, 127, True),
+    OUT_FP16: (5, 10, 15, True),
+    OUT_E4M3: (4, 3, 7, False),
+    OUT_E5M2: (5, 2, 15, False),
+}
+PACK_NAN = {OUT_BF16: 0x7FC0, OUT_FP16: 0x7E00, OUT_E4M3: 0x7F, OUT_E5M2: 0x7E}
+PACK_LARGEST = {OUT_E4M3: (0x7E, 448.0), OUT_E5M2: (0x7B, 57344.0)}
+
+
+def _fp32_bits_of_slot(slot, slot_fmt):
+    if slot_fmt == ACC_FP32:
+        return slot
+    if slot_fmt == ACC_BF16:
+        return slot & 0xFFFF0000
+    e = slot >> 26 & 0x1F
+    if e == 0:
+        return 0
+    return (slot & 0x80000000) | (e - 15 + 127) << 23 | (slot >> 16 & 0x3FF) << 13
+
+
+def _round_to_format(sign, mag, scale, out_fmt, random):
+    """Code of (-1)^sign x mag x 2^scale in out_fmt, to nearest even or stochastically with R random."""
+    exp_bits, man_bits, bias, has_infinity = PACK_FORMATS[out_fmt]
+    width = 1 + exp_bits + man_bits
+    sign_bit = sign << (width - 1)
+    if mag == 0:
+        return sign_bit, False
+    if not has_infinity:
+        largest, limit = PACK_LARGEST[out_fmt]
+        if mag * 2.0 ** scale > limit:
+            return sign_bit | largest, True
+
+    top = mag.bit_length() - 1
+    e = top + scale
+    if e < 1 - bias:
+        e = 1 - bias
+    ulp = e - man_bits
+    shift = ulp - scale
+    if shift <= 0:
+        kept = mag << -shift
+    else:
+        kept = mag >> shift
+        rest = mag & ((1 << shift) - 1)
+        if random is None:
+            half = 1 << (shift - 1)
+            if rest > half or (rest == half and kept & 1):
+                kept += 1
+        elif (rest << 16 >> shift) + random >= 1 << 16:
+            kept += 1
+    if kept >> (man_bits + 1):
+        kept >>= 1
+        ulp += 1
+    if kept >> man_bits:
+        biased = ulp + man_bits + bias
+    else:
+        biased = 0
+    if has_infinity and biased >= (1 << exp_bits) - 1:
+        return sign_bit | ((1 << exp_bits) - 1) << man_bits, False
+    return sign_bit | biased << man_bits | (kept & ((1 << man_bits) - 1)), False
+
+
+def pack_datum(slot, slot_fmt, out_fmt, relu=False, random=None):
+    """(code, saturated) of one slot converted by PACK; random is None or the slot's 16-bit R.
+
+    INT8 outputs, which are scaled per column, are not covered.
+    """
+    slot = int(slot) & 0xFFFFFFFF
+    if relu and slot >> 31:
+        slot = 0
+    if out_fmt == OUT_INT32 or (slot_fmt == ACC_FP32 and out_fmt == OUT_FP32):
+        return slot, False
+    if (slot_fmt, out_fmt) in ((ACC_BF16, OUT_BF16), (ACC_FP16, OUT_FP16)):
+        return slot >> 16, False
+    if random is not None:
+        random = int(random)
+    if slot_fmt == ACC_INT32:
+        value = _int32(slot)
+        return _round_to_format(int(value < 0), abs(value), 0, out_fmt, random)
+
+    bits = _fp32_bits_of_slot(slot, slot_fmt)
+    if out_fmt == OUT_FP32:
+        return bits, False
+    sign = bits >> 31
+    e = bits >> 23 & 0xFF
+    m = bits & 0x7FFFFF
+    if e == 255 and m:
+        return sign << (7 if out_fmt in PACK_LARGEST else 15) | PACK_NAN[out_fmt], False
+    if e == 255:
+        if out_fmt in PACK_LARGEST:
+            return sign << 7 | PACK_LARGEST[out_fmt][0], True
+        return sign << 15 | (0x7F80 if out_fmt == OUT_BF16 else 0x7C00), False
+    if e == 0:
+        return _round_to_format(sign, m, -149, out_fmt, random)
+    return _round_to_format(sign, m | 1 << 23, e - 150, out_fmt, random)

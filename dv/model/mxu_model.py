@@ -1,3 +1,4 @@
+import functools
 import re
 import sys
 from collections import deque
@@ -355,7 +356,13 @@ def slot_as_float32(slots, slot_fmt):
     return bits.astype(np.uint32).view(np.float32)
 
 
-def convert_output(slots, slot_fmt, out_fmt, relu=False, scales=None):
+def convert_output(slots, slot_fmt, out_fmt, relu=False, scales=None, random=None):
+    """Output codes of slots and the pack_sat mask, as a PACK command converts them.
+
+    random is None to round to nearest, ties to even, or the 16-bit R of every slot for a stochastic
+    command, an integer array that broadcasts to the shape of slots. Copies, exact widenings and the
+    integer outputs do not read it.
+    """
     slots = np.asarray(slots, dtype=np.int64) & 0xFFFFFFFF
     if relu:
         slots = np.where(slots >> 31 == 1, 0, slots)
@@ -383,6 +390,8 @@ def convert_output(slots, slot_fmt, out_fmt, relu=False, scales=None):
         return slots >> 16, none
     if slot_fmt == ACC_FP16 and out_fmt == OUT_FP16:
         return slots >> 16, none
+    if random is not None and (slot_fmt == ACC_INT32 or out_fmt != OUT_FP32):
+        return _convert_stochastic(slots, slot_fmt, out_fmt, random)
     value = slot_as_float32(slots, slot_fmt)
     if out_fmt == OUT_FP32:
         return value.view(np.uint32).astype(np.int64), none
@@ -401,6 +410,67 @@ def convert_output(slots, slot_fmt, out_fmt, relu=False, scales=None):
         result = np.where(sat, largest | (sign << 7), result)
         result = np.where(nan, nan_code | (sign << 7), result)
         return result, sat
+
+
+# stochastic pack conversions
+
+# significand bits and smallest normal exponent of the outputs that round
+ROUNDED_OUTPUTS = {OUT_FP32: (24, -126), OUT_BF16: (8, -126), OUT_FP16: (11, -14), OUT_E4M3: (4, -6),
+                   OUT_E5M2: (3, -14)}
+INFINITY_CODES = {OUT_BF16: 0x7F80, OUT_FP16: 0x7C00}
+NAN_CODES = {OUT_BF16: 0x7FC0, OUT_FP16: FP16_NAN, OUT_E4M3: 0x7F, OUT_E5M2: 0x7E}
+
+
+def _round_stochastic(magnitude, exponent, out_fmt, random):
+    """Unsigned codes of magnitude x 2^exponent (magnitude below 2^32) rounded by the stochastic rule.
+
+    The last place is 2^unit, the output's unit at the value's exponent or its subnormal unit. A code
+    is then (unit - subnormal unit) x 2^(precision - 1) plus the count of units, which also encodes a
+    count that carried into the next binade.
+    """
+    precision, smallest = ROUNDED_OUTPUTS[out_fmt]
+    lowest = smallest - precision + 1
+    top = np.frexp(np.maximum(magnitude, 1).astype(np.float64))[1].astype(np.int64) - 1
+    unit = np.maximum(exponent + top, smallest) - precision + 1
+    shift = unit - exponent
+    right = np.clip(shift, 0, 62)
+    kept = np.where(shift > 0, magnitude >> right, magnitude << np.clip(-shift, 0, 62))
+    rest = magnitude - (kept << right)
+    below = np.where(right >= 16, rest >> np.maximum(right - 16, 0), rest << np.maximum(16 - right, 0))
+    below = np.where(shift > 0, below, 0)
+    kept = kept + ((below + random) >> 16)
+    return np.where(magnitude == 0, 0, ((unit - lowest) << (precision - 1)) + kept)
+
+
+def _convert_stochastic(slots, slot_fmt, out_fmt, random):
+    random = np.broadcast_to(np.asarray(random, dtype=np.int64), slots.shape)
+    none = np.zeros(slots.shape, dtype=bool)
+    if slot_fmt == ACC_INT32:
+        value = arith.int32_value(slots)
+        code = _round_stochastic(np.abs(value), np.zeros_like(value), out_fmt, random)
+        return np.where(value < 0, code | (1 << 31), code), none
+
+    bits = slot_as_float32(slots, slot_fmt).view(np.uint32).astype(np.int64)
+    sign = bits >> 31
+    field = bits >> 23 & 0xFF
+    fraction = bits & 0x7FFFFF
+    nan = (field == 255) & (fraction != 0)
+    infinite = (field == 255) & (fraction == 0)
+    magnitude = np.where(field == 0, fraction, fraction | 1 << 23)
+    exponent = np.where(field == 0, -149, field - 150)
+    code = _round_stochastic(np.where(field == 255, 0, magnitude), exponent, out_fmt, random)
+    if out_fmt in INFINITY_CODES:
+        infinity = INFINITY_CODES[out_fmt]
+        code = np.where(infinite | (code >= infinity), infinity, code)
+        sat = none
+    else:
+        dtype, largest, _ = FP8_LIMITS[out_fmt]
+        value = np.ldexp(magnitude.astype(np.float64), exponent.astype(np.int32))
+        sat = infinite | (~nan & (value > float(ml_dtypes.finfo(dtype).max)))
+        code = np.where(sat, largest, code)
+    code = np.where(nan, NAN_CODES[out_fmt], code)
+    width = 16 if out_fmt in INFINITY_CODES else 8
+    return code | (sign << (width - 1)), sat
 
 
 # stochastic rounding generators
@@ -452,6 +522,59 @@ class Generators:
     def step(self):
         """Steps every lane once; returns R of every lane."""
         return self.steps(1)[0]
+
+    def copy(self):
+        """An independent copy, for looking ahead without moving the original."""
+        other = Generators.__new__(Generators)
+        other.keys = self.keys
+        other.state = self.state.copy()
+        return other
+
+
+@functools.lru_cache(maxsize=None)
+def pack_lanes(m_count, n_count, rows):
+    """The slot that each pack lane converts in each data beat of a command, in beat order.
+
+    Returns a read-only int64 array (beats, 64). Entry [b, l] is the index of the slot that lane l
+    converts in beat b, in the command's slots flattened in the order (m, n, i, j), or -1 when the
+    lane carries no slot. Pairs of blocks n, n + 1 and a last single block follow the Interface
+    chapter's section Stochastic rounding.
+    """
+    pair_rows = 2 if rows > 1 else 1
+    single_rows = min(rows, 4)
+    column = np.arange(16)
+    beats = []
+    for m in range(m_count):
+        n = 0
+        while n < n_count:
+            pair = n < n_count - 1
+            per_beat = pair_rows if pair else single_rows
+            for beat in range(rows // per_beat):
+                lanes = np.full(PACK_LANES, -1, dtype=np.int64)
+                for q in range(2 * pair_rows if pair else single_rows):
+                    if pair:
+                        block, row = n + q % 2, beat * pair_rows + q // 2
+                    else:
+                        block, row = n, beat * single_rows + q
+                    lanes[16 * q + column] = ((m * n_count + block) * rows + row) * 16 + column
+                beats.append(lanes)
+            n += 2 if pair else 1
+    result = np.array(beats)
+    result.flags.writeable = False
+    return result
+
+
+def pack_random(generators, m_count, n_count, rows):
+    """R of every slot of a stochastic PACK command, shape (m_count, n_count, rows, 16).
+
+    Steps generators once per data beat, as the command does.
+    """
+    lanes = pack_lanes(m_count, n_count, rows)
+    random = generators.steps(lanes.shape[0])
+    carried = lanes >= 0
+    result = np.empty(m_count * n_count * rows * 16, dtype=np.int64)
+    result[lanes[carried]] = random[carried]
+    return result.reshape(m_count, n_count, rows, 16)
 
 
 # the model
@@ -826,13 +949,17 @@ class MxuModel:
         scales_defined = np.ones(columns, dtype=bool)
         if c.out_fmt == OUT_INT8:
             scales, scales_defined = self._gather(c.scale_addr + 4 * np.arange(columns), 4)
+        if c.reseed:
+            self.pack_generators.reseed(c.seed)
+        random = pack_random(self.pack_generators, c.m_count, c.n_count, rows) if c.stochastic else None
         for m in range(c.m_count):
             for n in range(c.n_count):
                 block = (c.acc_base + m * c.m_stride + n * c.n_stride) % P["ACC_BLOCKS"]
                 slots = self.acc[c.half, block]
                 column = n * 16 + np.arange(16)
                 block_scales = None if scales is None else np.broadcast_to(scales[column], slots.shape)
-                words, sat = convert_output(slots, c.slot_fmt, c.out_fmt, c.relu, block_scales)
+                words, sat = convert_output(slots, c.slot_fmt, c.out_fmt, c.relu, block_scales,
+                                            None if random is None else random[m, n])
                 defined = self.acc_defined[c.half, block] & scales_defined[column][None, :]
                 self.status.pack_sat |= bool(np.any(sat & defined))
                 self.status.uncertain_pack |= not defined.all()

@@ -55,7 +55,10 @@ def test_generator_steps_give_the_upper_half():
         plain = [plain_xorshift(x) for x in plain]
         assert [int(r) for r in random[index]] == [x >> 16 for x in plain]
     assert [int(x) for x in generators.state] == plain
-    assert [int(r) for r in generators.step()] == [plain_xorshift(x) >> 16 for x in plain]
+    ahead = generators.copy()
+    assert np.array_equal(ahead.steps(5), generators.steps(5))
+    ahead.steps(1)
+    assert [int(x) for x in generators.state] != [int(x) for x in ahead.state]
 
 
 @pytest.mark.parametrize("rows", [1, 2, 4, 8, 16])
@@ -454,3 +457,245 @@ def test_stochastic_math_stream_speed():
     print(f"3200 MATMUL instructions: nearest {elapsed[0]:.2f} s, stochastic {elapsed[1]:.2f} s")
     assert elapsed[1] < 2 * elapsed[0] + 1.0
     assert not np.array_equal(results[0], results[1])
+
+
+# pack conversions
+
+def one_pack(slot, slot_fmt, out_fmt, random, relu=False):
+    """(code, saturated) of one slot, asserted equal in the model, the scalar and the exact conversion."""
+    codes, saturated = mm.convert_output(np.array([slot]), slot_fmt, out_fmt, relu,
+                                         random=None if random is None else np.array([random]))
+    vector = (int(codes[0]), bool(saturated[0]))
+    plain = scalar.pack_datum(slot, slot_fmt, out_fmt, relu, random)
+    rational = exact.pack_datum(slot, slot_fmt, out_fmt, relu, random)
+    assert vector == plain == rational, f"vector {vector}, scalar {plain}, exact {rational}"
+    return vector
+
+
+@pytest.mark.parametrize("slot_fmt", [mm.ACC_FP32, mm.ACC_BF16])
+def test_fp16_example(slot_fmt):
+    # -2^-30 has f = 2^-6 of the FP16 subnormal unit 2^-24, so F = 0x400
+    minus = 0xB0800000
+    assert one_pack(minus, slot_fmt, mm.OUT_FP16, 0xFBFF) == (0x8000, False)
+    assert one_pack(minus, slot_fmt, mm.OUT_FP16, 0xFC00) == (0x8001, False)
+    assert one_pack(minus, slot_fmt, mm.OUT_FP16, 0xFFFF) == (0x8001, False)
+    assert one_pack(minus, slot_fmt, mm.OUT_FP16, None) == (0x8000, False)
+    assert one_pack(minus, slot_fmt, mm.OUT_FP16, 0xFFFF, relu=True) == (0, False)
+
+
+def test_pack_rounding_cases():
+    # FP16 overflow after the increment: 65519 is below 65520, so nearest gives 65504
+    assert one_pack(0x477FEF00, mm.ACC_FP32, mm.OUT_FP16, None) == (0x7BFF, False)
+    assert one_pack(0x477FEF00, mm.ACC_FP32, mm.OUT_FP16, 0xFFFF) == (0x7C00, False)
+    assert one_pack(0xC77FEF00, mm.ACC_FP32, mm.OUT_FP16, 0) == (0xFBFF, False)
+    # 2^16 and more is an infinity in FP16, while BF16 rounds an FP16 slot of exponent 31 (2^16 x 1.m),
+    # here with F = 0x2000
+    assert one_pack(0x47800000, mm.ACC_FP32, mm.OUT_FP16, 0) == (0x7C00, False)
+    assert one_pack(0xFC010000, mm.ACC_FP16, mm.OUT_BF16, 0xDFFF) == (0xC780, False)
+    assert one_pack(0xFC010000, mm.ACC_FP16, mm.OUT_BF16, 0xE000) == (0xC781, False)
+    # BF16 overflow after the increment
+    assert one_pack(0x7F7FFFFF, mm.ACC_FP32, mm.OUT_BF16, 0) == (0x7F7F, False)
+    assert one_pack(0x7F7FFFFF, mm.ACC_FP32, mm.OUT_BF16, 0x0001) == (0x7F80, False)
+    # E4M3 between 416 and 448 rounds either way without saturation, and above 448 saturates whatever R
+    assert one_pack(0x43DF8000, mm.ACC_FP32, mm.OUT_E4M3, 0) == (0x7D, False)
+    assert one_pack(0x43DF8000, mm.ACC_FP32, mm.OUT_E4M3, 0xFFFF) == (0x7E, False)
+    assert one_pack(0x43E08000, mm.ACC_FP32, mm.OUT_E4M3, 0) == (0x7E, True)
+    assert one_pack(0xFF800000, mm.ACC_FP32, mm.OUT_E5M2, 0) == (0xFB, True)
+    # INT32 to FP32: 2^24 + 1 is half a unit above 2^24
+    assert one_pack(0x01000001, mm.ACC_INT32, mm.OUT_FP32, 0x7FFF) == (0x4B800000, False)
+    assert one_pack(0x01000001, mm.ACC_INT32, mm.OUT_FP32, 0x8000) == (0x4B800001, False)
+    assert one_pack(0x80000000, mm.ACC_INT32, mm.OUT_FP32, 0xFFFF) == (0xCF000000, False)
+    assert one_pack(0xFEFFFFFF, mm.ACC_INT32, mm.OUT_FP32, 0x0001) == (0xCB800000, False)
+    # subnormal results: 1.5 x 2^-25 is 0.75 of the FP16 unit, and the FP32 subnormal 2^-136 is 2^-3 of the
+    # BF16 unit
+    assert one_pack(0x33400000, mm.ACC_FP32, mm.OUT_FP16, 0x3FFF) == (0x0000, False)
+    assert one_pack(0x33400000, mm.ACC_FP32, mm.OUT_FP16, 0x4000) == (0x0001, False)
+    assert one_pack(0x00002000, mm.ACC_FP32, mm.OUT_BF16, 0xDFFF) == (0x0000, False)
+    assert one_pack(0x00002000, mm.ACC_FP32, mm.OUT_BF16, 0xE000) == (0x0001, False)
+    # a carry out of the subnormals gives the smallest normal
+    assert one_pack(0x387FFFFF, mm.ACC_FP32, mm.OUT_FP16, 0x0100) == (0x0400, False)
+    # NaNs, infinities, zeros, copies and exact widenings do not depend on R
+    for random in (0, 0xFFFF):
+        assert one_pack(0xFFC12345, mm.ACC_FP32, mm.OUT_BF16, random) == (0xFFC0, False)
+        assert one_pack(0x7F800001, mm.ACC_FP32, mm.OUT_FP16, random) == (0x7E00, False)
+        assert one_pack(0xFF800000, mm.ACC_FP32, mm.OUT_FP16, random) == (0xFC00, False)
+        assert one_pack(0x80000000, mm.ACC_FP32, mm.OUT_E4M3, random) == (0x80, False)
+        assert one_pack(0x80000000, mm.ACC_FP16, mm.OUT_BF16, random) == (0x0000, False)
+        assert one_pack(0xFFC12345, mm.ACC_BF16, mm.OUT_FP32, random) == (0xFFC10000, False)
+        assert one_pack(0x3F812345, mm.ACC_FP32, mm.OUT_FP32, random) == (0x3F812345, False)
+        assert one_pack(0x3C01FFFF, mm.ACC_FP16, mm.OUT_FP16, random) == (0x3C01, False)
+        assert one_pack(0x3F800001, mm.ACC_FP32, mm.OUT_BF16, random) == (0x3F80 + (random > 0xFF00), False)
+
+
+ROUNDING_PAIRS = [(slot_fmt, out_fmt) for slot_fmt, outs in mm.PACK_PAIRS.items() for out_fmt in outs
+                  if out_fmt not in (mm.OUT_INT8, mm.OUT_INT32)]
+
+
+def pack_slots(rng, count, slot_fmt, out_fmt):
+    """Slots around the output's subnormal, normal and largest ranges, with sparse and full fractions."""
+    if slot_fmt == mm.ACC_INT32:
+        magnitude = rng.integers(0, 1 << 32, count) >> rng.integers(0, 32, count)
+        magnitude = np.where(rng.random(count) < 0.3, (1 << rng.integers(0, 31, count)) + rng.integers(-3, 4, count),
+                             magnitude)
+        value = np.where(rng.random(count) < 0.5, -magnitude, magnitude)
+        return value & 0xFFFFFFFF
+    precision, smallest = mm.ROUNDED_OUTPUTS[out_fmt]
+    largest = {mm.OUT_FP32: 127, mm.OUT_BF16: 127, mm.OUT_FP16: 15, mm.OUT_E4M3: 8, mm.OUT_E5M2: 15}[out_fmt]
+    centre = rng.choice([smallest - precision - 2, smallest - 1, smallest, largest, largest + 1], count)
+    exponent = centre + rng.integers(-3, 4, count)
+    exponent = np.where(rng.random(count) < 0.2, rng.integers(-149, 129, count), exponent)
+    fraction = rng.integers(0, 1 << 23, count)
+    sparse = (1 << rng.integers(0, 23, count)) | ((1 << 23) - (1 << rng.integers(0, 23, count)))
+    fraction = np.where(rng.random(count) < 0.4, sparse & ((1 << 23) - 1), fraction)
+    sign = rng.integers(0, 2, count)
+    field = np.clip(exponent + 127, 0, 255)
+    bits = (sign << 31) | (field << 23) | fraction
+    special = rng.random(count)
+    bits = np.where(special < 0.02, (sign << 31) | 0x7F800000, bits)
+    bits = np.where((special >= 0.02) & (special < 0.04), bits | 0x7F800000, bits)
+    bits = np.where((special >= 0.04) & (special < 0.06), sign << 31, bits)
+    if slot_fmt == mm.ACC_FP16:
+        field = np.clip(exponent + 15, 0, 31)
+        bits = ((sign << 15) | (field << 10) | (fraction >> 13)) << 16
+    return bits | rng.integers(0, 1 << 16, count)
+
+
+PACK_EVENTS = {}
+
+
+OUT_NAMES = ("FP32", "BF16", "FP16", "E4M3", "E5M2")
+
+
+@pytest.mark.parametrize("pair", ROUNDING_PAIRS, ids=lambda pair: f"{arith.ACC_NAMES[pair[0]]}-{OUT_NAMES[pair[1]]}")
+def test_pack_vector_scalar_exact(pair):
+    slot_fmt, out_fmt = pair
+    rng = np.random.default_rng(zlib.crc32(f"pack {slot_fmt} {out_fmt}".encode()))
+    events = PACK_EVENTS.setdefault(pair, set())
+    wrong = []
+    count = 3000
+    for relu in (False, True):
+        slots = pack_slots(rng, count, slot_fmt, out_fmt)
+        random = random_numbers(rng, count)
+        for mode in (random, None):
+            codes, saturated = mm.convert_output(slots, slot_fmt, out_fmt, relu, random=mode)
+            for index in range(count):
+                r = None if mode is None else int(mode[index])
+                plain = scalar.pack_datum(int(slots[index]), slot_fmt, out_fmt, relu, r)
+                rational = exact.pack_datum(int(slots[index]), slot_fmt, out_fmt, relu, r,
+                                            events if mode is not None else None)
+                vector = (int(codes[index]), bool(saturated[index]))
+                if not vector == plain == rational:
+                    wrong.append(f"slot {int(slots[index]):#010x} relu {relu} R {r}: vector {vector}, "
+                                 f"scalar {plain}, exact {rational}")
+    assert not wrong, f"{len(wrong)} of {4 * count} slots differ, first: " + "; ".join(wrong[:4])
+
+
+def test_pack_stimulus_reaches_the_rounding_cases():
+    reached = set()
+    for pair in ROUNDING_PAIRS:
+        if pair not in PACK_EVENTS:
+            test_pack_vector_scalar_exact(pair)
+        reached |= PACK_EVENTS[pair]
+    needed = {"stochastic exact", "stochastic up", "stochastic down", "stochastic carry at the limit",
+              "stochastic truncation at the limit", "subnormal", "rounded to zero", "overflow to infinity",
+              "saturation"}
+    assert needed <= reached, f"never reached: {sorted(needed - reached)}"
+
+
+# pack beats
+
+def plain_pack_beats(m_count, n_count, rows):
+    """[(lane, m, n, i, j) of every carried lane] of every beat, transcribed from the Interface chapter."""
+    beats = []
+    for m in range(m_count):
+        n = 0
+        while n < n_count:
+            if n < n_count - 1:
+                pair = 1 if rows == 1 else 2
+                for b in range(rows // pair):
+                    beats.append([(16 * q + j, m, n + q % 2, b * pair + q // 2, j)
+                                  for q in range(2 * pair) for j in range(16)])
+                n += 2
+            else:
+                single = min(rows, 4)
+                for b in range(rows // single):
+                    beats.append([(16 * q + j, m, n, b * single + q, j) for q in range(single) for j in range(16)])
+                n += 1
+    return beats
+
+
+@pytest.mark.parametrize("rows", [1, 2, 4, 8, 16])
+def test_pack_lanes(rows):
+    for m_count, n_count in [(1, 1), (1, 2), (1, 3), (2, 5), (3, 32), (32, 1), (32, 32)]:
+        lanes = mm.pack_lanes(m_count, n_count, rows)
+        beats = plain_pack_beats(m_count, n_count, rows)
+        assert lanes.shape == (len(beats), 64)
+        for beat, carried in enumerate(beats):
+            expected = np.full(64, -1)
+            for lane, m, n, i, j in carried:
+                expected[lane] = ((m * n_count + n) * rows + i) * 16 + j
+            assert np.array_equal(lanes[beat], expected), f"beat {beat} of {m_count} x {n_count}"
+        # every slot of the command is converted exactly once
+        carried = np.sort(lanes[lanes >= 0])
+        assert np.array_equal(carried, np.arange(m_count * n_count * rows * 16))
+    # a pair takes ROWS / 2 beats (1 at ROWS = 1) and a single block ROWS / min(ROWS, 4)
+    assert mm.pack_lanes(1, 3, rows).shape[0] == max(rows // 2, 1) + rows // min(rows, 4)
+
+
+def replay_pack(model, plain_state, c, rows):
+    """The expected output words of a PACK command, with plain generators stepped per beat."""
+    if c.reseed:
+        plain_state[:] = plain_seeded("pack", 64, c.seed)
+    random = np.zeros((c.m_count, c.n_count, rows, 16), dtype=np.int64)
+    if c.stochastic:
+        for carried in plain_pack_beats(c.m_count, c.n_count, rows):
+            plain_state[:] = [plain_xorshift(x) for x in plain_state]
+            for lane, m, n, i, j in carried:
+                random[m, n, i, j] = plain_state[lane] >> 16
+    words = {}
+    width = mm.OUT_BYTES[c.out_fmt]
+    for m, n, i, j in np.ndindex(random.shape):
+        block = (c.acc_base + m * c.m_stride + n * c.n_stride) % 32
+        slot = int(model.acc[c.half, block, i, j])
+        code = scalar.pack_datum(slot, c.slot_fmt, c.out_fmt, bool(c.relu),
+                                 int(random[m, n, i, j]) if c.stochastic else None)[0]
+        address = c.spad_addr + (m * rows + i) * c.row_stride + (n * 16 + j) * width
+        words[address] = code
+    return words
+
+
+@pytest.mark.parametrize("rows", [1, 8, 16])
+def test_pack_commands_step_per_beat(rows):
+    rng = np.random.default_rng(500 + rows)
+    model = mm.MxuModel(rows=rows)
+    model.acc[:] = rng.integers(0, 1 << 32, model.acc.shape)
+    model.acc[1, :, :, :8] = pack_slots(rng, 32 * rows * 8, mm.ACC_FP32, mm.OUT_E5M2).reshape(32, rows, 8)
+    model.acc_defined[:] = True
+    plain_state = plain_seeded("pack", 64, 0)
+    math_state = model.generator_state("math")
+    common = dict(spad_addr=0x1000, row_stride=0x400, half=1, m_stride=3, n_stride=1)
+    commands = [
+        mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_BF16, m_count=2, n_count=3, stochastic=1, reseed=1,
+                seed=0x0BADCAFE, acc_base=1, **common),
+        mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_E5M2, m_count=3, n_count=5, stochastic=1, relu=1, **common),
+        mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_FP16, m_count=1, n_count=2, **common),
+        mm.pack(slot_fmt=mm.ACC_FP16, out_fmt=mm.OUT_E4M3, m_count=2, n_count=1, stochastic=1, acc_base=7, **common),
+        mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, m_count=1, n_count=4, reseed=1, seed=77, **common),
+        mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_FP32, m_count=2, n_count=2, stochastic=1, **common),
+        mm.pack(slot_fmt=mm.ACC_BF16, out_fmt=mm.OUT_BF16, m_count=1, n_count=3, stochastic=1, **common),
+        mm.pack(slot_fmt=mm.ACC_BF16, out_fmt=mm.OUT_FP16, m_count=4, n_count=7, stochastic=1, acc_base=9, **common),
+    ]
+    for command in commands:
+        assert mm.validate(command, rows) == mm.REFUSE_NONE
+        model.push(command)
+        model.run()
+        if command.out_fmt == mm.OUT_INT8:
+            if command.reseed:
+                plain_state[:] = plain_seeded("pack", 64, command.seed)
+        else:
+            width = mm.OUT_BYTES[command.out_fmt]
+            for address, code in replay_pack(model, plain_state, command, rows).items():
+                got = int.from_bytes(model.spad[address:address + width].tobytes(), "little")
+                assert got == code, f"{command}: word at {address:#x} is {got:#x}, expected {code:#x}"
+        assert [int(x) for x in model.generator_state("pack")] == plain_state
+    assert np.array_equal(model.generator_state("math"), math_state)
