@@ -86,6 +86,9 @@ module mxu_cmd_check
       OPND_INT8: math_format_bad = math_spec.acc_fmt != ACC_INT32;
       default:   math_format_bad = 1'b1;
     endcase
+    if (math.stochastic && (math_spec.acc_fmt inside {ACC_FP32, ACC_INT32})) begin
+      math_format_bad = 1'b1;
+    end
   end
 
   assign math_count_bad = (math.passes == '0)
@@ -112,6 +115,9 @@ module mxu_cmd_check
     end else begin
       pack_format_bad = !(pack_spec.out_fmt inside {OUT_FP32, OUT_BF16, OUT_FP16,
                                                    OUT_FP8_E4M3, OUT_FP8_E5M2});
+    end
+    if (pack_spec.stochastic && (pack_spec.out_fmt inside {OUT_INT8, OUT_INT32})) begin
+      pack_format_bad = 1'b1;
     end
   end
 

@@ -5,7 +5,7 @@ import cocotb
 from tests.unit.cmd.cmd_bench import (DONE_LAYOUT, ENG_DMA, ENG_MATH, ENG_PACK, ENG_UNPACK_A,
                                       ENG_UNPACK_B, ENGINES, POOL_ENTRIES, REFUSE_FULL, REFUSE_LIST_FULL,
                                       REFUSE_NONE, RESERVED, SEM_COUNT, CmdBench, EngineModel, done_word,
-                                      field, legal_command, mm, new_rng, random_head)
+                                      field, legal_command, mm, new_rng, push_reason, random_head)
 
 OTHER_LISTS_TAKE = RESERVED + 1
 
@@ -86,6 +86,16 @@ async def reservation_and_full(dut):
         await bench.idle(6)
 
 
+# reserved bits beside the rounding fields: MATH word 1 bits 31:30 and 27:25, PACK word 1 bits
+# 30:22, and word 6 of both
+MATH_RESERVED = (0b11 << 62) | (0b111 << 57) | (0xFFFFFFFF << 192)
+PACK_RESERVED = (0x1FF << 54) | (0xFFFFFFFF << 192)
+
+
+def with_reserved(command, bits):
+    return mm.Command(command.value | bits)
+
+
 def illegal_cases(rows):
     """Commands with one fault each and the reason the push rules give."""
     count, align, fmt = mm.REFUSE_COUNT, mm.REFUSE_ALIGN, mm.REFUSE_FORMAT
@@ -157,6 +167,30 @@ def illegal_cases(rows):
         (mm.pack(**dict(pack, scale_addr=0x902)), align),
         (mm.pack(**dict(pack, m_count=0, row_stride=0x3)), count),
     ]
+    # stochastic rounding is a format fault with a 32-bit accumulator or an integer output
+    # format, checked before the counts and the alignment, and reseed alone is no fault
+    seed = dict(reseed=1, seed=0x89ABCDEF)
+    int8 = dict(math, opnd_fmt=mm.OPND_INT8, acc_fmt=mm.ACC_INT32)
+    int_pack = dict(pack, slot_fmt=mm.ACC_INT32)
+    cases += [
+        (mm.math(**dict(math, stochastic=1)), fmt),
+        (mm.math(**dict(math, opnd_fmt=mm.OPND_FP16, stochastic=1)), fmt),
+        (mm.math(**dict(int8, stochastic=1)), fmt),
+        (mm.math(**dict(math, stochastic=1, **seed)), fmt),
+        (mm.math(**dict(elw, stochastic=1, passes=0)), fmt),
+        (mm.math(**dict(int8, stochastic=1, passes=2, m_count=0)), fmt),
+        (mm.math(**dict(math, acc_fmt=mm.ACC_BF16, stochastic=1, passes=0)), count),
+        (mm.math(**dict(math, opnd_fmt=mm.OPND_FP16, acc_fmt=mm.ACC_FP16, stochastic=1, k_steps=0)), count),
+        (mm.math(**dict(math, opnd_fmt=mm.OPND_FP16, acc_fmt=mm.ACC_BF16, stochastic=1)), fmt),
+        (mm.pack(**dict(int_pack, out_fmt=mm.OUT_INT8, stochastic=1)), fmt),
+        (mm.pack(**dict(int_pack, out_fmt=mm.OUT_INT32, stochastic=1)), fmt),
+        (mm.pack(**dict(int_pack, out_fmt=mm.OUT_INT8, stochastic=1, **seed)), fmt),
+        (mm.pack(**dict(int_pack, out_fmt=mm.OUT_INT8, stochastic=1, n_count=5)), fmt),
+        (mm.pack(**dict(int_pack, out_fmt=mm.OUT_INT32, stochastic=1, scale_addr=0x904)), fmt),
+        (mm.pack(**dict(pack, out_fmt=mm.OUT_INT8, stochastic=1)), fmt),
+        (mm.pack(**dict(pack, out_fmt=mm.OUT_BF16, stochastic=1, m_count=0)), count),
+        (mm.pack(**dict(pack, out_fmt=mm.OUT_E4M3, stochastic=1, row_stride=0x48)), align),
+    ]
     legal = [
         mm.dma(**dma),
         mm.dma(**dict(dma, dir_store=1, rows=0xFFFF, row_bytes=0xFFF0)),
@@ -173,6 +207,23 @@ def illegal_cases(rows):
         mm.pack(**dict(pack, slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, n_count=4)),
         mm.pack(**dict(pack, slot_fmt=mm.ACC_FP16, out_fmt=mm.OUT_E5M2)),
         mm.pack(**dict(pack, slot_fmt=mm.ACC_BF16, out_fmt=mm.OUT_BF16, relu=1)),
+        mm.math(**dict(math, acc_fmt=mm.ACC_BF16, stochastic=1)),
+        mm.math(**dict(math, opnd_fmt=mm.OPND_FP16, acc_fmt=mm.ACC_FP16, stochastic=1, **seed)),
+        mm.math(**dict(elw, acc_fmt=mm.ACC_BF16, stochastic=1, reseed=1, seed=0)),
+        mm.math(**dict(math, **seed)),
+        mm.math(**dict(math, reseed=1, seed=0xFFFFFFFF)),
+        mm.math(**dict(int8, **seed)),
+        mm.math(**dict(math, acc_fmt=mm.ACC_BF16, seed=0x12345678)),
+        mm.pack(**dict(pack, out_fmt=mm.OUT_BF16, stochastic=1)),
+        mm.pack(**dict(pack, out_fmt=mm.OUT_FP16, stochastic=1, **seed)),
+        mm.pack(**dict(pack, out_fmt=mm.OUT_E4M3, stochastic=1)),
+        mm.pack(**dict(pack, slot_fmt=mm.ACC_FP16, out_fmt=mm.OUT_E5M2, stochastic=1)),
+        mm.pack(**dict(pack, out_fmt=mm.OUT_FP32, stochastic=1)),
+        mm.pack(**dict(int_pack, out_fmt=mm.OUT_FP32, stochastic=1)),
+        mm.pack(**dict(int_pack, out_fmt=mm.OUT_INT8, **seed)),
+        mm.pack(**dict(int_pack, out_fmt=mm.OUT_INT32, reseed=1)),
+        with_reserved(mm.math(**dict(math, acc_fmt=mm.ACC_BF16, stochastic=1, **seed)), MATH_RESERVED),
+        with_reserved(mm.pack(**dict(pack, out_fmt=mm.OUT_FP16, stochastic=1, **seed)), PACK_RESERVED),
     ]
     return cases + [(command, REFUSE_NONE) for command in legal]
 
@@ -185,7 +236,7 @@ async def illegal_reasons(dut):
     bench.run = 1
     bench.ready = [1] * ENGINES
     for command, reason in illegal_cases(bench.rows):
-        assert mm.validate(command, bench.rows) == reason, f"model and case disagree on {command}"
+        assert push_reason(command, bench.rows) == reason, f"model and case disagree on {command}"
         got = await bench.push(command)
         assert got == reason, f"{command}: answered {got}, expected {reason}"
     await bench.idle(4)
