@@ -95,6 +95,9 @@ module mxu_seq_hazard_fv
       assume (cmd.m_count inside {[1 : MATH_M_MAX]});
       assume (cmd.n_count inside {[1 : MATH_N_MAX]});
       assume (cmd.k_steps != '0);
+      if (cmd.stochastic) begin
+        assume (spec.acc_fmt inside {ACC_BF16, ACC_FP16});
+      end
       if ((spec.op inside {MOP_ELWADD, MOP_ELWSUB}) || (spec.opnd_fmt == OPND_INT8)) begin
         assume (cmd.passes == 3'd1);
       end
@@ -378,6 +381,8 @@ module mxu_seq_hazard_fv
       cover (watched_read && fwd_self && stage_q[STAGE_A+1].clear);
       cover (done_valid && done_ready_i && busy);
       cover (perf.stall_hazard && u_dut.u_loop.spare_valid_q);
+      cover (issue.reseed.load && stage_q[1].valid && stage_q[1].last && u_dut.u_loop.next_valid_q);
+      cover (issue.reseed.load && stalled_q && issue.stochastic);
     end
   end
 
@@ -535,7 +540,18 @@ module mxu_seq_hazard_fv
                                       logic [N_W-1:0] n_last, logic [STEPS_W-1:0] step_last);
     return (record_release == release_step)
         && (record_size == (pass_last + 1'b1) * (m_last + 1'b1) * (n_last + 1'b1))
-        && (record_steps == step_last + 1'b1);
+        && (record_steps == step_last + 1'b1) && (record_steps != '0);
+  endfunction
+
+  // the rounding flags of a command record against those held in the loops
+  function automatic logic same_flags(logic record_stochastic, logic record_reseed,
+                                      sr_state_t record_seed, logic stochastic, sr_seed_t reseed);
+    return (record_stochastic == stochastic) && (record_reseed == reseed.load)
+        && (!reseed.load || (record_seed == reseed.seed));
+  endfunction
+
+  function automatic logic stochastic_legal(logic stochastic, acc_fmt_e acc_fmt);
+    return !stochastic || (acc_fmt inside {ACC_BF16, ACC_FP16});
   endfunction
 
   always_comb begin
@@ -589,6 +605,41 @@ module mxu_seq_hazard_fv
             u_dut.u_loop.spare_q.m_last,
             u_dut.u_loop.spare_q.n_last,
             u_dut.u_loop.spare_q.step_last
+        ));
+      end
+
+      // rounding flags of the commands held by the loops
+      if (u_dut.u_loop.valid_q) begin
+        assert (u_dut.u_loop.steps_left_q <= u_dut.u_loop.cfg_q.step_last);
+        assert (stochastic_legal(u_dut.u_loop.cfg_q.stochastic, u_dut.u_loop.cfg_q.acc_fmt));
+        assert (u_dut.shape_q[u_dut.shape_head_q].stochastic == u_dut.u_loop.cfg_q.stochastic);
+        assert (u_dut.u_loop.reseed_q.load == (u_dut.shape_q[u_dut.shape_head_q].reseed
+                                               && (u_dut.step_issued_q == '0)
+                                               && (u_dut.steps_done_q == '0)));
+        if (u_dut.u_loop.reseed_q.load) begin
+          assert (u_dut.u_loop.reseed_q.seed == u_dut.shape_q[u_dut.shape_head_q].seed);
+        end
+      end else begin
+        assert (!u_dut.u_loop.reseed_q.load);
+      end
+      if (u_dut.u_loop.next_valid_q) begin
+        assert (stochastic_legal(u_dut.u_loop.next_q.stochastic, u_dut.u_loop.next_q.acc_fmt));
+        assert (same_flags(
+            u_dut.shape_q[next_at].stochastic,
+            u_dut.shape_q[next_at].reseed,
+            u_dut.shape_q[next_at].seed,
+            u_dut.u_loop.next_q.stochastic,
+            u_dut.u_loop.next_reseed_q
+        ));
+      end
+      if (u_dut.u_loop.spare_valid_q) begin
+        assert (stochastic_legal(u_dut.u_loop.spare_q.stochastic, u_dut.u_loop.spare_q.acc_fmt));
+        assert (same_flags(
+            u_dut.shape_q[next_at+1'b1].stochastic,
+            u_dut.shape_q[next_at+1'b1].reseed,
+            u_dut.shape_q[next_at+1'b1].seed,
+            u_dut.u_loop.spare_q.stochastic,
+            u_dut.u_loop.spare_reseed_q
         ));
       end
 

@@ -122,9 +122,11 @@ module mxu_seq
   assign hazard_wait = !instr.clear && query_fmt_change;
   assign fire        = instr_valid && !bank_wait && !hazard_wait;
 
+  // a stalled first instruction must not seed the generators before it issues
   always_comb begin
-    issue_o       = instr;
-    issue_o.valid = fire;
+    issue_o             = instr;
+    issue_o.valid       = fire;
+    issue_o.reseed.load = fire && instr.reseed.load;
   end
 
   assign srf_rd_en_o      = fire;
@@ -214,6 +216,7 @@ module mxu_seq
   // commands arrive validated
   logic cmd_counts_legal;
   logic cmd_shape_legal;
+  logic cmd_format_legal;
 
   assign cmd_counts_legal = (cmd.passes inside {[1 : MATH_PASSES_MAX]})
                          && (cmd.m_count inside {[1 : MATH_M_MAX]})
@@ -228,7 +231,9 @@ module mxu_seq
     end
   end
 
-  `MXU_ASSERT(seq_cmd_legal, cmd_start_i -> cmd_counts_legal && cmd_shape_legal)
+  assign cmd_format_legal = !cmd.stochastic || (spec.acc_fmt inside {ACC_BF16, ACC_FP16});
+
+  `MXU_ASSERT(seq_cmd_legal, cmd_start_i -> cmd_counts_legal && cmd_shape_legal && cmd_format_legal)
 
 `ifndef SYNTHESIS
   // commands and writes as the ports show them
@@ -243,6 +248,9 @@ module mxu_seq
     logic                   release_step;
     logic [STEP_SIZE_W-1:0] step_size;
     logic [K_STEPS_W-1:0]   k_steps;
+    logic                   stochastic;
+    logic                   reseed;
+    sr_state_t              seed;
   } shape_t;
 
   shape_t                     shape_new;
@@ -255,6 +263,7 @@ module mxu_seq
   logic   [    K_STEPS_W-1:0] steps_done_q;
   logic                       step_end;
   logic                       command_end;
+  logic                       command_first;
   logic                       write_lands_q;
   logic                       last_write_lands_q;
   logic   [ DONE_COUNT_W-1:0] open_q;
@@ -268,12 +277,16 @@ module mxu_seq
     if (spec.op == MOP_MATMUL) begin
       shape_new.step_size = shape_new.step_size * STEP_SIZE_W'(cmd.n_count);
     end
-    shape_new.k_steps = cmd.k_steps;
+    shape_new.k_steps    = cmd.k_steps;
+    shape_new.stochastic = cmd.stochastic;
+    shape_new.reseed     = cmd.reseed;
+    shape_new.seed       = cmd.seed;
   end
 
-  assign shape       = shape_q[shape_head_q];
-  assign step_end    = (step_issued_q == shape.step_size - 1'b1);
-  assign command_end = step_end && (steps_done_q == shape.k_steps - 1'b1);
+  assign shape         = shape_q[shape_head_q];
+  assign step_end      = (step_issued_q == shape.step_size - 1'b1);
+  assign command_end   = step_end && (steps_done_q == shape.k_steps - 1'b1);
+  assign command_first = (step_issued_q == '0) && (steps_done_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,6 +387,14 @@ module mxu_seq
   `MXU_ASSERT(seq_read_ready, issue_o.valid -> srf_rd_ready_i)
   `MXU_ASSERT(seq_release_step_end,
               srf_release_o == (issue_o.valid && step_end && shape.release_step))
+
+  // rounding flags of the command at the head
+  `MXU_ASSERT(seq_issue_stochastic, issue_o.valid -> (issue_o.stochastic == shape.stochastic))
+  `MXU_ASSERT(seq_issue_stochastic_format,
+              issue_o.valid && issue_o.stochastic -> (issue_o.acc_fmt inside {ACC_BF16, ACC_FP16}))
+  `MXU_ASSERT(seq_issue_reseed_first,
+              issue_o.reseed.load == (issue_o.valid && command_first && shape.reseed))
+  `MXU_ASSERT(seq_issue_reseed_seed, issue_o.reseed.load -> (issue_o.reseed.seed == shape.seed))
 
   // performance events
   `MXU_ASSERT(seq_perf_active, perf_o.active == (open_q != '0))

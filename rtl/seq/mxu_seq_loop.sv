@@ -47,6 +47,7 @@ module mxu_seq_loop
     logic                   clear;
     logic                   release_step;
     logic                   half;
+    logic                   stochastic;
     logic                   elementwise;
     logic [PASS_W-1:0]      pass_last;
     logic [M_W-1:0]         m_last;
@@ -67,6 +68,7 @@ module mxu_seq_loop
   // verilator lint_on UNUSEDSIGNAL
   math_spec_t spec;
   loop_cfg_t  next_d;
+  sr_seed_t   reseed_d;
 
   assign cmd  = math_cmd_t'(cmd_i);
   assign spec = math_spec_t'(cmd.head.spec);
@@ -78,6 +80,7 @@ module mxu_seq_loop
     next_d.clear        = spec.clear;
     next_d.release_step = spec.release_step;
     next_d.half         = cmd.half;
+    next_d.stochastic   = cmd.stochastic;
     next_d.elementwise  = (spec.op != MOP_MATMUL);
     next_d.pass_last    = PASS_W'(cmd.passes - 1'b1);
     next_d.m_last       = M_W'(cmd.m_count - 1'b1);
@@ -92,13 +95,25 @@ module mxu_seq_loop
     next_d.n_stride     = cmd.n_stride;
   end
 
+  assign reseed_d.load = cmd.reseed;
+  assign reseed_d.seed = cmd.seed;
+
   // two commands wait behind the loops, so one-instruction commands issue back to back
   // although a start takes a cycle to arrive
   logic      next_valid_q;
   loop_cfg_t next_q;
+  sr_seed_t  next_reseed_q;
   logic      spare_valid_q;
   loop_cfg_t spare_q;
+  sr_seed_t  spare_reseed_q;
   logic      load;
+  logic      next_from_spare;
+  logic      next_from_start;
+  logic      spare_from_start;
+
+  assign next_from_spare  = load && spare_valid_q;
+  assign next_from_start  = cmd_start_i && (load ? !spare_valid_q : !next_valid_q);
+  assign spare_from_start = cmd_start_i && !load && next_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,22 +122,47 @@ module mxu_seq_loop
       spare_valid_q <= 1'b0;
       spare_q       <= '0;
     end else begin
-      if (load) begin
-        if (spare_valid_q) begin
-          next_q        <= spare_q;
-          spare_valid_q <= 1'b0;
-        end else if (cmd_start_i) begin
-          next_q <= next_d;
-        end else begin
-          next_valid_q <= 1'b0;
+      if (next_from_spare) begin
+        next_q <= spare_q;
+      end else if (next_from_start) begin
+        next_q <= next_d;
+      end
+      if (next_from_spare || next_from_start) begin
+        next_valid_q <= 1'b1;
+      end else if (load) begin
+        next_valid_q <= 1'b0;
+      end
+
+      if (spare_from_start) begin
+        spare_q       <= next_d;
+        spare_valid_q <= 1'b1;
+      end else if (next_from_spare) begin
+        spare_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // a seed is written only by a command that reseeds, so the issued seed rarely toggles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_reseed_q  <= '0;
+      spare_reseed_q <= '0;
+    end else begin
+      if (next_from_spare) begin
+        next_reseed_q.load <= spare_reseed_q.load;
+        if (spare_reseed_q.load) begin
+          next_reseed_q.seed <= spare_reseed_q.seed;
         end
-      end else if (cmd_start_i) begin
-        if (next_valid_q) begin
-          spare_valid_q <= 1'b1;
-          spare_q       <= next_d;
-        end else begin
-          next_valid_q <= 1'b1;
-          next_q       <= next_d;
+      end else if (next_from_start) begin
+        next_reseed_q.load <= reseed_d.load;
+        if (reseed_d.load) begin
+          next_reseed_q.seed <= reseed_d.seed;
+        end
+      end
+      if (spare_from_start) begin
+        spare_reseed_q.load <= reseed_d.load;
+        if (reseed_d.load) begin
+          spare_reseed_q.seed <= reseed_d.seed;
         end
       end
     end
@@ -146,6 +186,7 @@ module mxu_seq_loop
   logic      [     STEP_W-1:0] steps_left_q;
   logic                        first_d;
   logic                        first_q;
+  sr_seed_t                    reseed_q;
   logic      [      SUB_W-1:0] a_d;
   logic      [      SUB_W-1:0] a_q;
   logic      [    BLOCK_W-1:0] b_d;
@@ -260,20 +301,38 @@ module mxu_seq_loop
     end
   end
 
+  // the reseed rides on the first instruction only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reseed_q <= '0;
+    end else begin
+      if (load) begin
+        reseed_q.load <= next_reseed_q.load;
+        if (next_reseed_q.load) begin
+          reseed_q.seed <= next_reseed_q.seed;
+        end
+      end else if (advance_i) begin
+        reseed_q.load <= 1'b0;
+      end
+    end
+  end
+
   // instruction outputs
   assign valid_o = valid_q;
 
   always_comb begin
-    instr_o          = '0;
-    instr_o.valid    = valid_q;
-    instr_o.op       = cfg_q.op;
-    instr_o.opnd_fmt = cfg_q.opnd_fmt;
-    instr_o.acc_fmt  = cfg_q.acc_fmt;
-    instr_o.phase    = pass_q;
-    instr_o.clear    = cfg_q.clear && first_q;
-    instr_o.half     = cfg_q.half;
-    instr_o.block    = acc_q;
-    instr_o.last     = end_cmd;
+    instr_o            = '0;
+    instr_o.valid      = valid_q;
+    instr_o.op         = cfg_q.op;
+    instr_o.opnd_fmt   = cfg_q.opnd_fmt;
+    instr_o.acc_fmt    = cfg_q.acc_fmt;
+    instr_o.phase      = pass_q;
+    instr_o.clear      = cfg_q.clear && first_q;
+    instr_o.half       = cfg_q.half;
+    instr_o.block      = acc_q;
+    instr_o.last       = end_cmd;
+    instr_o.stochastic = cfg_q.stochastic;
+    instr_o.reseed     = reseed_q;
   end
 
   // an element-wise sub-block number holds the tile above the row group
@@ -288,5 +347,9 @@ module mxu_seq_loop
   `MXU_ASSERT(seq_loop_n_range, valid_q -> (n_q <= cfg_q.n_last))
   `MXU_ASSERT(seq_loop_m_range, valid_q -> (m_q <= cfg_q.m_last))
   `MXU_ASSERT(seq_loop_pass_range, valid_q -> (pass_q <= cfg_q.pass_last))
+  `MXU_ASSERT(seq_loop_reseed_valid, reseed_q.load -> valid_q)
+  `MXU_ASSERT(
+      seq_loop_reseed_first,
+      reseed_q.load -> (pass_q == '0) && (n_q == '0) && (m_q == '0) && (steps_left_q == cfg_q.step_last))
 
 endmodule
