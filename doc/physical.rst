@@ -39,7 +39,6 @@ Constraints
    ``ring_sel_o`` of ``mxu_pack_ctrl``, ``ring_sel_i`` of ``mxu_pack_ring`` | max output 1,325 ps, max input 1,125 ps | The select comes from registers of the control through its pair flag, the command record multiplexer and a compare, about 730 ps after synthesis, and the ring decodes it into the selects of 2,048 slot multiplexers in about 440 ps. The control takes 45% of the period.
    ``pipe_en_o`` of ``mxu_pack_wq``, ``pipe_en_i`` of ``mxu_pack_ctrl`` and ``mxu_pack_ring`` | max output 2,200 ps, max input 250 ps | The inverted tail flag of the write queue, so the queue takes 10% of the period. The same net drives ``en_i`` of the 64 lanes, whose layout keeps its 750 ps input delay.
    ``stage_o`` and ``stage_valid_o`` of ``mxu_pack_ctrl``, ``stage_i`` and ``stage_valid_i`` of ``mxu_pack_wq`` | max output 2,200 ps, max input 250 ps | Driven straight from the control's first stage registers, so the control takes 10% of the period.
-   ``land_ptr_o`` of ``mxu_pack_ring``, ``land_ptr_i`` of ``mxu_pack_ctrl`` | max output 1,200 ps, max input 1,250 ps | The ring's write pointer also drives the ring's write decode, and the control reads it only in its checks, so the ring takes half of the period.
    ``last_done_o`` of ``mxu_pack_wq``, ``last_done_i`` of ``mxu_pack_ctrl`` | max output 950 ps, max input 1,500 ps | The completion flag follows the scratchpad grant, which arrives at 750 ps, through the pop of the queue's head, and the control only counts it. The queue takes 60% of the period.
    ``lane_valid_o``, ``slot_fmt_o``, ``out_fmt_o``, ``relu_o`` and ``scale_o`` of ``mxu_pack_ctrl``, ``slot_o`` of ``mxu_pack_ring`` | max output 1,700 ps | The lane's layout (``mxu_pack_conv``) keeps the default 750 ps input delay, so the lane takes the rest of the period less the setup uncertainty.
    ``result_i`` and ``lane_sat_i`` of ``mxu_pack_wq`` | max input 1,700 ps | The lane's layout keeps the default 750 ps output delay, so the lane takes the rest of the period less the setup uncertainty.

@@ -98,9 +98,6 @@ mxu_part_port ring_sel_o ring_sel_i [expr {$clk_period * 0.45}]
 # mxu_pack_ctrl drive their ports directly, so the driver takes 10%.
 mxu_part_port pipe_en_o pipe_en_i [expr {$clk_period * 0.1}]
 mxu_part_port {stage_o stage_valid_o} {stage_i stage_valid_i} [expr {$clk_period * 0.1}]
-# The ring's write pointer also drives the write decode of the ring, and the control reads
-# it only in its checks, so the ring takes half of the period.
-mxu_part_port land_ptr_o land_ptr_i [expr {$clk_period * 0.5}]
 # The completion flag of the write queue follows the scratchpad grant, which arrives at
 # 30% of the period, through the pop of the queue's head, and mxu_pack_ctrl only counts
 # it, so the queue takes 60%.

@@ -74,7 +74,6 @@ module mxu_pack
     .spad_rdata_i (spad_rdata_i),
     .pipe_en_i    (pipe_en),
     .last_done_i  (last_done),
-    .land_ptr_i   (land_ptr),
     .ring_sel_o   (ring_sel),
     .lane_valid_o (lane_valid),
     .slot_fmt_o   (lane_slot_fmt),
@@ -136,5 +135,32 @@ module mxu_pack
 
   // output checks
   `MXU_ASSERT_KNOWN(pack_ctrl_known, {spad_valid_o, acc_rd_o.valid, done_valid_o, cmd_ready_o})
+
+`ifndef SYNTHESIS
+  // blocks landed in the ring and not yet taken, counted from the accumulator returns and
+  // the moves of the control's read pointer
+  localparam int unsigned RING_CNT_W = $clog2(PACK_RING + 1);
+
+  logic [PACK_RING_IDX_W-1:0] read_ptr_q;
+  logic [PACK_RING_IDX_W-1:0] taken;
+  logic [     RING_CNT_W-1:0] landed_q;
+  logic [     RING_CNT_W-1:0] landed;
+
+  assign taken  = ring_sel.read - read_ptr_q;
+  assign landed = landed_q - RING_CNT_W'(taken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr_q <= '0;
+      landed_q   <= '0;
+    end else begin
+      read_ptr_q <= ring_sel.read;
+      landed_q   <= landed + RING_CNT_W'(acc_rvalid_i);
+    end
+  end
+
+  `MXU_ASSERT(pack_ring_landed_bound, landed <= RING_CNT_W'(PACK_RING))
+  `MXU_ASSERT(pack_ring_landed, (land_ptr - ring_sel.read) == PACK_RING_IDX_W'(landed))
+`endif
 
 endmodule

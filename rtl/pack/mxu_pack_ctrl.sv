@@ -33,20 +33,16 @@ module mxu_pack_ctrl
   // verilator lint_on UNUSEDSIGNAL
 
   // pipeline control
-  input  logic                                 pipe_en_i,
-  input  logic                                 last_done_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // the ring's write pointer is read only by the checks
-  input  logic           [PACK_RING_IDX_W-1:0] land_ptr_i,
-  // verilator lint_on UNUSEDSIGNAL
-  output pack_ring_sel_t                       ring_sel_o,
-  output logic           [      BEAT_ROWS-1:0] lane_valid_o,
-  output acc_fmt_e                             slot_fmt_o,
-  output out_fmt_e                             out_fmt_o,
-  output logic                                 relu_o,
-  output pack_scale_t    [          LANES-1:0] scale_o,
-  output logic                                 stage_valid_o,
-  output pack_stage_t                          stage_o
+  input  logic                           pipe_en_i,
+  input  logic                           last_done_i,
+  output pack_ring_sel_t                 ring_sel_o,
+  output logic           [BEAT_ROWS-1:0] lane_valid_o,
+  output acc_fmt_e                       slot_fmt_o,
+  output out_fmt_e                       out_fmt_o,
+  output logic                           relu_o,
+  output pack_scale_t    [    LANES-1:0] scale_o,
+  output logic                           stage_valid_o,
+  output pack_stage_t                    stage_o
 );
 
   localparam int unsigned GRANULES = PACK_GRANULES;
@@ -438,7 +434,6 @@ module mxu_pack_ctrl
   `MXU_ASSERT(pack_reader_ahead, (job_wr_ptr_q - reader_ptr_q) <= (job_wr_ptr_q - beat_ptr_q))
   `MXU_ASSERT(pack_beats_ahead, (job_wr_ptr_q - beat_ptr_q) <= (job_wr_ptr_q - done_ptr_q))
   `MXU_ASSERT(pack_ring_bound, ring_alloc_q <= RING_CNT_W'(RING) && ring_landed_q <= ring_alloc_q)
-  `MXU_ASSERT(pack_ring_landed, (land_ptr_i - ring_read_ptr_q) == RING_IDX_W'(ring_landed_q))
   `MXU_ASSERT(pack_rvalid_allocated, acc_rvalid_i |-> (ring_alloc_q > ring_landed_q))
   `MXU_ASSERT(
       pack_landing_first_beat,

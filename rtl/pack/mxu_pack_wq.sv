@@ -224,6 +224,13 @@ module mxu_pack_wq
   end
 
   // queue checks
+  `MXU_ASSERT(pack_write_queue_order, tail_valid_q |-> head_valid_q)
+  `MXU_ASSERT(pack_write_queue_idle, !head_valid_q |-> (head_pend_q == '0))
+  `MXU_ASSERT(pack_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
+  `MXU_ASSERT_KNOWN(pack_write_queue_known, {head_valid_q, tail_valid_q, spad_we_o})
+
+`ifndef SYNTHESIS
+  // one granule per bank
   logic bank_clash;
 
   always_comb begin
@@ -238,10 +245,6 @@ module mxu_pack_wq
   end
 
   `MXU_ASSERT(pack_bank_unique, !bank_clash)
-  `MXU_ASSERT(pack_write_queue_order, tail_valid_q |-> head_valid_q)
-  `MXU_ASSERT(pack_write_queue_idle, !head_valid_q |-> (head_pend_q == '0))
-  `MXU_ASSERT(pack_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
-  `MXU_ASSERT_KNOWN(pack_write_queue_known, {head_valid_q, tail_valid_q, spad_we_o})
 
   // ungranted granules are presented again
   logic [GRANULES-1:0] held_back;
@@ -251,7 +254,6 @@ module mxu_pack_wq
   `MXU_ASSERT(pack_ungranted_held, held_back != '0 |=> ((present & $past(held_back)) == $past
                                    (held_back)) && $stable({head_we_q, head_addr_q, head_data_q}))
 
-`ifndef SYNTHESIS
   // beats accepted at the stage port, oldest first, and the granules of the oldest already
   // granted
   localparam int unsigned BEATS_KEPT = 4;
