@@ -40,7 +40,7 @@ Constraints
    ``pipe_en_o`` of ``mxu_pack_wq``, ``pipe_en_i`` of ``mxu_pack_ctrl`` and ``mxu_pack_ring`` | max output 2,200 ps, max input 250 ps | The inverted tail flag of the write queue, so the queue takes 10% of the period. The same net drives ``en_i`` of the 64 lanes, whose layout keeps its 750 ps input delay.
    ``stage_o`` and ``stage_valid_o`` of ``mxu_pack_ctrl``, ``stage_i`` and ``stage_valid_i`` of ``mxu_pack_wq`` | max output 2,200 ps, max input 250 ps | Driven straight from the control's first stage registers, so the control takes 10% of the period.
    ``last_done_o`` of ``mxu_pack_wq``, ``last_done_i`` of ``mxu_pack_ctrl`` | max output 950 ps, max input 1,500 ps | The completion flag follows the scratchpad grant, which arrives at 750 ps, through the pop of the queue's head, and the control only counts it. The queue takes 60% of the period.
-   ``lane_valid_o``, ``slot_fmt_o``, ``out_fmt_o``, ``relu_o`` and ``scale_o`` of ``mxu_pack_ctrl``, ``slot_o`` of ``mxu_pack_ring`` | max output 1,700 ps | The lane's layout (``mxu_pack_conv``) keeps the default 750 ps input delay, so the lane takes the rest of the period less the setup uncertainty.
+   ``lane_valid_o``, ``slot_fmt_o``, ``out_fmt_o``, ``relu_o``, ``scale_o``, ``stochastic_o`` and ``reseed_o`` of ``mxu_pack_ctrl``, ``slot_o`` of ``mxu_pack_ring`` | max output 1,700 ps | The lane's layout (``mxu_pack_conv``) keeps the default 750 ps input delay, so the lane takes the rest of the period less the setup uncertainty.
    ``result_i`` and ``lane_sat_i`` of ``mxu_pack_wq`` | max input 1,700 ps | The lane's layout keeps the default 750 ps output delay, so the lane takes the rest of the period less the setup uncertainty.
    ``slot_gnt_o`` of ``mxu_spad_access``, ``slot_gnt_i`` of ``mxu_spad_return`` | max output 750 ps, max input 1,700 ps | The grants also leave ``mxu_spad`` for the requesters, which keep 30% of the period, and a read return only gates them into its first register, so the access part takes the rest less the setup uncertainty.
    ``bank_rdata_o`` of ``mxu_spad_access``, ``bank_rdata_i`` of ``mxu_spad_return`` | max output 1,450 ps, max input 1,000 ps | The read data leave a macro 218 ps after the clock and, at full depth, pass the select of four macros and the buffers to 34 slot registers, so the access part takes 40%. The read returns keep the rest for their bank select, 32 inputs wide at full size.

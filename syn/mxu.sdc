@@ -104,7 +104,8 @@ mxu_part_port {stage_o stage_valid_o} {stage_i stage_valid_i} [expr {$clk_period
 mxu_part_port last_done_o last_done_i [expr {$clk_period * 0.6}]
 # mxu_pack_conv keeps the default port delays, so a lane's inputs leave 30% of the period
 # to the parts that drive them, and its results leave 30% to the write queue.
-mxu_part_port {lane_valid_o slot_fmt_o out_fmt_o relu_o scale_o slot_o} {} [expr {$clk_period * 0.3}]
+mxu_part_port {lane_valid_o slot_fmt_o out_fmt_o relu_o scale_o stochastic_o reseed_o slot_o} {} \
+  [expr {$clk_period * 0.3}]
 mxu_part_port {} {result_i lane_sat_i} [expr {$clk_period - $clk_period * 0.3 - $setup_uncertainty}]
 
 # Ports between the parts of the scratchpad, with the same rule. The grants also leave

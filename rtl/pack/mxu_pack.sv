@@ -49,10 +49,12 @@ module mxu_pack
   acc_fmt_e                                   lane_slot_fmt;
   out_fmt_e                                   lane_out_fmt;
   logic                                       lane_relu;
+  logic                                       lane_stochastic;
+  sr_seed_t                                   lane_reseed;
   logic           [          LANES-1:0][31:0] lane_result;
   logic           [          LANES-1:0]       lane_sat;
   logic                                       stage_valid;
-  pack_stage_t                                stage;
+  pack_write_t                                stage;
 
   // control and first stage
   mxu_pack_ctrl #(
@@ -80,6 +82,8 @@ module mxu_pack
     .out_fmt_o    (lane_out_fmt),
     .relu_o       (lane_relu),
     .scale_o      (lane_scale),
+    .stochastic_o (lane_stochastic),
+    .reseed_o     (lane_reseed),
     .stage_valid_o(stage_valid),
     .stage_o      (stage)
   );
@@ -110,6 +114,9 @@ module mxu_pack
       .relu_i      (lane_relu),
       .multiplier_i(lane_scale[l].multiplier),
       .shift_i     (lane_scale[l].shift),
+      .key_i       (sr_lane_key(SR_PACK_KEY_STEP, l)),
+      .stochastic_i(lane_stochastic),
+      .reseed_i    (lane_reseed),
       .result_o    (lane_result[l]),
       .sat_o       (lane_sat[l])
     );

@@ -4,18 +4,21 @@ module mxu_pack_conv
   import mxu_pkg::*;
   import mxu_pack_pkg::*;
 (
-  input  logic            clk_i,
-  input  logic            rst_ni,
-  input  logic            en_i,
-  input  logic            valid_i,
-  input  slot_t           slot_i,
-  input  acc_fmt_e        slot_fmt_i,
-  input  out_fmt_e        out_fmt_i,
-  input  logic            relu_i,
-  input  logic     [15:0] multiplier_i,
-  input  logic     [ 5:0] shift_i,
-  output logic     [31:0] result_o,
-  output logic            sat_o
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             en_i,
+  input  logic             valid_i,
+  input  slot_t            slot_i,
+  input  acc_fmt_e         slot_fmt_i,
+  input  out_fmt_e         out_fmt_i,
+  input  logic             relu_i,
+  input  logic      [15:0] multiplier_i,
+  input  logic      [ 5:0] shift_i,
+  input  sr_state_t        key_i,
+  input  logic             stochastic_i,
+  input  sr_seed_t         reseed_i,
+  output logic      [31:0] result_o,
+  output logic             sat_o
 );
 
   localparam int unsigned SIG_W = 24;
@@ -23,6 +26,7 @@ module mxu_pack_conv
   localparam int unsigned PRODUCT_W = PACK_CONV_PRODUCT_W;
   localparam int unsigned SUM_W = PACK_CONV_SUM_W;
   localparam int unsigned SHIFT_LIMIT = 25;
+  localparam int unsigned RAND_W = SR_RAND_W;
 
   // largest fp8 values in fp32
   localparam logic [30:0] E4M3_MAX = 31'h43e0_0000;
@@ -78,6 +82,21 @@ module mxu_pack_conv
     return count;
   endfunction
 
+  // random numbers, one step per beat of a stochastic command
+  sr_seed_t reseed;
+  sr_rand_t rand_value;
+
+  assign reseed = '{load: en_i && reseed_i.load, seed: reseed_i.seed};
+
+  mxu_sr_gen u_sr_gen (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .key_i   (key_i),
+    .reseed_i(reseed),
+    .step_i  (en_i && stochastic_i),
+    .rand_o  (rand_value)
+  );
+
   // stage 1 alignment and product
   slot_t                    x;
   logic              [31:0] widened;
@@ -91,12 +110,14 @@ module mxu_pack_conv
   always_comb begin
     logic [      7:0] exp_eff;
     logic [      7:0] under;
+    logic [      7:0] distance;
     logic [      7:0] shift;
     logic [SIG_W-1:0] sig;
     logic [     31:0] magnitude;
 
     exp_eff   = '0;
     under     = '0;
+    distance  = '0;
     shift     = '0;
     sig       = '0;
     magnitude = '0;
@@ -115,10 +136,11 @@ module mxu_pack_conv
       default:                    kind = PACK_NARROW;
     endcase
 
-    s1_d         = '0;
-    s1_d.kind    = kind;
-    s1_d.out_fmt = out_fmt_i;
-    s1_d.shift   = shift_i;
+    s1_d            = '0;
+    s1_d.kind       = kind;
+    s1_d.out_fmt    = out_fmt_i;
+    s1_d.stochastic = stochastic_i;
+    s1_d.shift      = shift_i;
 
     case (kind)
       PACK_COPY: begin
@@ -140,10 +162,11 @@ module mxu_pack_conv
         end
 
         // align to the output lsb
-        exp_eff = (f[30:23] == '0) ? 8'd1 : f[30:23];
-        sig     = {f[30:23] != '0, f[22:0]};
-        under   = (exp_eff < min_normal(out_fmt_i)) ? min_normal(out_fmt_i) - exp_eff : '0;
-        shift   = 8'd23 - 8'(man_bits(out_fmt_i)) + under;
+        exp_eff  = (f[30:23] == '0) ? 8'd1 : f[30:23];
+        sig      = {f[30:23] != '0, f[22:0]};
+        under    = (exp_eff < min_normal(out_fmt_i)) ? min_normal(out_fmt_i) - exp_eff : '0;
+        distance = 8'd23 - 8'(man_bits(out_fmt_i)) + under;
+        shift    = distance;
         if (shift > 8'(SHIFT_LIMIT)) begin
           shift = 8'(SHIFT_LIMIT);
         end
@@ -152,6 +175,9 @@ module mxu_pack_conv
         s1_d.data.narrow.sticky = (sig & ~({SIG_W{1'b1}} << (shift - 8'd1))) != '0;
         s1_d.data.narrow.base = (exp_eff < min_normal(out_fmt_i)) ? '0 :
             exp_eff - min_normal(out_fmt_i);
+
+        // the 16 bits below the output lsb
+        s1_d.data.narrow.fraction = RAND_W'({sig, RAND_W'(0)} >> distance);
       end
 
       PACK_ITOF: begin
@@ -190,6 +216,10 @@ module mxu_pack_conv
   logic              s2_valid_q;
 
   always_comb begin
+    logic [ RAND_W:0] narrow_chance;
+    logic [ RAND_W:0] itof_chance;
+    logic             narrow_up;
+    logic             itof_up;
     logic [ KEPT_W:0] rounded;
     logic [     18:0] magnitude;
     logic [     18:0] overflow;
@@ -201,21 +231,29 @@ module mxu_pack_conv
     logic [     15:0] half;
     logic [      7:0] byte_out;
 
-    s2_d = '0;
-    s2_d.shift = s1_q.shift;
-    half = '0;
-    byte_out = '0;
-    norm = '0;
-    sig = '0;
-    exp = '0;
-    offset = '0;
+    s2_d          = '0;
+    s2_d.shift    = s1_q.shift;
+    half          = '0;
+    byte_out      = '0;
+    norm          = '0;
+    itof_chance   = '0;
+    itof_up       = 1'b0;
+    sig           = '0;
+    exp           = '0;
+    offset        = '0;
 
-    mbits = man_bits(s1_q.out_fmt);
-    rounded   = {1'b0, s1_q.data.narrow.kept}
-              + (KEPT_W + 1)'(s1_q.data.narrow.guard
-                              && (s1_q.data.narrow.sticky || s1_q.data.narrow.kept[0]));
+    // stochastic rounding increments when the fraction and R carry into the lsb
+    narrow_chance = {1'b0, s1_q.data.narrow.fraction} + {1'b0, rand_value};
+    if (s1_q.stochastic) begin
+      narrow_up = narrow_chance[RAND_W];
+    end else begin
+      narrow_up = s1_q.data.narrow.guard && (s1_q.data.narrow.sticky || s1_q.data.narrow.kept[0]);
+    end
+
+    mbits     = man_bits(s1_q.out_fmt);
+    rounded   = {1'b0, s1_q.data.narrow.kept} + (KEPT_W + 1)'(narrow_up);
     magnitude = (19'(s1_q.data.narrow.base) << mbits) + 19'(rounded);
-    overflow = (s1_q.out_fmt == OUT_BF16) ? BF16_OVERFLOW : FP16_OVERFLOW;
+    overflow  = (s1_q.out_fmt == OUT_BF16) ? BF16_OVERFLOW : FP16_OVERFLOW;
 
     case (s1_q.kind)
       PACK_COPY: begin
@@ -270,9 +308,15 @@ module mxu_pack_conv
       end
 
       PACK_ITOF: begin
-        norm = s1_q.data.itof.magnitude << s1_q.data.itof.zeros;
-        sig  = {1'b0, norm[31:8]} + (SIG_W + 1)'(norm[7] && (norm[6:0] != '0 || norm[8]));
-        exp  = BIT31_EXPONENT - 8'(s1_q.data.itof.zeros) + 8'(sig[SIG_W]);
+        norm        = s1_q.data.itof.magnitude << s1_q.data.itof.zeros;
+        itof_chance = {1'b0, norm[7:0], 8'd0} + {1'b0, rand_value};
+        if (s1_q.stochastic) begin
+          itof_up = itof_chance[RAND_W];
+        end else begin
+          itof_up = norm[7] && (norm[6:0] != '0 || norm[8]);
+        end
+        sig = {1'b0, norm[31:8]} + (SIG_W + 1)'(itof_up);
+        exp = BIT31_EXPONENT - 8'(s1_q.data.itof.zeros) + 8'(sig[SIG_W]);
         if (s1_q.data.itof.magnitude == '0) begin
           s2_d.value = '0;
         end else begin
@@ -335,5 +379,7 @@ module mxu_pack_conv
   `MXU_ASSERT(pack_conv_int_out_from_int,
               valid_i && out_fmt_i inside {OUT_INT8, OUT_INT32} |-> slot_fmt_i == ACC_INT32)
   `MXU_ASSERT(pack_conv_hold, !en_i |=> $stable(s2_valid_q) && $stable(s1_valid_q))
+  `MXU_ASSERT(pack_conv_rand_hold, !en_i |=> $stable(rand_value))
+  `MXU_ASSERT_KNOWN(pack_conv_rand_known, {stochastic_i, reseed_i.load})
 
 endmodule

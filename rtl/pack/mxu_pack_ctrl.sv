@@ -41,8 +41,10 @@ module mxu_pack_ctrl
   output out_fmt_e                       out_fmt_o,
   output logic                           relu_o,
   output pack_scale_t    [    LANES-1:0] scale_o,
+  output logic                           stochastic_o,
+  output sr_seed_t                       reseed_o,
   output logic                           stage_valid_o,
-  output pack_stage_t                    stage_o
+  output pack_write_t                    stage_o
 );
 
   localparam int unsigned GRANULES = PACK_GRANULES;
@@ -117,6 +119,7 @@ module mxu_pack_ctrl
   logic                          bg_beat_last_hit;
   logic                          bg_n_last_hit;
   logic                          bg_m_last_hit;
+  logic                          bg_first;
   logic                          bg_needs_scale;
   logic                          bg_emit_read;
   logic                          bg_emit_data;
@@ -158,6 +161,9 @@ module mxu_pack_ctrl
     job_in.row_stride  = cmd.row_stride[SPAD_ADDR_W-1:4];
     job_in.row_stride3 = (cmd.row_stride[SPAD_ADDR_W-1:4] << 1) + cmd.row_stride[SPAD_ADDR_W-1:4];
     job_in.scale       = cmd.scale_addr[SPAD_ADDR_W-1:4];
+    job_in.stochastic  = spec.stochastic;
+    job_in.reseed      = cmd.reseed;
+    job_in.seed        = cmd.seed;
     case (spec.out_fmt)
       OUT_FP32, OUT_INT32:                  job_in.out_log = 2'd2;
       OUT_BF16, OUT_FP16:                   job_in.out_log = 2'd1;
@@ -255,6 +261,7 @@ module mxu_pack_ctrl
   assign bg_beat_last_hit = (bg_beat_q == bg_beat_last);
   assign bg_n_last_hit = (bg_n_q == bg_job.n_last) || (bg_n_q + 1'b1 == bg_job.n_last);
   assign bg_m_last_hit = (bg_m_q == bg_job.m_last);
+  assign bg_first = (bg_m_q == '0) && (bg_n_q == '0) && (bg_beat_q == '0);
   assign bg_needs_scale = (bg_job.out_fmt == OUT_INT8);
   assign bg_emit_read = pipe_en && bg_active && bg_needs_scale && !bg_scale_sent_q;
   assign bg_emit_data   = pipe_en && bg_active && (!bg_needs_scale || (bg_scale_sent_q && scale_loaded_q))
@@ -267,12 +274,17 @@ module mxu_pack_ctrl
     gaddr_t       row_off;
     gaddr_t       col_off;
 
-    bg_stage           = '0;
-    bg_valid           = bg_emit_read || bg_emit_data;
-    bg_rows            = 3'(bg_pair ? 2 * PAIR_ROWS : SINGLE_ROWS);
-    bg_stage.out_fmt   = bg_job.out_fmt;
-    bg_stage.beat.we   = !bg_emit_read;
-    bg_stage.beat.last = bg_beat_last_hit && bg_n_last_hit && bg_m_last_hit;
+    bg_stage                 = '0;
+    bg_valid                 = bg_emit_read || bg_emit_data;
+    bg_rows                  = 3'(bg_pair ? 2 * PAIR_ROWS : SINGLE_ROWS);
+    bg_stage.write.out_fmt   = bg_job.out_fmt;
+    bg_stage.write.beat.we   = !bg_emit_read;
+    bg_stage.write.beat.last = bg_beat_last_hit && bg_n_last_hit && bg_m_last_hit;
+
+    // a reseed rides on the first data beat
+    bg_stage.stochastic      = bg_job.stochastic;
+    bg_stage.reseed.load     = bg_emit_data && bg_first && bg_job.reseed;
+    bg_stage.reseed.seed     = bg_job.seed;
 
     for (int unsigned br = 0; br < BEAT_ROWS; br++) begin
       block = bg_pair ? 2'(br % 2) : 2'd0;
@@ -285,8 +297,8 @@ module mxu_pack_ctrl
       endcase
       col_off = (GADDR_W'(bg_n_q) + GADDR_W'(block)) << bg_job.out_log;
       for (int unsigned g = 0; g < ROW_GRANULES; g++) begin
-        bg_stage.beat.addr[br*ROW_GRANULES+g] = bg_job.spad + bg_beat_off_q + row_off + col_off + GADDR_W'(g);
-        bg_stage.mask[br*ROW_GRANULES+g] = (br < 32'(bg_rows)) && (g < (1 << bg_job.out_log));
+        bg_stage.write.beat.addr[br*ROW_GRANULES+g] = bg_job.spad + bg_beat_off_q + row_off + col_off + GADDR_W'(g);
+        bg_stage.write.mask[br*ROW_GRANULES+g] = (br < 32'(bg_rows)) && (g < (1 << bg_job.out_log));
       end
 
       column_block = bg_n_q[1:0] + block;
@@ -299,8 +311,8 @@ module mxu_pack_ctrl
     if (bg_emit_read) begin
       bg_rows = '0;
       for (int unsigned p = 0; p < GRANULES; p++) begin
-        bg_stage.beat.addr[p] = bg_job.scale + GADDR_W'(p);
-        bg_stage.mask[p]      = (p < 32'(bg_job.n_last + 1'b1) * (COLS / 4));
+        bg_stage.write.beat.addr[p] = bg_job.scale + GADDR_W'(p);
+        bg_stage.write.mask[p]      = (p < 32'(bg_job.n_last + 1'b1) * (COLS / 4));
       end
     end
   end
@@ -380,7 +392,7 @@ module mxu_pack_ctrl
       scale_got_q    <= '0;
       scale_loaded_q <= 1'b0;
     end else if (bg_emit_read) begin
-      scale_need_q   <= bg_stage.mask;
+      scale_need_q   <= bg_stage.write.mask;
       scale_got_q    <= '0;
       scale_loaded_q <= 1'b0;
     end else begin
@@ -414,16 +426,18 @@ module mxu_pack_ctrl
 
   always_comb begin
     for (int unsigned br = 0; br < BEAT_ROWS; br++) begin
-      lane_valid_o[br] = p0_valid_q && p0_q.beat.we && (br < 32'(p0_rows_q));
+      lane_valid_o[br] = p0_valid_q && p0_q.write.beat.we && (br < 32'(p0_rows_q));
     end
   end
 
   assign slot_fmt_o    = p0_slot_fmt_q;
-  assign out_fmt_o     = p0_q.out_fmt;
+  assign out_fmt_o     = p0_q.write.out_fmt;
   assign relu_o        = p0_relu_q;
   assign scale_o       = p0_scale_q;
+  assign stochastic_o  = p0_valid_q && p0_q.write.beat.we && p0_q.stochastic;
+  assign reseed_o      = '{load: p0_valid_q && p0_q.reseed.load, seed: p0_q.reseed.seed};
   assign stage_valid_o = p0_valid_q;
-  assign stage_o       = p0_q;
+  assign stage_o       = p0_q.write;
 
   // handshake checks
   `MXU_ASSERT(pack_start_when_ready, cmd_start_i |-> cmd_ready_o)

@@ -28,6 +28,9 @@ package mxu_pack_pkg;
     gaddr_t                  row_stride3;
     gaddr_t                  scale;
     logic [1:0]              out_log;
+    logic                    stochastic;
+    logic                    reseed;
+    sr_state_t               seed;
   } pack_job_t;
 
   typedef struct packed {
@@ -42,10 +45,18 @@ package mxu_pack_pkg;
     gaddr_t [PACK_GRANULES-1:0] addr;
   } pack_beat_t;
 
+  // beat as the write queue takes it
   typedef struct packed {
     out_fmt_e                 out_fmt;
     logic [PACK_GRANULES-1:0] mask;
     pack_beat_t               beat;
+  } pack_write_t;
+
+  // first stage beat, with the rounding controls of the lanes
+  typedef struct packed {
+    logic        stochastic;
+    sr_seed_t    reseed;
+    pack_write_t write;
   } pack_stage_t;
 
   // lane select
@@ -68,7 +79,8 @@ package mxu_pack_pkg;
   } pack_conv_copy_t;
 
   typedef struct packed {
-    logic [26:0]                 unused;
+    logic [10:0]                 unused;
+    sr_rand_t                    fraction;
     logic [7:0]                  base;
     logic                        sticky;
     logic                        guard;
@@ -91,6 +103,7 @@ package mxu_pack_pkg;
   typedef struct packed {
     pack_conv_kind_e kind;
     out_fmt_e        out_fmt;
+    logic            stochastic;
     logic            sign;
     logic            nan;
     logic infinite;

@@ -13,7 +13,7 @@ module mxu_pack_wq
 
   // first stage and lanes
   input  logic                          stage_valid_i,
-  input  pack_stage_t                   stage_i,
+  input  pack_write_t                   stage_i,
   input  logic        [LANES-1:0][31:0] result_i,
   input  logic        [LANES-1:0]       lane_sat_i,
   output logic                          pipe_en_o,
@@ -36,8 +36,8 @@ module mxu_pack_wq
   logic                       pipe_en;
   logic                       p1_valid_q;
   logic                       p2_valid_q;
-  pack_stage_t                p1_q;
-  pack_stage_t                p2_q;
+  pack_write_t                p1_q;
+  pack_write_t                p2_q;
   granule_t    [GRANULES-1:0] p2_data;
   logic                       p2_sat;
   logic                       sat_q;
@@ -259,7 +259,7 @@ module mxu_pack_wq
   localparam int unsigned BEATS_KEPT = 4;
   localparam int unsigned KEPT_PTR_W = $clog2(BEATS_KEPT);
 
-  pack_stage_t [BEATS_KEPT-1:0] kept_q;
+  pack_write_t [BEATS_KEPT-1:0] kept_q;
   logic        [KEPT_PTR_W-1:0] kept_wr_q;
   logic        [KEPT_PTR_W-1:0] kept_rd_q;
   logic        [  KEPT_PTR_W:0] kept_count_q;
@@ -267,7 +267,7 @@ module mxu_pack_wq
   logic                         accepted;
   // verilator lint_off UNUSEDSIGNAL
   // the output format stays before the queue
-  pack_stage_t                  oldest;
+  pack_write_t                  oldest;
   // verilator lint_on UNUSEDSIGNAL
   logic        [  GRANULES-1:0] owed;
   logic        [  GRANULES-1:0] written;
