@@ -440,6 +440,7 @@ def check_frequencies(env, f_slots, ups, conversions):
     expected_total = 0.0
     variance = 0.0
     observed_total = 0
+    largest = 0.0
     for f in np.unique(f_slots):
         mask = f_slots == f
         trials = int(mask.sum()) * conversions
@@ -452,12 +453,13 @@ def check_frequencies(env, f_slots, ups, conversions):
         if not lo <= count <= hi:
             env.fail(f"pack F {int(f):#06x}: {count} of {trials} rounded up, expected {trials * p:.1f}, "
                      f"bound {lo} to {hi}")
-        env.log.debug("pack F %#06x: %d of %d up, bound %d to %d", f, count, trials, lo, hi)
+        if 0 < p < 1:
+            largest = max(largest, abs(count - trials * p) / math.sqrt(trials * p * (1 - p)))
     radius = bernstein_radius(1, variance, 1.0, SUM_TAIL)
     if abs(observed_total - expected_total) > radius:
         env.fail(f"pack: {observed_total} round-ups in all, expected {expected_total:.1f}, bound {radius:.1f}")
-    env.log.info("pack frequency: %d values of F, %d round-ups in all against %.1f (bound %.1f)",
-                 len(np.unique(f_slots)), observed_total, expected_total, radius)
+    env.log.info("pack frequency: %d values of F, at most %.2f standard deviations off, %d round-ups in all "
+                 "against %.1f (bound %.1f)", len(np.unique(f_slots)), largest, observed_total, expected_total, radius)
 
 
 def test_stochastic_stats():
