@@ -8,6 +8,8 @@ module mxu_combine
   input  logic          rst_ni,
   input  logic          valid_i,
   input  combine_ctrl_t ctrl_i,
+  input  sr_state_t     key_i,
+  input  sr_seed_t      reseed_i,
   input  lane_sum_t     r0_i,
   input  lane_sum_t     r1_i,
   input  slot_t         dst_i,
@@ -18,19 +20,38 @@ module mxu_combine
   output logic          flush_o
 );
 
+  // stochastic rounding generator, stepped as an instruction enters
+  sr_seed_t reseed;
+  sr_rand_t random;
+
+  always_comb begin
+    reseed      = reseed_i;
+    reseed.load = valid_i && reseed_i.load;
+  end
+
+  mxu_sr_gen u_sr_gen (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .key_i   (key_i),
+    .reseed_i(reseed),
+    .step_i  (valid_i && ctrl_i.stochastic),
+    .rand_o  (random)
+  );
+
   // P stages
   logic  prep_valid;
   prep_t prep;
 
   mxu_combine_align u_align (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(valid_i),
-    .ctrl_i (ctrl_i),
-    .r0_i   (r0_i),
-    .r1_i   (r1_i),
-    .valid_o(prep_valid),
-    .prep_o (prep)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (valid_i),
+    .ctrl_i  (ctrl_i),
+    .r0_i    (r0_i),
+    .r1_i    (r1_i),
+    .random_i(random),
+    .valid_o (prep_valid),
+    .prep_o  (prep)
   );
 
   // stage A
@@ -75,5 +96,7 @@ module mxu_combine
   `MXU_ASSERT(combine_fwd_is_slot, fwd_float |=> (result_o == $past(fwd_slot)))
   `MXU_ASSERT(combine_fwd_int_is_slot, fwd_int |=> (result_o == $past(accum.value)))
   `MXU_ASSERT(combine_fwd_only_in_a, dst_fwd_i |-> prep_valid)
+  `MXU_ASSERT(combine_stochastic_16,
+              valid_i && ctrl_i.stochastic |-> (ctrl_i.acc_fmt inside {ACC_BF16, ACC_FP16}))
 
 endmodule

@@ -10,6 +10,7 @@ module mxu_combine_align
   input  combine_ctrl_t ctrl_i,
   input  lane_sum_t     r0_i,
   input  lane_sum_t     r1_i,
+  input  sr_rand_t      random_i,
   output logic          valid_o,
   output prep_t         prep_o
 );
@@ -22,7 +23,7 @@ module mxu_combine_align
 
   // P1 common lane exponent
   logic                    sum_of_products;
-  logic                    fp32;
+  logic                    p1_wide;
   logic   [LANE_EXP_W-1:0] exp0;
   logic   [LANE_EXP_W-1:0] exp1;
   logic   [LANE_EXP_W-1:0] lane_exp;
@@ -30,7 +31,7 @@ module mxu_combine_align
   frame_t                  frame1;
 
   assign sum_of_products = (ctrl_i.op == MOP_MATMUL);
-  assign fp32            = is_fp32(ctrl_i.acc_fmt);
+  assign p1_wide         = wide_frame(ctrl_i.acc_fmt, ctrl_i.stochastic);
 
   // element-wise uses r0 only
   assign exp0            = r0_i.exp;
@@ -44,8 +45,8 @@ module mxu_combine_align
     return to_fp32 ? (wide << FP32_LANE_SHIFT) : wide;
   endfunction
 
-  assign frame0 = lane_frame($unsigned(r0_i.sum), fp32);
-  assign frame1 = sum_of_products ? lane_frame($unsigned(r1_i.sum), fp32) : '0;
+  assign frame0 = lane_frame($unsigned(r0_i.sum), p1_wide);
+  assign frame1 = sum_of_products ? lane_frame($unsigned(r1_i.sum), p1_wide) : '0;
 
   // a shift of 29 or more leaves nothing of a lane, so 31 stands for all of them
   function automatic logic [SHIFT_W-1:0] capped_distance(logic [LANE_EXP_W-1:0] high,
@@ -97,44 +98,72 @@ module mxu_combine_align
                    + part_t'(p1_round0_q) + part_t'(p1_round1_q);
 
   // special Dst values depend only on the lane exponent, so their alignment is prepared in P2
-  logic                  p2_fp32;
+  logic                  p2_wide;
   logic                  p2_fp16;
   logic [LANE_EXP_W-1:0] special_exp;
+  logic [     MAG_W-1:0] special_narrow;
   logic [     MAG_W-1:0] special_sig;
   logic                  special_major;
   logic [   SHIFT_W-1:0] special_shift;
   logic [       MAG_W:0] special_halves;
   logic [     MAG_W-1:0] special_mag;
 
-  assign p2_fp32 = is_fp32(p1_ctrl_q.acc_fmt);
+  assign p2_wide = wide_frame(p1_ctrl_q.acc_fmt, p1_ctrl_q.stochastic);
   assign p2_fp16 = (p1_ctrl_q.acc_fmt == ACC_FP16);
   assign special_exp = p2_fp16 ? FP16_MAX_EXP : INF_EXP;
-  assign special_sig    = p2_fp16 ? MAG_W'(11'h7ff)
-                        : (p2_fp32 ? (MAG_W'(1) << FRAME_FRAC_FP32) : (MAG_W'(1) << FRAME_FRAC_16));
+  assign special_narrow = p2_fp16 ? MAG_W'(11'h7ff) : (MAG_W'(1) << FRAME_FRAC_16);
+  assign special_sig = p2_wide ? (special_narrow << FP32_LANE_SHIFT) : special_narrow;
   assign special_major = (special_exp > p1_lane_exp_q);
   assign special_shift = special_major ? capped_distance(special_exp, p1_lane_exp_q) : '0;
   assign special_halves = {special_sig, 1'b0} >> capped_distance(p1_lane_exp_q, special_exp);
   assign special_mag    = special_major ? special_sig
                         : (special_halves[MAG_W:1] + MAG_W'(special_halves[0]));
 
+  // lanes aligned to a special Dst above them, ties towards +inf
+  logic [FRAME_W:0] special_lane0;
+  logic [FRAME_W:0] special_lane1;
+
+  assign special_lane0 = $unsigned($signed({p1_lane0_q, 1'b0}) >>> special_shift);
+  assign special_lane1 = $unsigned($signed({p1_lane1_q, 1'b0}) >>> special_shift);
+
+  // a forward at distance 1 reads the result now in stage A, which may have the other frame
+  prep_t                  p2_prep_q;
+  logic  [EXP_DIFF_W-1:0] ahead_limit;
+  logic  [EXP_DIFF_W-1:0] fwd_lane_exp;
+
+  assign ahead_limit = EXP_DIFF_W'(p1_lane_exp_q) + EXP_DIFF_W'(frame_frac(
+      p2_prep_q.ctrl.acc_fmt, p2_prep_q.ctrl.stochastic
+  ));
+  assign fwd_lane_exp = ahead_limit - EXP_DIFF_W'(frame_frac(
+      p1_ctrl_q.acc_fmt, p1_ctrl_q.stochastic
+  ));
+
   prep_t prep_d;
 
   always_comb begin
-    prep_d = '0;
-    prep_d.ctrl = p1_ctrl_q;
-    prep_d.lane_exp = p1_lane_exp_q;
-    prep_d.lane_part = lane_part;
-    prep_d.lane0 = p1_lane0_q;
-    prep_d.lane1 = p1_lane1_q;
-    prep_d.lane_limit = EXP_DIFF_W'(p1_lane_exp_q) + EXP_DIFF_W'(frame_frac(p1_ctrl_q.acc_fmt));
-    prep_d.special_major = special_major;
-    prep_d.special_shift = special_shift;
+    prep_d                 = '0;
+    prep_d.ctrl            = p1_ctrl_q;
+    prep_d.lane_exp        = p1_lane_exp_q;
+    prep_d.lane_part       = lane_part;
+    prep_d.lane0           = p1_lane0_q;
+    prep_d.lane1           = p1_lane1_q;
+    prep_d.lane_index      = EXP_DIFF_W'(p1_lane_exp_q) + EXP_DIFF_W'(DST_WIN_LOW);
+    prep_d.lane_limit      = ahead_limit;
+    prep_d.major_limit     = ahead_limit + EXP_DIFF_W'(1'b1);
+    prep_d.cap_limit       = ahead_limit + EXP_DIFF_W'(DST_WIN_HIGH);
+    prep_d.fwd_lane_exp    = fwd_lane_exp;
+    prep_d.fwd_lane_index  = fwd_lane_exp + EXP_DIFF_W'(DST_WIN_LOW);
+    prep_d.special_major   = special_major;
+    prep_d.special_lane0   = special_lane0[FRAME_W:1];
+    prep_d.special_lane1   = special_lane1[FRAME_W:1];
+    prep_d.special_carry0  = special_lane0[0];
+    prep_d.special_carry1  = special_lane1[0];
     prep_d.special_new_exp = special_major ? special_exp : p1_lane_exp_q;
-    prep_d.special_mag = special_mag;
+    prep_d.special_mag     = special_mag;
+    prep_d.random          = random_i;
   end
 
-  logic  p2_valid_q;
-  prep_t p2_prep_q;
+  logic p2_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

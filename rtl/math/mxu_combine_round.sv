@@ -29,7 +29,7 @@ module mxu_combine_round
   assign bf16   = (accum_i.ctrl.acc_fmt == ACC_BF16);
   assign fp16   = (accum_i.ctrl.acc_fmt == ACC_FP16);
   assign is_int = (accum_i.ctrl.acc_fmt == ACC_INT32);
-  assign frac   = frame_frac(accum_i.ctrl.acc_fmt);
+  assign frac   = frame_frac(accum_i.ctrl.acc_fmt, accum_i.ctrl.stochastic);
 
   // normalize to bit 28
   logic [ MAG_W-1:0] magnitude;
@@ -42,27 +42,33 @@ module mxu_combine_round
   assign normalized = NORM_W'(magnitude << (TOP_W'(NORM_W - 1) - top));
   assign is_zero    = (accum_i.exp == '0) || (magnitude == '0);
 
-  // round, ties away from zero
-  logic [ROUNDED_W-1:0] kept;
-  logic                 round_bit;
-  logic [ROUNDED_W-1:0] rounded;
-  logic                 carry;
-  logic [         22:0] fraction;
+  // round, ties away from zero or stochastically on the bits below the kept ones
+  logic     [ROUNDED_W-1:0] kept;
+  logic                     round_bit;
+  sr_rand_t                 below;
+  logic                     increment;
+  logic     [ROUNDED_W-1:0] rounded;
+  logic                     carry;
+  logic     [         22:0] fraction;
 
   always_comb begin
     if (fp32) begin
       kept      = ROUNDED_W'(normalized[NORM_W-1:NORM_W-SIG_BITS_FP32]);
       round_bit = normalized[NORM_W-SIG_BITS_FP32-1];
+      below     = '0;
     end else if (bf16) begin
       kept      = ROUNDED_W'(normalized[NORM_W-1:NORM_W-SIG_BITS_BF16]);
       round_bit = normalized[NORM_W-SIG_BITS_BF16-1];
+      below     = normalized[NORM_W-SIG_BITS_BF16-1-:SR_RAND_W];
     end else begin
       kept      = ROUNDED_W'(normalized[NORM_W-1:NORM_W-SIG_BITS_FP16]);
       round_bit = normalized[NORM_W-SIG_BITS_FP16-1];
+      below     = normalized[NORM_W-SIG_BITS_FP16-1-:SR_RAND_W];
     end
   end
 
-  assign rounded = kept + ROUNDED_W'(round_bit);
+  assign increment = accum_i.ctrl.stochastic ? carry_out(below, accum_i.random) : round_bit;
+  assign rounded   = kept + ROUNDED_W'(increment);
 
   always_comb begin
     if (fp32) begin

@@ -35,14 +35,16 @@ module mxu_math_array
   math_stage_t             issue_stage;
 
   always_comb begin
-    issue_stage.op       = issue_i.op;
-    issue_stage.opnd_fmt = issue_i.opnd_fmt;
-    issue_stage.acc_fmt  = issue_i.acc_fmt;
-    issue_stage.phase    = issue_i.phase;
-    issue_stage.clear    = issue_i.clear;
-    issue_stage.half     = issue_i.half;
-    issue_stage.block    = issue_i.block;
-    issue_stage.last     = issue_i.last;
+    issue_stage.op         = issue_i.op;
+    issue_stage.opnd_fmt   = issue_i.opnd_fmt;
+    issue_stage.acc_fmt    = issue_i.acc_fmt;
+    issue_stage.phase      = issue_i.phase;
+    issue_stage.clear      = issue_i.clear;
+    issue_stage.half       = issue_i.half;
+    issue_stage.block      = issue_i.block;
+    issue_stage.last       = issue_i.last;
+    issue_stage.stochastic = issue_i.stochastic;
+    issue_stage.reseed     = issue_i.reseed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,25 +137,29 @@ module mxu_math_array
 
   assign dst_read = stage_valid_q[STAGE_A] && !stage_q[STAGE_A].clear;
 
-  // combiner controls per row
+  // combiner controls and seeds per row
   combine_ctrl_t [ROWS-1:0] combine_ctrl_q;
+  sr_seed_t      [ROWS-1:0] combine_reseed_q;
 
   for (genvar i = 0; i < ROWS; i++) begin : g_combine_ctrl
     // keep the copies from merging
     (* keep *)
     always_ff @(posedge clk_i) begin
       if (stage_valid_q[STAGE_RD-1]) begin
-        combine_ctrl_q[i].op       <= stage_q[STAGE_RD-1].op;
-        combine_ctrl_q[i].opnd_fmt <= stage_q[STAGE_RD-1].opnd_fmt;
-        combine_ctrl_q[i].acc_fmt  <= stage_q[STAGE_RD-1].acc_fmt;
-        combine_ctrl_q[i].clear    <= stage_q[STAGE_RD-1].clear;
+        combine_ctrl_q[i].op         <= stage_q[STAGE_RD-1].op;
+        combine_ctrl_q[i].opnd_fmt   <= stage_q[STAGE_RD-1].opnd_fmt;
+        combine_ctrl_q[i].acc_fmt    <= stage_q[STAGE_RD-1].acc_fmt;
+        combine_ctrl_q[i].clear      <= stage_q[STAGE_RD-1].clear;
+        combine_ctrl_q[i].stochastic <= stage_q[STAGE_RD-1].stochastic;
+        combine_reseed_q[i]          <= stage_q[STAGE_RD-1].reseed;
       end
     end
 
     `MXU_ASSERT(math_combine_ctrl_copy,
                 stage_valid_q[STAGE_RD] |-> (combine_ctrl_q[i] == combine_ctrl_t'(
                     {stage_q[STAGE_RD].op, stage_q[STAGE_RD].opnd_fmt, stage_q[STAGE_RD].acc_fmt,
-                     stage_q[STAGE_RD].clear})))
+                     stage_q[STAGE_RD].clear, stage_q[STAGE_RD].stochastic}))
+                && (combine_reseed_q[i] == stage_q[STAGE_RD].reseed))
   end
 
   // lane controls per row
@@ -255,6 +261,8 @@ module mxu_math_array
         .rst_ni    (rst_ni),
         .valid_i   (lane0_valid[SLOT]),
         .ctrl_i    (combine_ctrl_q[i]),
+        .key_i     (sr_lane_key(SR_MATH_KEY_STEP, SLOT)),
+        .reseed_i  (combine_reseed_q[i]),
         .r0_i      (sum0),
         .r1_i      (sum1),
         .dst_i     (row_dst[i][j]),
@@ -390,6 +398,8 @@ module mxu_math_array
 
   `MXU_ASSERT_KNOWN(array_issue_known, issue_i.valid)
   `MXU_ASSERT(array_issue_fields_known, issue_i.valid |-> !$isunknown(issue_i))
+  `MXU_ASSERT(array_stochastic_16,
+              issue_i.valid && issue_i.stochastic |-> (issue_i.acc_fmt inside {ACC_BF16, ACC_FP16}))
   `MXU_ASSERT(array_lanes_in_step, lanes_in_step)
   `MXU_ASSERT(array_results_in_step, result_valid == {SLOTS{stage_valid_q[STAGE_W]}})
 

@@ -31,12 +31,20 @@ package mxu_math_pkg;
   localparam int unsigned ACC_VALUE_W = 32;
   localparam int unsigned EXP_DIFF_W = 11;
 
+  // Dst window of stage A, at an index of WIN_LOW a term stays in place
+  localparam int unsigned DST_WIN_LOW = 23;
+  localparam int unsigned DST_WIN_HIGH = 31;
+
   // frame and significand bits
   localparam int unsigned FRAME_FRAC_FP32 = 23;
   localparam int unsigned FRAME_FRAC_16 = 10;
   localparam int unsigned SIG_BITS_FP32 = 24;
   localparam int unsigned SIG_BITS_BF16 = 8;
   localparam int unsigned SIG_BITS_FP16 = 11;
+
+  // highest leading one of a floating-point sum, and the highest round position below it
+  localparam int unsigned MAG_TOP = 28;
+  localparam int unsigned ROUND_POS_MAX = MAG_TOP - SIG_BITS_BF16;
 
   // special Dst exponents
   localparam logic [LANE_EXP_W-1:0] INF_EXP = 9'd255;
@@ -48,6 +56,7 @@ package mxu_math_pkg;
     opnd_fmt_e opnd_fmt;
     acc_fmt_e  acc_fmt;
     logic      clear;
+    logic      stochastic;
   } combine_ctrl_t;
 
   // P stages to stage A
@@ -57,11 +66,20 @@ package mxu_math_pkg;
     logic [LANE_PART_W-1:0] lane_part;
     logic [FRAME_W-1:0]     lane0;
     logic [FRAME_W-1:0]     lane1;
+    logic [EXP_DIFF_W-1:0]  lane_index;
     logic [EXP_DIFF_W-1:0]  lane_limit;
+    logic [EXP_DIFF_W-1:0]  major_limit;
+    logic [EXP_DIFF_W-1:0]  cap_limit;
+    logic [EXP_DIFF_W-1:0]  fwd_lane_exp;
+    logic [EXP_DIFF_W-1:0]  fwd_lane_index;
     logic                   special_major;
-    logic [SHIFT_W-1:0]     special_shift;
     logic [LANE_EXP_W-1:0]  special_new_exp;
     logic [MAG_W-1:0]       special_mag;
+    logic [FRAME_W-1:0]     special_lane0;
+    logic [FRAME_W-1:0]     special_lane1;
+    logic                   special_carry0;
+    logic                   special_carry1;
+    sr_rand_t               random;
   } prep_t;
 
   // lane controls of one row
@@ -94,23 +112,34 @@ package mxu_math_pkg;
     logic                   half;
     logic [ACC_BLOCK_W-1:0] block;
     logic                   last;
+    logic                   stochastic;
+    sr_seed_t               reseed;
   } math_stage_t;
 
   // stage A result
   typedef struct packed {
     combine_ctrl_t          ctrl;
+    sr_rand_t               random;
     logic                   sign;
     logic [LANE_EXP_W-1:0]  exp;
     logic [ACC_VALUE_W-1:0] value;
     logic                   sat;
   } accum_t;
 
-  function automatic logic is_fp32(acc_fmt_e fmt);
-    return fmt == ACC_FP32;
+  // stochastic rounding aligns at the fp32 frame
+  function automatic logic wide_frame(acc_fmt_e fmt, logic stochastic);
+    return (fmt == ACC_FP32) || stochastic;
   endfunction
 
-  function automatic logic [TOP_W-1:0] frame_frac(acc_fmt_e fmt);
-    return (fmt == ACC_FP32) ? TOP_W'(FRAME_FRAC_FP32) : TOP_W'(FRAME_FRAC_16);
+  function automatic logic [TOP_W-1:0] frame_frac(acc_fmt_e fmt, logic stochastic);
+    return wide_frame(fmt, stochastic) ? TOP_W'(FRAME_FRAC_FP32) : TOP_W'(FRAME_FRAC_16);
+  endfunction
+
+  // carry out of a + b, the stochastic round-up decision
+  function automatic logic carry_out(sr_rand_t a, sr_rand_t b);
+    logic [SR_RAND_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[SR_RAND_W];
   endfunction
 
   // smear below the leading one

@@ -88,7 +88,7 @@ package mxu_pkg;
 
   // lane constant K(l), odd multiple so distinct and nonzero for every lane
   function automatic sr_state_t sr_lane_key(sr_state_t key_step, int unsigned lane);
-    return sr_state_t'(key_step * sr_state_t'(lane + 1));
+    return key_step * sr_state_t'(lane + 1);
   endfunction
 
   function automatic sr_state_t sr_xorshift(sr_state_t state);

@@ -33,11 +33,15 @@ ACC_FP32, ACC_BF16, ACC_FP16, ACC_INT32 = arith.ACC_FP32, arith.ACC_BF16, arith.
 
 # packed struct layouts of mxu_pkg, most significant field first
 ISSUE_FIELDS = (("valid", 1), ("op", 2), ("opnd_fmt", 2), ("acc_fmt", 2), ("phase", 2), ("clear", 1),
-                ("half", 1), ("block", 5), ("last", 1))
+                ("half", 1), ("block", 5), ("last", 1), ("stochastic", 1), ("reseed", 1), ("seed", 32))
 ACC_WR_FIELDS = (("valid", 1), ("half", 1), ("block", 5), ("acc_fmt", 2), ("last", 1))
 ACC_RD_FIELDS = (("valid", 1), ("half", 1), ("block", 5))
 
 MAX_REPORTED = 60
+
+# generator constant step of the math unit, K(l) = step * (l + 1) mod 2^32
+SR_MATH_KEY_STEP = 0x9E3779B9
+STATE_MASK = (1 << 32) - 1
 
 
 def pack_fields(fields, **values):
@@ -45,6 +49,15 @@ def pack_fields(fields, **values):
     for name, width in fields:
         word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
     return word
+
+
+def valid_shift(fields):
+    """Position of the leading valid bit of a packed struct."""
+    return sum(width for _, width in fields) - 1
+
+
+ACC_WR_VALID = valid_shift(ACC_WR_FIELDS)
+ACC_RD_VALID = valid_shift(ACC_RD_FIELDS)
 
 
 def unpack_fields(fields, word):
@@ -72,6 +85,30 @@ def unpack_slots(value, rows):
     return data.astype(np.int64).reshape(rows, COLS)
 
 
+class MathGenerators:
+    """The math unit's rounding generators, one per datum position of a block, stepped in issue order."""
+
+    def __init__(self, rows):
+        self.rows = rows
+        lanes = np.arange(rows * COLS, dtype=np.uint64)
+        self.keys = ((lanes + np.uint64(1)) * np.uint64(SR_MATH_KEY_STEP)) & np.uint64(STATE_MASK)
+        self.state = self.keys.copy()
+
+    def reseed(self, seed):
+        seeded = np.uint64(seed) ^ self.keys
+        self.state = np.where(seeded == 0, self.keys, seeded)
+
+    def step(self):
+        """Steps every generator and returns R, (ROWS, 16), slot (i, j) from generator 16 i + j."""
+        mask = np.uint64(STATE_MASK)
+        state = self.state
+        state = state ^ ((state << np.uint64(13)) & mask)
+        state = state ^ (state >> np.uint64(17))
+        state = state ^ ((state << np.uint64(5)) & mask)
+        self.state = state
+        return (state >> np.uint64(16)).astype(np.int64).reshape(self.rows, COLS)
+
+
 def mode_name(op, opnd_fmt, acc_fmt, phase, clear):
     return (f"{arith.OP_NAMES[op]} {arith.OPND_NAMES[opnd_fmt]}->{arith.ACC_NAMES[acc_fmt]} "
             f"phase {phase} clear {clear}")
@@ -91,6 +128,8 @@ class Instruction:
     a_elw: np.ndarray
     last: int = 1
     label: str = ""
+    stochastic: int = 0
+    seed: int = None
     preload: np.ndarray = None
     hand: dict = None
     expected: arith.BlockResult = None
@@ -101,6 +140,7 @@ class Instruction:
     b_int: int = None
     e_int: int = None
     index: int = 0
+    random: np.ndarray = None
     observed: np.ndarray = None
     source: "Instruction" = None
     distance: int = None
@@ -116,7 +156,9 @@ class Instruction:
     def prepare(self, poison):
         self.issue_word = pack_fields(ISSUE_FIELDS, valid=1, op=self.op, opnd_fmt=self.opnd_fmt,
                                       acc_fmt=self.acc_fmt, phase=self.phase, clear=self.clear,
-                                      half=self.half, block=self.block, last=self.last)
+                                      half=self.half, block=self.block, last=self.last,
+                                      stochastic=self.stochastic, reseed=int(self.seed is not None),
+                                      seed=self.seed or 0)
         if self.a_int is None:
             # operands an op does not use carry poison so that a stray use shows up
             self.a_int = pack_words(self.a_tile, OPERAND_W) if self.op == MATMUL else poison["a"]
@@ -183,6 +225,7 @@ class MathArrayBench:
         self.mismatched = []
         self.forward_reads = 0
         self.read_write_collisions = 0
+        self.generators = MathGenerators(self.rows)
 
     def fail(self, text):
         self.failure_count += 1
@@ -243,10 +286,11 @@ class MathArrayBench:
         self.in_flight.clear()
         self.stage_r = None
         self.issued = self.written
+        self.generators = MathGenerators(self.rows)
 
     def check_idle_outputs(self, in_reset=False):
         where = " in reset" if in_reset else ""
-        if int(self.acc_wr_o.value) >> 9 or int(self.acc_rd_o.value) >> 6:
+        if int(self.acc_wr_o.value) >> ACC_WR_VALID or int(self.acc_rd_o.value) >> ACC_RD_VALID:
             self.fail(f"cycle {self.cycle}: accumulator access with nothing issued{where}")
         if int(self.ovf_count_o.value) or int(self.flush_count_o.value):
             self.fail(f"cycle {self.cycle}: status counts {int(self.ovf_count_o.value)} and "
@@ -308,19 +352,19 @@ class MathArrayBench:
             self.write_data = (self.write_request, data)
             self.write_request = None
 
-        if rd >> 6 and self.forward:
+        if rd >> ACC_RD_VALID and self.forward:
             progress = True
             fields = unpack_fields(ACC_RD_FIELDS, rd)
             addr = (fields["half"], fields["block"])
             self.forward_reads += 1
             data = self.acc[addr]
             written = unpack_fields(ACC_WR_FIELDS, wr)
-            if wr >> 9 and (written["half"], written["block"]) == addr:
+            if wr >> ACC_WR_VALID and (written["half"], written["block"]) == addr:
                 # a read of the row written in the same cycle is undefined on the macros
                 self.read_write_collisions += 1
                 data = self.poison["d"]
             self.read_data.append((self.cycle + ACC_RD_DELAY, data))
-        elif rd >> 6:
+        elif rd >> ACC_RD_VALID:
             progress = True
             fields = unpack_fields(ACC_RD_FIELDS, rd)
             addr = (fields["half"], fields["block"])
@@ -331,7 +375,7 @@ class MathArrayBench:
                 self.reads.popleft()
             self.read_data.append((self.cycle + ACC_RD_DELAY, self.acc[addr]))
 
-        if wr >> 9:
+        if wr >> ACC_WR_VALID:
             progress = True
             self.write_request = unpack_fields(ACC_WR_FIELDS, wr)
         return progress
@@ -375,6 +419,10 @@ class MathArrayBench:
             self.writes.append(instruction)
             if not instruction.clear and not self.forward:
                 self.reads.append(instruction)
+            if instruction.seed is not None:
+                self.generators.reseed(instruction.seed)
+            if instruction.stochastic:
+                instruction.random = self.generators.step()
             self.stage_r = instruction
             self.issued += 1
             self.issue_i.value = instruction.issue_word
@@ -455,14 +503,20 @@ class MathArrayBench:
                 self.compare(instruction, instruction.expected, observed[ready[m]], seen_ovf, seen_flush)
         for n in sorted(fresh):
             instruction, _, seen_ovf, seen_flush = done[n]
-            expected = arith.apply_instruction(instruction.op, instruction.opnd_fmt, instruction.acc_fmt,
-                                               instruction.phase, instruction.clear, instruction.a_tile,
-                                               instruction.b_block, instruction.a_elw, instruction.dst)
+            expected = self.model_result(instruction)
             instruction.model = expected
             self.ovf_expected += expected.overflow_count
             self.flush_expected += expected.flush_count
             self.datum_checks += expected.slots.size
             self.compare(instruction, expected, observed[n], seen_ovf, seen_flush)
+
+    def model_result(self, instruction):
+        """The model's result of an instruction on the Dst it read."""
+        if instruction.stochastic:
+            raise NotImplementedError("the model has no stochastic rounding")
+        return arith.apply_instruction(instruction.op, instruction.opnd_fmt, instruction.acc_fmt, instruction.phase,
+                                       instruction.clear, instruction.a_tile, instruction.b_block,
+                                       instruction.a_elw, instruction.dst)
 
     def compare(self, instruction, expected, data, ovf, flush):
         addr = instruction.addr
@@ -1305,8 +1359,17 @@ for _shard in range(BOUND_SHARDS):
 
 # pytest entry points
 
+def array_sources():
+    """The math array's sources, with the generator it shares with the packer after the package."""
+    from mxu_runner import REPO, read_filelist
+
+    sources = read_filelist("math/math.f")
+    sources.insert(1, REPO / "rtl" / "common" / "mxu_sr_gen.sv")
+    return sources
+
+
 def _run(build_name, rows, testcase, run_name="run"):
-    from mxu_runner import BUILD_ROOT, read_filelist, run
+    from mxu_runner import BUILD_ROOT, run
 
     # coverage is measured at ROWS = 2, which runs the same code as ROWS = 8 with a quarter
     # of the lanes, because Verilator instruments every lane and combiner instance apart
@@ -1315,7 +1378,7 @@ def _run(build_name, rows, testcase, run_name="run"):
     run_dir = BUILD_ROOT / f"{build_name}_{run_name}"
     run_dir.mkdir(parents=True, exist_ok=True)
     run(toplevel="mxu_math_array",
-        sources=read_filelist("math/math.f"),
+        sources=array_sources(),
         test_module="tests.unit.math.test_math_array",
         test_dir=run_dir,
         build_name=build_name,

@@ -10,7 +10,7 @@ if str(DV) not in sys.path:
 
 import cocotb  # noqa: E402
 from tests.unit.math.test_math_array import (ACC_FP16, ELWADD, FP16, Instruction, Stimulus,  # noqa: E402
-                                             arith, start)
+                                             arith, array_sources, start)
 
 ROUNDS = 64
 TOP_EXPONENT = 31
@@ -118,12 +118,12 @@ async def forwarded_fp16_carry_clamp(dut):
 # coverage (the math array's coverage is measured at ROWS = 2)
 
 def _run_clamp(testcase, run_name):
-    from mxu_runner import BUILD_ROOT, read_filelist, run
+    from mxu_runner import BUILD_ROOT, run
 
     run_dir = BUILD_ROOT / f"math_array_r8_{run_name}"
     run_dir.mkdir(parents=True, exist_ok=True)
     run(toplevel="mxu_math_array",
-        sources=read_filelist("math/math.f"),
+        sources=array_sources(),
         test_module="tests.unit.math.test_math_clamp",
         test_dir=run_dir,
         build_name="math_array_r8",
