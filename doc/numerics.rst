@@ -197,4 +197,4 @@ A 16-bit accumulator changes only the last two steps, and the bound holds for BF
 
 :math:`E_p` and the bound on :math:`|R_P - T|` then follow as above, with :math:`\delta_P` of the operands' row.
 
-The error-bound test evaluates this bound for each datum from the operand and Dst values alone. It compares the engine's result after each of passes 1 to 4 of a four-pass command, which is the result of a command with that many passes, with :math:`T` computed in float64 by NumPy, and adds :math:`17 \cdot 2^{-53} (|d| + S)` for the rounding of the float64 sum. Its 10,000 blocks of 8 x 16 results are split evenly between BF16 and FP16 operands. Within each block every operand exponent is drawn from a window of random width up to 40 (up to 30 for FP16), and half of the blocks start from a random FP32 Dst value, the others from a clear.
+The error-bound test evaluates this bound for each datum from the operand and Dst values alone. It compares the engine's result after each of passes 1 to 4 of a four-pass command, which is the result of a command with that many passes, with :math:`T` computed in float64 by NumPy, and adds :math:`17 \cdot 2^{-53} (|d| + S)` for the rounding of the float64 sum. Its 10,000 blocks of 8 x 16 results are split evenly between BF16 and FP16 operands. Within each block every operand exponent is drawn from a window of random width up to 40 (up to 30 for FP16), and half of the blocks start from a random FP32 Dst value, the others from a clear. A second test checks the bound of 16-bit accumulators in the same way, as the Verification chapter describes.

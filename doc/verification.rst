@@ -35,6 +35,9 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/unit/math
      - mxu_math_array (ROWS = 8)
      - Reset with an idle and with a busy pipeline, directed arithmetic corners, single rounding into a BF16 accumulator, random instructions over every operation, format pair and phase into shared blocks, back-to-back chains into one block that exercise forwarding at distances 1 to 9 with special values fed forward, and the error bound over 10,000 random blocks at one to four passes (run in four shards).
+   * - dv/tests/unit/math/test_math_bound16.py
+     - mxu_math_array (ROWS = 8)
+     - The error bound of BF16 and FP16 accumulators (Numerics chapter, section Error bound), to nearest and stochastically, after each of passes 1 to 4 of a four-pass command, against float64 NumPy. Its 10,000 random blocks are split evenly between the four cases and run in four shards, and MXU_BOUND16_BLOCKS sets another count. The stochastic instructions of a shard follow one reseed. EXP8 blocks alternate between BF16 and TF32 significands, with exponent windows of random width up to 40. FP16 operand exponents lie between 14 and 20 and FP16 Dst values below 2^15, which keeps every lane exponent at 1 or more in phase 3 and every sum below the clamp. Every rounding step rounds to a power of two, so all terms and results of a datum are multiples of the finest grid of its products and Dst value, and a datum whose grid is at least the flush limit never flushes, as no EXP8 datum does. Any other datum is left out from the first pass after which it could flush, that is, whose exact sum of the Dst value and the partial products so far lies within the rounding bound of the pass's unrounded sum from the flush limit of 2^-14. The left-out datums are counted. Every result is also compared with the model, with R from the bench's copy of the generators, and the worst ratio of error to bound is printed per case and pass count.
    * - dv/tests/top
      - mxu_top in mxu_tb_top
      - End-to-end GEMM and element-wise streams, the utilization target, unpack ordering, resets in mid-traffic and after drain, DMA errors, the register map and the format conversions.
@@ -122,6 +125,9 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_numerics_spec.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - Rules of the Numerics chapter whose results round, and the FP8 scale addressing, each checked against dv/model/mxu_arith_exact.py or the unpack rules, which share no code with the model. The model must match them as well. test_matmul_rounding and test_elementwise_rounding unpack BF16, FP16 and FP32 inputs with sparse and all-ones mantissas, and INT8 inputs, into both operand banks, in nine rounds, and run random MATH commands of one to four passes and one or two K steps into blocks whose accumulator format changes between commands. The streams must meet ties in lane alignment, in the alignment of positive and negative lane sums, in the Dst alignment and in the final rounding, every fidelity phase, an overflow and a flush, and they must read FP32 slots as INT32 and the other way round. test_matmul_rounding must also read FP32 slots as BF16 and FP16 and the other way round. test_limits_counted runs the FP16 cases of the Status counts section (0x7BFF plus 2^16, which rounds into the clamp and is counted, and 0x7FFE plus one unit, which is 0x7FFF and is not), the sum (1 - 2^-9) x 2^-126, which is 2^-126 in a BF16 slot and a flush in an FP32 slot, and random commands whose sums, products and lanes cross the flush and overflow limits of every slot format. OVF_COUNT, FLUSH_COUNT and STICKY must equal the checker's counts after every command. test_fp8_scale_steps unpacks E4M3 and E5M2 elements over two steps of every tile or block, transposed, with gaps between rows and across the end of the scratchpad, each 32 bytes with its own scale byte, and reads every operand back through ELWADD into FP32 slots.
+   * - dv/tests/top/test_stochastic_stats.py
+     - mxu_top in mxu_tb_top
+     - Statistics of stochastic rounding, against exact and float64 references. The test pushes its commands through the registers without the model and never compares with it. Each bound takes R as independent and uniform, and the probability stated with it is that of such a generator failing the check, below 10^-6 for the whole test. Eight BF16 blocks of 1.0 take 2^-9 and eight FP16 blocks of 1.0 take 2^-12 in 2,048 ELWADD K steps. Each sum is exact and the step is a quarter, an eighth or a sixteenth of a unit, so F / 2^16 equals f, and the slot moves up one unit with that probability. The final value therefore follows a chain of binomial steps, whose distribution is computed in float64 and whose mean is the exact sum (for FP16 it is 1 + 2^-10 Bin(2048, 1/4)). Every slot must lie within the central interval that leaves 5 x 10^-11 in each tail, and the sum of the 1,024 slots of a format within Bernstein's bound for the distribution clipped to that interval at 10^-8. The same walks to nearest must leave every slot at 1.0. For the pack, 32 values of F, each in 16 FP32 slots built as the exact sum of two operands, are packed to BF16 128 times. The round-ups of each value must lie within the central interval of Bin(2048, F / 2^16) that leaves 5 x 10^-10 in each tail, F = 0 must never round up, and the total must lie within Bernstein's bound at 10^-8. Slots of 1 + 2^-8 show the top bit of R in every conversion, over 256 steps of the 128 math generators (ELWADD with clear into BF16 slots) and 512 beats of the 64 pack lanes. No 64-step window may occur twice among all lanes and positions, which excludes equal sequences and shifted copies that overlap by 64 steps or more, and a false match has probability below 10^-10. The ones of each lane must lie within the central interval of Bin(T, 1/2) at 10^-9.
    * - dv/tests/top/test_rates.py, test_dma_outstanding
      - mxu_top in mxu_tb_top
      - An AXI memory that answers every burst 100 cycles after its address (after its last W beat for a store) and never drops a ready. Loads and then stores of twelve commands of four one-beat bursts must reach exactly 16 bursts outstanding per direction, never more. A 32 KiB load, a 32 KiB store and both together in 16-beat bursts must stay within 16, the store's bursts must overlap the load's, and PERF[11] and the data must match the model. The beat rates are printed.
@@ -766,6 +772,42 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The six tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 29 s and 44 s of processor time, the longest being test_math_random_fields with 11 s and 19 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 4. They have not yet been part of a CI run. They found no fault of the design, and the model gave the image of the chapter's loop order in every case of test_math_loop_order. With 20 commands held on their posts exactly 16 started, PERF[1] read 26 with 10 empty cycles, and each accepted completion let one more command start and added 11 to PERF[1]. PERF[4] stayed 0 while 16 completions were held and behind the long command. A read behind a write of another format at the start of a K step waited 9 hazard cycles with the next bank valid, and with that bank filled 200 cycles after run it counted 224 bank wait cycles and no hazard. Four deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: one bit of an expected accumulator datum flipped (test_math_random_fields), 15 completion places instead of 16 (test_math_completion_places), format waits one cycle shorter (test_math_forward_gaps) and the expected image taken from another loop nesting (test_math_loop_order). A wait whose bank becomes valid inside its hazard window, which the Status section splits between PERF[3] and PERF[5], is not tested, because no stimulus places that cycle.
    * - dv/tests/top/test_ordering_spec.py
      - The five tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py on the builds without coverage, in 37 s and 59 s of processor time, the longest being test_chain_single_buffer with 20 s and 35 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 8. No design fault was found. After each held load every later DMA command posted in the next cycle after the one before it, so a round of four stores and a load posted in the five cycles after the load's post. Math started exactly 16 commands from the one whose post was held, and every unpack round counted no bank wait. test_chain_single_buffer queued 69 commands with run clear before the first refusal in every program, 64 in the pool and 5 in the decode registers. A reading of the model against the Completion section found the model wrong. It set LAST_TAG and done when a command finished, before its post was granted, which no test saw because the model was compared at idle only. It now sets them when the post is granted, and test_math_places compares its LAST_TAG[3] while a post is held. Five deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: the first two posts expected in swapped order, 15 completion places instead of 16, PERF[13] expected one lower, one bit flipped in the first stored byte of each copy, and a token expected on the pack's semaphore.
+   * - dv/tests/unit/math/test_math_bound16.py
+     - Passed on the merged RTL of the math array, the sequencer and the packer, two shards at a time on two cores, in 128 s of wall-clock and 161 s of processor time, the build check included. No datum lay outside its bound, and every result and status count matched the model. Of the 320,000 FP16 datums of each case and pass count, 1,035 to 4,150 were left out to nearest and 239 to 1,864 stochastically, and the three results that the design flushed were among them. The worst ratios are given in the table below. With 40,000 blocks (MXU_BOUND16_BLOCKS=40000, 10,000 per case) the test passed in 482 s of wall-clock time, with worst ratios at one pass of 0.862 and 0.983 for BF16 to nearest and stochastically and 0.644 and 0.681 for FP16. A copy whose stochastic bound took half a unit for the final rounding, as to nearest, failed with 1,289 datums outside it, all of them BF16 stochastic results and the worst at 1.96 times that bound, so the full unit of the chapter is needed.
+   * - dv/tests/top/test_stochastic_stats.py
+     - Passed at ROWS = 8 on the merged RTL in 94 s of wall-clock time (59,213 cycles). The BF16 walks ended between 4.375 and 5.875 with a mean of 4.9905 against the exact 5 (interval 3.703 to 6.875), and the FP16 walks between 1.4385 and 1.5615 with a mean of 1.49957 against 1.5 (interval 1.3799 to 1.6270). Their sums were 9.7 and 0.45 off, of 62.8 and 4.68 allowed, and both walks to nearest stayed at 1.0. The round-up counts of the pack were at most 2.83 standard deviations from their means, 30,573 in all against 30,726.6 (bound 620). No 64-step window repeated in either unit, and the lanes rounded up 109 to 151 times in 256 steps (math) and 232 to 282 times in 512 beats (pack). Before the math array was merged the test failed as it should, with every walk at 1.0 and every math lane rounding its tie up.
+
+The worst ratios of error to bound of test_math_bound16.py with its 10,000 blocks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Case
+     - 1 pass
+     - 2 passes
+     - 3 passes
+     - 4 passes
+   * - BF16, to nearest
+     - 0.849
+     - 0.645
+     - 0.660
+     - 0.514
+   * - BF16, stochastic
+     - 0.981
+     - 0.801
+     - 0.725
+     - 0.602
+   * - FP16, to nearest
+     - 0.580
+     - 0.603
+     - 0.253
+     - 0.207
+   * - FP16, stochastic
+     - 0.644
+     - 0.589
+     - 0.538
+     - 0.440
 
 Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 159 instrumented top-level test runs (163 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit 18900e9 timed above:
 
@@ -897,3 +939,5 @@ test_cmd_flow.py observes each start where the command unit hands it to its engi
 test_pack_random.py checks no pack timing beyond packs that start with no idle cycle of pack before them and packs that run beside math. The rate of two cycles per dense FP32 block is checked by test_pack_rate alone, and rows that overlap or repeat, and resets during a pack, by test_pack_stress.py. test_pack_pipeline compares its outputs with the model only, not with the reference conversion of the other two tests.
 
 The INT8 rule of the Numerics chapter that every pass adds its products again has no test, because a push of an INT8 math command with passes other than 1 is refused, so no command reaches it. The error bound is checked at the math array's ports only (DR11).
+
+The error bound of 16-bit accumulators is checked at the math array's ports only, at ROWS = 8, and its FP16 blocks stay below the clamp. The statistical tests cannot tell a rule whose round-up probability differs by 2^-16, for example one that rounds up when F + R exceeds 2^16 instead of when it reaches 2^16, from the specified one, and that is left to the bit-exact comparisons with the model. The bound on the sum of the BF16 walk slots allows a bias of about two units at their final exponent, so a rule that rounds up slightly too often would pass it.
