@@ -773,9 +773,9 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_ordering_spec.py
      - The five tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py on the builds without coverage, in 37 s and 59 s of processor time, the longest being test_chain_single_buffer with 20 s and 35 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 8. No design fault was found. After each held load every later DMA command posted in the next cycle after the one before it, so a round of four stores and a load posted in the five cycles after the load's post. Math started exactly 16 commands from the one whose post was held, and every unpack round counted no bank wait. test_chain_single_buffer queued 69 commands with run clear before the first refusal in every program, 64 in the pool and 5 in the decode registers. A reading of the model against the Completion section found the model wrong. It set LAST_TAG and done when a command finished, before its post was granted, which no test saw because the model was compared at idle only. It now sets them when the post is granted, and test_math_places compares its LAST_TAG[3] while a post is held. Five deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: the first two posts expected in swapped order, 15 completion places instead of 16, PERF[13] expected one lower, one bit flipped in the first stored byte of each copy, and a token expected on the pack's semaphore.
    * - dv/tests/unit/math/test_math_bound16.py
-     - Passed on the merged RTL of the math array, the sequencer and the packer, two shards at a time on two cores, in 128 s of wall-clock and 161 s of processor time, the build check included. No datum lay outside its bound, and every result and status count matched the model. Of the 320,000 FP16 datums of each case and pass count, 1,035 to 4,150 were left out to nearest and 239 to 1,864 stochastically, and the three results that the design flushed were among them. The worst ratios are given in the table below. With 40,000 blocks (MXU_BOUND16_BLOCKS=40000, 10,000 per case) the test passed in 482 s of wall-clock time, with worst ratios at one pass of 0.862 and 0.983 for BF16 to nearest and stochastically and 0.644 and 0.681 for FP16. A copy whose stochastic bound took half a unit for the final rounding, as to nearest, failed with 1,289 datums outside it, all of them BF16 stochastic results and the worst at 1.96 times that bound, so the full unit of the chapter is needed.
+     - Passed on the merged RTL of the math array, the sequencer and the packer, run by dv/mxu_runner.py with two jobs on two cores, its shards two at a time, in 123 s of wall-clock and 137 s of processor time. No datum lay outside its bound, and every result and status count matched the model. Of the 320,000 FP16 datums of each case and pass count, 1,035 to 4,150 were left out to nearest and 239 to 1,864 stochastically, and the three results that the design flushed were among them. The worst ratios are given in the table below. With 40,000 blocks (MXU_BOUND16_BLOCKS=40000, 10,000 per case) the test passed in 482 s of wall-clock time, with worst ratios at one pass of 0.862 and 0.983 for BF16 to nearest and stochastically and 0.644 and 0.681 for FP16. A copy whose stochastic bound took half a unit for the final rounding, as to nearest, failed with 1,289 datums outside it, all of them BF16 stochastic results and the worst at 1.96 times that bound, so the full unit of the chapter is needed.
    * - dv/tests/top/test_stochastic_stats.py
-     - Passed at ROWS = 8 on the merged RTL in 94 s of wall-clock time (59,213 cycles). The BF16 walks ended between 4.375 and 5.875 with a mean of 4.9905 against the exact 5 (interval 3.703 to 6.875), and the FP16 walks between 1.4385 and 1.5615 with a mean of 1.49957 against 1.5 (interval 1.3799 to 1.6270). Their sums were 9.7 and 0.45 off, of 62.8 and 4.68 allowed, and both walks to nearest stayed at 1.0. The round-up counts of the pack were at most 2.83 standard deviations from their means, 30,573 in all against 30,726.6 (bound 620). No 64-step window repeated in either unit, and the lanes rounded up 109 to 151 times in 256 steps (math) and 232 to 282 times in 512 beats (pack). Before the math array was merged the test failed as it should, with every walk at 1.0 and every math lane rounding its tie up.
+     - Passed at ROWS = 8 on the merged RTL, run in the same way, in 91 s of wall-clock and 71 s of processor time (59,213 cycles). The BF16 walks ended between 4.375 and 5.875 with a mean of 4.9905 against the exact 5 (interval 3.703 to 6.875), and the FP16 walks between 1.4385 and 1.5615 with a mean of 1.49957 against 1.5 (interval 1.3799 to 1.6270). Their sums were 9.7 and 0.45 off, of 62.8 and 4.68 allowed, and both walks to nearest stayed at 1.0. The round-up counts of the pack were at most 2.83 standard deviations from their means, 30,573 in all against 30,726.6 (bound 620). No 64-step window repeated in either unit, and the lanes rounded up 109 to 151 times in 256 steps (math) and 232 to 282 times in 512 beats (pack). Before the math array was merged the test failed as it should, with every walk at 1.0 and every math lane rounding its tie up.
 
 The worst ratios of error to bound of test_math_bound16.py with its 10,000 blocks:
 
