@@ -41,7 +41,7 @@ The rules for the table are these:
 Drawing
 -------
 
-``dv/mutants/draw.py --seed S --count N`` appends N rows. The candidate lines are the lines of taped-out logic in every ``.sv`` file under ``rtl/`` except ``rtl/pkg`` and ``rtl/common``. Comments, preprocessor lines, assertion macros, the ``ifndef SYNTHESIS`` blocks, module headers, declarations, loop headers and reset conditions are skipped, and so is a line to which no operator applies. GNU ``shuf`` orders the candidates with a random source derived from the seed. The first candidates of that order that are not yet in the table give ceil(N/2) control rows and floor(N/2) datapath rows, so every unit is drawn from roughly in proportion to its size.
+``dv/mutants/draw.py --seed S --count N`` appends N rows. With ``--since REVISION`` it draws only from the lines added or changed since that git revision, which is how the rows of a new feature are drawn on its own lines. The candidate lines are the lines of taped-out logic in every ``.sv`` file under ``rtl/`` except ``rtl/pkg`` and ``rtl/common``. Comments, preprocessor lines, assertion macros, the ``ifndef SYNTHESIS`` blocks, module headers, declarations, loop headers and reset conditions are skipped, and so is a line to which no operator applies. GNU ``shuf`` orders the candidates with a random source derived from the seed. The first candidates of that order that are not yet in the table give ceil(N/2) control rows and floor(N/2) datapath rows, so every unit is drawn from roughly in proportion to its size.
 
 A line is control when one of its signal names contains a control word (valid, ready, busy, state, count, grant, pending, stall, hazard, sticky, step, error, write and similar) or has a short one (en, ptr, req, gnt, last, first, sel, rst and similar) as an underscore-separated part. Every other line is datapath. Names in capitals are parameters and do not count. The rule is mechanical, so the classification of a few lines differs from an engineer's judgement (M011 sets a rounding sticky bit, M027 steps a scratchpad address), and it is kept as drawn.
 

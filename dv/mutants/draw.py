@@ -4,7 +4,8 @@
 The rows are deliberate test bugs. run.py applies each to a copy of the repository,
 and the RTL under rtl/ never carries them.
 
-Candidate lines are taken from every .sv file under rtl/ except rtl/pkg and rtl/common.
+Candidate lines are taken from every .sv file under rtl/ except rtl/pkg and rtl/common, or with
+--since only from the lines added or changed since a git revision.
 Only logic that is taped out is drawn: comments, preprocessor lines, assertion macros,
 everything between `ifndef SYNTHESIS and its `endif, module headers, declarations
 (ports, nets, parameters, typedefs), loop headers, reset conditions, conditions on
@@ -386,13 +387,34 @@ def test_for(relative, code):
     return UNIT_TOP_TESTS.get(unit, DEFAULT_TOP_TEST)
 
 
-def candidates():
+def changed_lines(revision):
+    """{file: set of line numbers} of the RTL lines added or changed since a git revision."""
+    diff = subprocess.run(["git", "diff", "-U0", "--no-color", revision, "--", "rtl"], cwd=REPO,
+                          capture_output=True, text=True, check=True).stdout
+    changed = {}
+    current = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            current = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and current:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first, length = int(match.group(1)), int(match.group(2) or 1)
+            changed.setdefault(current, set()).update(range(first, first + length))
+    return changed
+
+
+def candidates(since=None):
+    changed = changed_lines(since) if since else None
     found = {}
     for path in sorted((REPO / "rtl").rglob("*.sv")):
         relative = path.relative_to(REPO).as_posix()
         if relative.startswith(SKIPPED_DIRS):
             continue
+        if changed is not None and relative not in changed:
+            continue
         for number, code in logic_lines(path):
+            if changed is not None and number not in changed[relative]:
+                continue
             if sites(code):
                 found[f"{relative}:{number}"] = code
     return found
@@ -447,9 +469,11 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--list", action="store_true", help="print the candidate lines and exit")
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only from lines added or changed since this git revision")
     args = parser.parse_args()
 
-    pool = candidates()
+    pool = candidates(args.since)
     if args.list:
         for key, code in pool.items():
             print(f"{'control ' if is_control(code) else 'datapath'} {key}: {code.strip()}")
