@@ -830,7 +830,7 @@ Stochastic rounding
 
 A MATH or PACK command with stochastic set rounds with a random number R in place of round to nearest. The rounding rule and the results it gives are in the Numerics chapter. This section gives where each R comes from, so that every result is a function of the command stream and the seeds alone.
 
-Math has one generator per datum position of a block, ROWS x 16 in all, and pack has one per conversion lane, 64 in all. Each generator is a 32-bit xorshift. A step replaces the state x by x ^ (x << 13), then by x ^ (x >> 17), then by x ^ (x << 5), all modulo 2^32, and R is bits [31:16] of the state after the step. Generator l of a unit has the constant K(l) given below. A reseed with seed S loads generator l with S XOR K(l), or with K(l) where that is 0. Every constant is odd, so no two generators of a unit share one and none is 0.
+Math has one generator per datum position of a block, ROWS x 16 in all, and pack has one per conversion lane, 64 in all. Each generator is a 32-bit xorshift. A step replaces the state x by x ^ (x << 13), then by x ^ (x >> 17), then by x ^ (x << 5), all modulo 2^32, and R is bits [31:16] of the state after the step. Generator l of a unit has the constant K(l) given below. A reseed with seed S loads generator l with S XOR K(l), or with K(l) where that is 0. Both multipliers are odd, so no two generators of a unit share a constant and none is 0.
 
 .. list-table:: Generator constants
    :header-rows: 1

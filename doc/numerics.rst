@@ -110,7 +110,7 @@ Stochastic rounding
 
 A MATH command into a BF16 or FP16 accumulator and a PACK command that rounds can round stochastically, selected per command by its stochastic flag. Every result depends only on the operands, the slot values and a 16-bit random number R, whose generator and order are given in the section Stochastic rounding of the Interface chapter. With the flag clear every result is as described in the rest of this chapter.
 
-The rule is the same for both units. Let f be the bits of the result's magnitude below its last place, read as a fraction of one unit in the last place, and F the 16 bits below the last place (f truncated to 16 fractional bits, so F = floor(2^16 f)). The magnitude is increased by one unit in its last place when F + R is 2^16 or more and truncated otherwise. An exact result (f = 0) is therefore never changed, and with R uniform the expected result equals the magnitude truncated to 16 bits below its last place. The rounded magnitude then passes the overflow, underflow, clamp and saturation rules of the unit in their usual order, with the exponent after the increment.
+The rule is the same for both units. Let f be the bits of the result's magnitude below its last place, read as a fraction of one unit in the last place, and F the 16 bits below the last place (f truncated to 16 fractional bits, so F = floor(2^16 f)). The magnitude is increased by one unit in its last place when F + R is 2^16 or more and truncated otherwise. An exact result (f = 0) is therefore never changed, and with R uniform the expected result equals the magnitude truncated to 16 bits below its last place. In MATH the rounded magnitude then passes the overflow, underflow and clamp rules in their usual order, with the exponent after the increment. In PACK an infinity follows from the rounded magnitude, while the E4M3 and E5M2 saturation is decided on the input magnitude as in nearest mode, because no magnitude at or below the largest finite value rounds above it.
 
 In MATH, every term of the combiner is aligned to 23 fractional bits of the common exponent instead of 10, exactly as the reference page aligns them with Fp32 set (lane sums with ties towards positive infinity, the Dst datum with ties away from zero). The lanes, the widening of the slot into DstOperand and the narrowing of the result are those of the accumulator format, as in the table of Accumulator formats. The exact sum of the aligned terms is then rounded once, to 7 fractional bits for BF16 and 10 for FP16, by the rule above. Overflow to infinity, the FP16 clamp, the flush to +0 and the status counts then follow the rules of sections Special values and Status counts. A zero result is +0. For example, a BF16 Dst datum of 1.0 plus a product of 2^-9 gives the sum 1 + 2^-9, so f is 1/4 and F is 0x4000. The result is 1 + 2^-7 (0x3F81) when R is 0xC000 or more, and 1.0 (0x3F80) otherwise. Round to nearest would always give 1.0.
 
