@@ -68,23 +68,9 @@ def done_of(command):
     return done_word(command.tag, command.post_en, command.post_sem, command.irq)
 
 
-def stochastic_format_bad(command):
-    """The format rule of stochastic rounding in section Push validation: MATH with acc_fmt FP32 or
-    INT32, PACK with out_fmt INT8 or INT32."""
-    if command.opcode == mm.OPC_MATH:
-        return bool(command.stochastic) and command.acc_fmt in (mm.ACC_FP32, mm.ACC_INT32)
-    if command.opcode == mm.OPC_PACK:
-        return bool(command.stochastic) and command.out_fmt in (mm.OUT_INT8, mm.OUT_INT32)
-    return False
-
-
 def push_reason(command, rows):
-    """The push check's reason: the model's rules with the stochastic format rule added, which
-    belongs to the format class and so comes after the opcode check and before count and alignment."""
-    reason = mm.validate(command, rows)
-    if reason in (REFUSE_NONE, mm.REFUSE_COUNT, mm.REFUSE_ALIGN) and stochastic_format_bad(command):
-        return mm.REFUSE_FORMAT
-    return reason
+    """The push check's reason by the model's rules."""
+    return mm.validate(command, rows)
 
 
 def legal_command(engine, **head):
