@@ -433,18 +433,27 @@ class MxuModel:
         self.spad = np.zeros(spad_bytes, dtype=np.uint8)
         self.spad_defined = np.zeros(spad_bytes, dtype=bool)
         self.spad_written = np.zeros(spad_bytes, dtype=bool)
-        self.axi = np.zeros(axi_size, dtype=np.uint8)
-        self.axi_defined = np.ones(axi_size, dtype=bool)
-        self.axi_errors = []
-        self.reset()
-
-    def reset(self):
-        rows = self.rows
-        self.spad_defined[:] = False
-        self.spad_written[:] = False
         self.acc = np.zeros((2, P["ACC_BLOCKS"], rows, 16), dtype=np.int64)
         self.acc_defined = np.zeros(self.acc.shape, dtype=bool)
         self.acc_written = np.zeros((2, P["ACC_BLOCKS"]), dtype=bool)
+        self.axi = np.zeros(axi_size, dtype=np.uint8)
+        self.axi_defined = np.ones(axi_size, dtype=bool)
+        self.axi_errors = []
+        self.clear_state()
+
+    def reset(self):
+        """A reset of the block, which keeps the scratchpad and the accumulator images.
+
+        The model runs commands only in run(), so a reset may have cut any command pushed since,
+        anywhere in its writes, and everything that such a command writes, in the RAMs or in AXI
+        memory, becomes undefined.
+        """
+        for command in self._unfinished():
+            self._forget_writes(command)
+        self.clear_state()
+
+    def clear_state(self):
+        rows = self.rows
         self.opnd_a = np.zeros((2, P["A_TILES"], 16, 16), dtype=np.int64)
         self.opnd_a_defined = np.zeros(self.opnd_a.shape, dtype=bool)
         self.opnd_b = np.zeros((2, P["B_BLOCKS"], rows, 16), dtype=np.int64)
@@ -459,6 +468,35 @@ class MxuModel:
         self.pending_post = [deque() for _ in range(5)]
         self.status = Status()
         self.log = []
+
+    def _unfinished(self):
+        """Commands pushed and not yet completed, queued, running or holding their post."""
+        commands = [command for queue in self.queues for command in queue]
+        commands += [running[0] for running in self.running if running is not None]
+        return commands + [command for pending in self.pending_post for command in pending]
+
+    def _forget_writes(self, c):
+        if c.opcode == OPC_DMA:
+            offset = np.arange(c.row_bytes)
+            for r in range(c.rows):
+                if c.dir_store:
+                    axi_address = (c.axi_addr + r * c.axi_stride + offset) % AXI_SPACE
+                    self.axi_defined[axi_address % self.axi.size] = False
+                else:
+                    self.spad_defined[(c.spad_addr + r * c.spad_stride + offset) % self.spad_bytes] = False
+        elif c.opcode == OPC_MATH:
+            # an element-wise command has one column block, so n is 0
+            for m in range(c.m_count):
+                for n in range(c.n_count):
+                    block = (c.acc_base + m * c.m_stride + n * c.n_stride) % P["ACC_BLOCKS"]
+                    self.acc_defined[c.half, block] = False
+        elif c.opcode == OPC_PACK:
+            width = OUT_BYTES[c.out_fmt]
+            row = np.arange(c.m_count * self.rows)
+            column = np.arange(16 * c.n_count)
+            addresses = c.spad_addr + row[:, None] * c.row_stride + column[None, :] * width
+            for byte in range(width):
+                self.spad_defined[(addresses + byte) % self.spad_bytes] = False
 
     # host side
 
