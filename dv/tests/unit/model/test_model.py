@@ -18,6 +18,12 @@ import mxu_streams as streams  # noqa: E402
 ROWS = 8
 
 
+@pytest.fixture(autouse=True)
+def streams_of_model_size(monkeypatch):
+    # mxu_streams takes its block size from MXU_TOP_ROWS, which names the size of a top-level build
+    monkeypatch.setattr(streams, "ROWS", ROWS)
+
+
 def spad_words(model, addr, count, width):
     raw = model.spad[addr:addr + count * width]
     return raw.view({1: np.uint8, 2: np.uint16, 4: np.uint32}[width]).astype(np.int64)
