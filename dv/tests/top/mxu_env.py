@@ -195,18 +195,6 @@ class AxiMemory(Memory):
         return np.frombuffer(self.mem, dtype=np.uint8, count=self.size)
 
 
-def _runs(flags):
-    """(first, end) index pairs of the runs of set flags."""
-    runs, start = [], None
-    for index, flag in enumerate(list(flags) + [False]):
-        if flag and start is None:
-            start = index
-        elif not flag and start is not None:
-            runs.append((start, index))
-            start = None
-    return runs
-
-
 class MxuEnv:
     def __init__(self, dut, seed, name="mxu", rows=8, backpressure=0.3, watchdog_cycles=200_000):
         seed = probe_seed(seed)
@@ -528,8 +516,10 @@ class MxuEnv:
     async def check(self, label, final=False, status=True):
         """Dumps the scratchpad and the accumulator to AXI memory and compares all of it with the model.
 
-        Only what changed since the last check is dumped, except with final, which dumps every
-        defined scratchpad granule and every written accumulator half.
+        Only the scratchpad granules written since the last check are dumped, except with final,
+        which dumps every defined granule. An accumulator half with a defined block is packed whole
+        and every block of it compared, unless it is unchanged since its last dump and no reset came
+        between.
         """
         await self.wait_idle()
         if status:
@@ -538,25 +528,19 @@ class MxuEnv:
             await self.dma_copy(AXI_SPAD_DUMP + start, start, end - start, store=True)
         await self.wait_idle()
         self.model.spad_written[:] = False
-        block_bytes = self.rows * ACC_DUMP_STRIDE
         for half in range(2):
-            if not self.model.acc_written[half].any():
+            if not self.model.acc_defined[half].any():
                 continue
             snapshot = (self.model.acc[half].copy(), self.model.acc_defined[half].copy())
             previous = self.acc_dumped[half]
-            if final or previous is None:
-                changed = np.ones(mm.P["ACC_BLOCKS"], dtype=bool)
-            else:
-                changed = ((previous[0] != snapshot[0]) | (previous[1] != snapshot[1])).any(axis=(1, 2))
-            if not changed.any():
+            if not final and previous is not None and all(np.array_equal(*pair) for pair in zip(previous, snapshot)):
                 continue
             await self.push(mm.pack(half=half, slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_FP32, acc_base=0,
                                     m_count=mm.P["ACC_BLOCKS"], n_count=1, m_stride=1, n_stride=0,
                                     spad_addr=SPAD_ACC_DUMP, row_stride=ACC_DUMP_STRIDE))
             await self.wait_idle()
-            for first, last in _runs(changed):
-                await self.dma_copy(AXI_ACC_DUMP + half * ACC_DUMP_HALF + first * block_bytes,
-                                    SPAD_ACC_DUMP + first * block_bytes, (last - first) * block_bytes, store=True)
+            await self.dma_copy(AXI_ACC_DUMP + half * ACC_DUMP_HALF, SPAD_ACC_DUMP,
+                                mm.P["ACC_BLOCKS"] * self.rows * ACC_DUMP_STRIDE, store=True)
             await self.wait_idle()
             self.acc_dumped[half] = snapshot
         self.model.spad_written[SPAD_ACC_DUMP:SPAD_ACC_DUMP + ACC_DUMP_HALF] = False

@@ -19,7 +19,8 @@ from test_control_rules import RESET_LOW, PortWatch, push_raw  # noqa: E402
 
 mm = env_module.mm
 ROWS = streams.ROWS
-SEEDS = {"reset_keeps_rams": 9311, "reset_cuts_engines": 9412, "reset_operand_file": 9715,
+# reset_whole_halves starts from the power-up state of test_unpack_b_rate in test_rates.py
+SEEDS = {"reset_keeps_rams": 9311, "reset_whole_halves": 5505, "reset_cuts_engines": 9412, "reset_operand_file": 9715,
          "reset_releases_access": 9816,
          "reset_short_pulse": 9917,
          "halt_while_running": 9513, "status_against_axi": 9614}
@@ -133,17 +134,13 @@ async def reset_keeps_rams(dut):
         env.fail(f"before the reset LAST_TAG {tags[0]:#x} and {tags[1]:#x}, math busy {busy}; the cut commands "
                  f"do not run")
     received = len(watch.handshakes["r"]) - beats
-    snapshot = (model.spad.copy(), model.spad_defined.copy(), model.acc.copy(), model.acc_defined.copy(),
-                model.acc_written.copy())
     await env.reset(cycles=6)
     read_data.set_pause_generator(None)
     read_data.pause = False
     env.log.info("reset after %d of %d R beats of the cut load, block %d of half 1 cut", received,
                  cut_bytes // 32, cut_block)
 
-    # everything but the cut load's area and the cut block as before the reset
-    model.spad[:], model.spad_defined[:], model.acc[:], model.acc_defined[:], model.acc_written[:] = snapshot
-    model.spad_written[:] = model.spad_defined
+    # the cut commands were pushed past the model, so their area and block are forgotten here
     model.spad_defined[cut_area:cut_area + cut_bytes] = False
     model.acc_defined[1, cut_block] = False
     await env.write_ok(reg("CTRL"), CTRL_RUN)
@@ -164,6 +161,65 @@ async def reset_keeps_rams(dut):
     if not (is_new & ~is_old).any() or not (is_old & ~is_new).any():
         env.fail("the cut load left no new or no old granule; the case does not reach its state")
     watch.task.cancel()
+    env.finish()
+
+
+# whole accumulator halves read after resets
+
+async def check_halves(env, label, written, final=False):
+    """env.check with the accumulator's dump area cleared first. The dump packs read whole halves, and exactly the
+    written blocks must be compared, which the model must still hold after a reset."""
+    start, end = env_module.AXI_ACC_DUMP, env_module.AXI_ACC_DUMP + 2 * env_module.ACC_DUMP_HALF
+    env.axi.mem[start:end] = bytes(end - start)
+    env.model.axi_defined[start:end] = False
+    await env.check(label, final=final)
+    blocks = mm.P["ACC_BLOCKS"]
+    half_bytes = blocks * ROWS * env_module.ACC_DUMP_STRIDE
+    area = env.model.axi_defined[start:end].reshape(2, -1)[:, :half_bytes].reshape(2, blocks, -1)
+    compared = area.all(axis=2)
+    env.log.info("%s: %d blocks compared", label, int(np.count_nonzero(compared)))
+    if not np.array_equal(compared, written):
+        env.fail(f"{label}: the dump compared blocks {np.argwhere(compared).tolist()}, written were "
+                 f"{np.argwhere(written).tolist()}")
+
+
+@cocotb.test()
+async def reset_whole_halves(dut):
+    """Every accumulator block written before a reset is read back through packs of whole halves after one and after
+    two resets, and accumulated into after the first. The same packs read blocks that no command has written since
+    power-up, whose contents are undefined. The seed gives the power-up state of test_unpack_b_rate, whose packs met
+    such a block in a record of the writes that was kept from power-up, and the first writes are those of that
+    test."""
+    env = make_env(dut, "reset_whole_halves", backpressure=0.2)
+    await env.start()
+    rng = env.np_rng
+
+    def gemm_load(gemm):
+        a_bits = float_bits(rng, (gemm.k, gemm.n), mm.IN_BF16, spread=3)
+        b_bits = float_bits(rng, (gemm.m, gemm.k), mm.IN_BF16, spread=3)
+        return [(gemm.a_addr, gemm.a_image(a_bits)), (gemm.b_addr, gemm.b_image(b_bits))]
+
+    # blocks 0 to 7 of half 0, read whole before and after a reset
+    first = Gemm(8 * ROWS, 16, 32, a_addr=0x02000, b_addr=0x04000, tags=[0x10, 0x11, 0x12, 0x13])
+    await env.preload(gemm_load(first))
+    await env.run_stream([first.unpack_a(), first.unpack_b(), first.math()])
+    written = np.zeros((2, mm.P["ACC_BLOCKS"]), dtype=bool)
+    written[0, first.blocks()] = True
+    await check_halves(env, "reset_whole_halves_written", written)
+    await env.reset(cycles=6)
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await check_halves(env, "reset_whole_halves_first_reset", written)
+
+    # the kept blocks accumulated into and blocks of half 1 written, then a second reset
+    again = Gemm(8 * ROWS, 16, 32, a_addr=0x08000, b_addr=0x0A000, clear=False, tags=[0x20, 0x21, 0x22, 0x23])
+    other = Gemm(8 * ROWS, 16, 32, a_addr=0x0C000, b_addr=0x0E000, half=1, acc_base=20, tags=[0x30, 0x31, 0x32, 0x33])
+    await env.preload(gemm_load(again) + gemm_load(other))
+    await env.run_stream([again.unpack_a(), again.unpack_b(), again.math(), other.unpack_a(), other.unpack_b(),
+                          other.math()])
+    written[1, other.blocks()] = True
+    await env.reset(cycles=6)
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await check_halves(env, "reset_whole_halves_second_reset", written, final=True)
     env.finish()
 
 
@@ -188,7 +244,6 @@ async def reset_cuts_engines(dut):
     for index in (B, R):
         hold(env.axi.channels[index], True)
     tags_before = [await env.read(reg("LAST_TAG", engine)) for engine in range(5)]
-    kept = (env.model.spad.copy(), env.model.spad_defined.copy())
     commands = [
         mm.dma(dir_store=0, axi_addr=0x40000, spad_addr=0x10000, row_bytes=32, rows=24, axi_stride=64,
                spad_stride=32, post_en=1, post_sem=1, irq=1, tag=0x31),
@@ -224,7 +279,6 @@ async def reset_cuts_engines(dut):
                  "and 16 write bursts outstanding and one instruction issued")
 
     await env.reset(cycles=6)
-    env.model.spad[:], env.model.spad_defined[:] = kept
     env.model.spad_defined[0x10000:0x10000 + 24 * 32] = False
     for row in range(24):
         env.model.axi_defined[0x50000 + 64 * row:0x50000 + 64 * row + 32] = False
@@ -773,6 +827,10 @@ def run_reset(testcase):
 
 def test_reset_keeps_rams():
     run_reset("reset_keeps_rams")
+
+
+def test_reset_whole_halves():
+    run_reset("reset_whole_halves")
 
 
 def test_reset_cuts_engines():
