@@ -8,7 +8,9 @@ Testbenches
 
 Each testbench is a pytest entry point that builds one Verilator model through dv/mxu_runner.py and runs its cocotb tests. ``make test`` runs all of them, and ``pytest dv/tests/unit/cmd`` runs one.
 
-The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size. A test that fixes its own size (test_corners.py, test_datamove.py and the cases of the tests parametrized at ROWS = 2 and 8) is built at that size whatever the variable holds. The runner sets MXU_TOP_ROWS in each simulation to the ROWS of the model that runs, over the caller's value, and MxuEnv fails a test at its start when its model or its command streams have another ROWS than the build.
+The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size. A test that fixes its own size (test_corners.py, test_datamove.py and the cases of the tests parametrized at ROWS = 2 and 8) is built at that size whatever the variable holds. The runner sets MXU_TOP_ROWS in each simulation to the ROWS of the model that runs, over the caller's value, and MxuEnv fails a test at its start when its model or its command streams have another ROWS than the build. The model tests of dv/tests/unit/model size their command streams for their own model of ROWS = 8, whatever the variable holds.
+
+The reference model keeps its scratchpad and accumulator images through a reset, as the Clock and reset section keeps the RAMs. It runs the pushed commands only when a test waits for idle, so a reset may have cut any command pushed since, and everything that such a command writes in the scratchpad, the accumulator or AXI memory becomes undefined in the model. An undefined byte or block is not compared. MxuEnv compares the accumulator by packing a whole half into the scratchpad and storing it, and it compares every block that this pack reads and the model holds. A half is packed again at a check only if the model has changed it, if a reset came since its last dump, or at the final check of a test.
 
 .. list-table::
    :header-rows: 1
@@ -19,7 +21,7 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
      - What the tests cover
    * - dv/tests/unit/model
      - reference model only
-     - Command layouts, input and output conversions against ml-dtypes, and the arithmetic model against mxu_arith_scalar and against mxu_arith_exact, a checker that applies each rounding step of the Numerics chapter to exact rational values. The stimulus of the second comparison must meet a tie in every rounding step, a lane underflow, an empty lane, a cancellation, an overflow and a flush.
+     - Command layouts, input and output conversions against ml-dtypes, and the arithmetic model against mxu_arith_scalar and against mxu_arith_exact, a checker that applies each rounding step of the Numerics chapter to exact rational values. The stimulus of the second comparison must meet a tie in every rounding step, a lane underflow, an empty lane, a cancellation, an overflow and a flush. A reset must keep the model's RAM images and clear its operand file, semaphores and status, and it must make undefined exactly what the commands pushed since the last run write, as a copy of the model that runs them shows.
    * - dv/tests/unit/cmd
      - mxu_cmd
      - Push order in every list, pool reservation and full pool, every refusal reason and a fuzz of illegal fields, back-to-back starts (also when an engine drops ready in the middle of a stream), math and another list (or all four others) starting a command every cycle together, semaphore posts and waits from every engine and the host in one cycle at values 0, 1, max - 1 and max, host writes racing engine requests, and random traffic checked against the model each cycle.
@@ -269,6 +271,9 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_reset_spec.py, test_reset_keeps_rams
      - mxu_top in mxu_tb_top
      - Every accumulator block of both halves is written, and a load and a MATMUL into a random block then complete. The next load, slowed on R, and a MATMUL of 3,000 instructions into another random block of half 1 are cut by rst_ni after 10% to 60% of the load's beats. Every other scratchpad granule and accumulator block must keep its contents, those of the completed load and MATMUL included, and each granule of the cut load must hold its old or its new value, except at most the six granules that the DMA writes in three cycles.
+   * - dv/tests/top/test_reset_spec.py, test_reset_whole_halves
+     - mxu_top in mxu_tb_top
+     - A MATMUL writes blocks 0 to 7 of half 0, as test_unpack_b_rate does, and the seed gives that test's power-up state. Whole halves are packed and compared before a reset, after it, and after a second reset that follows a MATMUL accumulating into the kept blocks and another writing blocks 20 to 27 of half 1. The same packs read blocks that no command has written since power-up. The dump area is cleared before each check, exactly the written blocks must be dumped and compared, and each must match the model.
    * - dv/tests/top/test_reset_spec.py, test_reset_cuts_engines
      - mxu_top in mxu_tb_top
      - rst_ni cuts a load and a store with 16 bursts each outstanding (R and B held), unpacker B and math waiting halfway through their commands for an operand region, and unpacker A and pack holding their completions at a semaphore whose max is 0. With run set for 400 cycles after the reset no AXI request, completion, post, interrupt, instruction or busy cycle may follow, and STATUS, POOL, QUEUE, SEM, LAST_TAG and the counters must keep their reset values. A new load and store must again reach exactly 16 bursts outstanding per direction, a store must read the scratchpad as it was before the reset, and a MATH command after the reset must wait for its A region until an unpack after the reset writes it.
@@ -755,7 +760,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_races.py
      - The three tests passed in the 8-core CI run of this release, and before it at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2) on the builds without coverage. The figures were the same at both sizes. Before the run bit followed a halt in its own cycle, the halt took effect 4 cycles after the edge that accepted the failing R beat, and no other halt cycle explained more than 23 of the 26 outcomes. Host writes of SEM and host posts both met the engines in the cycle after the edge that ends their setup cycle, and every other delay from -1 to 4 left at least 5 of the 14 outcomes of its kind unexplained. Outcomes predicted by four altered rules (a wait granted in the cycle of a host write, an engine post lost by that write, a wait that makes room for a host post, and a host post served ahead of an engine post) were fitted in the same way outside the test, and none left a delay that explains every outcome of the kind of request it alters. The dma_error, nan_inf and pack_sat events came 11, 10 and 9 cycles after the CTRL write that set run. The first run of test_semaphore_race placed the host request at the edge that ends its setup cycle, as for an ordinary write, and failed on 17 of its 28 outcomes, all of which a delay of one cycle explains.
    * - dv/tests/top/test_reset_spec.py
-     - The seven tests passed in the CI run of commit cfebf62, and before it at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 34 s and 35 s of processor time, the longest being test_halt_while_running with 8 s at ROWS = 8. They also passed with MXU_SEED set to 1 to 24 at ROWS = 2 and 1 to 4 at ROWS = 8. No design fault was found. In test_reset_keeps_rams the reset came after 88 of the 512 beats of the cut load, which left 178 granules new, 846 old and none of other values, and every other granule and block kept its contents at both sizes. In test_reset_cuts_engines 16 AR and 16 AW requests were accepted before the reset and again after it. In test_status_against_axi STATUS read quiet 5 to 8 cycles after the last AXI response in all six rounds, and test_halt_while_running halted with 11 of its 46 commands still queued at ROWS = 2. An ordinary access set up in reset was answered at the third falling edge after rst_ni rose, and a DOORBELL, SEM or SEM_POST write two or three edges later. Four deliberate errors put into the expected values of a copy, each run once at ROWS = 2, made their tests fail: one bit flipped in a kept accumulator slot (test_reset_keeps_rams), PERF[11] expected 16 bytes higher at quiet (test_status_against_axi), LAST_TAG expected to name the command before the last one started (test_halt_while_running) and 15 read bursts expected after the reset (test_reset_cuts_engines).
+     - The seven tests before test_reset_whole_halves passed in the CI run of commit cfebf62, and before it at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 34 s and 35 s of processor time, the longest being test_halt_while_running with 8 s at ROWS = 8. They also passed with MXU_SEED set to 1 to 24 at ROWS = 2 and 1 to 4 at ROWS = 8. No design fault was found. In test_reset_keeps_rams the reset came after 88 of the 512 beats of the cut load, which left 178 granules new, 846 old and none of other values, and every other granule and block kept its contents at both sizes. In test_reset_cuts_engines 16 AR and 16 AW requests were accepted before the reset and again after it. In test_status_against_axi STATUS read quiet 5 to 8 cycles after the last AXI response in all six rounds, and test_halt_while_running halted with 11 of its 46 commands still queued at ROWS = 2. An ordinary access set up in reset was answered at the third falling edge after rst_ni rose, and a DOORBELL, SEM or SEM_POST write two or three edges later. Four deliberate errors put into the expected values of a copy, each run once at ROWS = 2, made their tests fail: one bit flipped in a kept accumulator slot (test_reset_keeps_rams), PERF[11] expected 16 bytes higher at quiet (test_status_against_axi), LAST_TAG expected to name the command before the last one started (test_halt_while_running) and 15 read bursts expected after the reset (test_reset_cuts_engines). test_reset_whole_halves was added when the model came to keep its images through a reset, and the eight tests then passed at ROWS = 8 and at ROWS = 2 (MXU_TOP_ROWS=2), run by dv/mxu_runner.py with two jobs on the builds without coverage, in 73 s and 63 s of processor time. They have not yet been part of a CI run. test_reset_whole_halves compared 8, 8 and 16 blocks in its three checks at both sizes, and it failed on the model that forgets its images at a reset, which compared no block after it, and with one bit of a kept slot flipped in the model after the first reset. The read check of mxu_acc (acc_pack_rd_data) with its record of written blocks kept from power-up, as a withdrawn change had it, failed at ROWS = 8 in test_unpack_b_rate at 14,383.75 ns, when its dump read block 29 of half 0, in test_elementwise at 4,466.25 ns, when its first dump read block 26 of half 1, and in test_reset_whole_halves at 1,186.25 ns, on block 29 of half 0 again. No command writes these blocks. Verilator's first evaluation at time 0 sees a rising edge of clk, because the clock input and the testbench's clock net start at different random values (``--x-initial unique``), and in these runs the reset synchronizer's random state was out of reset. The check's register of a pending write held a write of that block at random, so its record took the block as written, and the first reset, which clears only the pending write, kept it. The check was wrong and the design was not, since the accumulator is undefined from power-up until written.
    * - dv/tests/top/test_control_spec.py
      - The first eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 35 s and 45 s of processor time on the shared machine. They found no fault of the design, but a probe written beside them found that a command waiting on the post of a failing load started although halt_on_error was set, which test_halt_before_waiter now checks. It failed on the RTL before the fix and passed after it, and all nine passed in the CI run of commit cfebf62. Five deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: STATUS.halted expected clear after an illegal push with run clear (test_halt_events), ILLEGAL taken from every illegal push (test_refusal_effects), a clear in the event's cycle expected to clear the bit (test_clear_races), the error records expected newest first (test_held_completions) and the first AR request expected one cycle later (test_refused_host_race). No bit outside a field read back as 1. In test_clear_races the numeric events came 9 to 33 cycles after run was set and the dropped record 12, and a DMA_ERR_POP[1] in the cycle of the drop left the overflow flag set and the dropped count at 1. In test_refusal_effects the pushes reached every reason at least three times, with 64 accepted. test_address_decode, test_register_fields, test_irq_matrix and test_refusal_effects also passed with MXU_SEED set to each of 1 to 8 at ROWS = 2.
    * - dv/tests/top/test_cmd_flow.py
