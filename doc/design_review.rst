@@ -116,4 +116,44 @@ The fixes above changed the architecture, and the changed plan was reviewed in t
      - Fixed. The pack read is held for that cycle. The behavioral RAM returns unknown data on a same-row read and write, so a missing hold fails in simulation.
      - The mxu_acc assertion against a same-row read and write in one cycle, active in every top-level test, and dv/tests/top/test_corners.py, pack_hold, in which pack reads the block that math rewrites and the hold is seen on probe_pack_hold with the packed data equal to the model.
 
+Review of stochastic rounding
+-----------------------------
+
+Stochastic rounding of MATH and PACK was added to the plan after the first release, and the changed plan was reviewed in the same way by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - SR1
+     - Stochastic rounding of the final step alone, after terms are aligned to the slot's own precision, sees only the bits that a carry pushes out. An FP32 slot of 1.0 plus 2^-25 over 65,535 K steps and an FP16 slot of 1.0 plus 2^-12 never move, and a BF16 slot drifts at twice the exact rate for 2^-11 and not at all for 2^-12.
+     - missed requirement
+     - Fixed. MATH rounds stochastically only into BF16 and FP16 slots. Every term is aligned to 23 fractional bits (the reference page's Fp32 alignment), and the sum is rounded once to 7 or 10 fractional bits. A stochastic MATH with acc_fmt FP32 or INT32 is refused at push.
+     - dv/tests/top/test_stochastic_stats.py (BF16 slot of 1.0 plus 2^-9 and FP16 slot of 1.0 plus 2^-12 against exact sums), dv/tests/top/test_stochastic.py, sr_refused
+   * - SR2
+     - An FP32 result with an all-ones significand at exponent 254 and F = 0x8000 gives an infinity or the largest finite value by R, so the next instruction at distance 1 has another common exponent and alignment. A 16-bit carry of F + R ahead of the next exponent compare lengthens stage A's loop.
+     - missed target
+     - Fixed. Stage A forms both candidates of the forwarded Dst, truncated and incremented with their exponents and special values, and the stochastic carry selects late. The 16-bit carries of every possible round position are formed beside the leading-one smear, so the round position only selects one of them.
+     - ``make synth`` and ``make synth-unit UNIT=mxu_combine`` (stage A figure), ``make pnr-mxu_combine``, dv/tests/top/test_stochastic.py, sr_math_corners (round-up of an all-ones significand forwarded at distance 1 into overflow, the FP16 clamp and the underflow edge)
+   * - SR3
+     - C1 stochastic with reseed A, C2 nearest with reseed B, C3 stochastic without reseed. One reading continues A's sequence, the other B's, so a model and a design written from the plan can differ.
+     - irreproducible result
+     - Fixed. A reseed loads the generators whatever the stochastic flag, and a command without reseed continues from the previous command of its unit, stochastic or not.
+     - dv/tests/top/test_stochastic.py, sr_reseed_order, for MATH and for PACK
+   * - SR4
+     - The pack rule named overflow and saturation but not the rules for NaN and zero signs. An FP32 NaN slot to FP16 became +inf instead of the quiet NaN, to E4M3 it became 448 with pack_sat, and -2^-30 to FP16 became +0 instead of -0.
+     - data corruption
+     - Fixed. Stochastic rounding changes only the rounding of finite magnitudes. NaN and infinity inputs, zero signs and the FP8 saturation follow the nearest-mode rules, and +0 for a zero result applies to MATH only.
+     - dv/tests/top/test_stochastic.py, sr_pack_corners (NaN, infinity and signed-zero slots for every stochastic conversion pair)
+   * - SR5
+     - Reserved bits are ignored and a push leaves the staging words unchanged. A driver written for the nearest-only command set that writes MATH words 0 to 4 after an UNPACK (word 6) or a DMA (word 5) would leave stale bits where new flags or a seed might go, turning a MATH stochastic, reseeding it, or getting an INT8 MATH refused so that a waiting PACK never starts.
+     - contradiction
+     - Fixed. The flags are in reserved bits of words the command already defines (MATH word 1, PACK words 0 and 1), and the seed is in word 7, which no command of the nearest-only set stages.
+     - dv/tests/top/test_stochastic.py, sr_release_words (nearest-only streams pushed after nonzero words 5 to 7 were staged give the nearest-mode results)
+
 The results of these tests and runs are given in the Verification chapter and in Known issues.
