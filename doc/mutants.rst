@@ -6,7 +6,7 @@ The mutant table ``dv/mutants/mutants.tsv`` lists one-line faults that are plant
 Table
 -----
 
-The table is tab-separated with one header line. A row is never rewritten once committed, except for its status, its line number, the whitespace of its text and a signal name that the RTL has renamed, which leaves the fault the same.
+The table is tab-separated with one header line. A row is never rewritten once committed, except for its status, its line number, its file when a module is split and the line moves with its logic, the whitespace of its text and a signal name that the RTL has renamed, which leaves the fault the same.
 
 .. list-table:: Columns of mutants.tsv
    :header-rows: 1
@@ -335,4 +335,4 @@ M005 moves the clamp threshold of a forwarded FP16 sum whose rounding carries in
 Two rows are waived, which is the limit:
 
 * M018 changes an argument of the ``$error`` message in the elaboration check of ROWS_PER_BANK. The check's generate block is not elaborated for a legal depth, so the mutated text never reaches a legal design.
-* M013 changes the reset value of prdata_q in mxu_csr. prdata_q and pready_q are loaded at the same clock edges, and pready_q resets to 0, so the reset value of prdata_q is on PRDATA only while PREADY is low. A requester samples PRDATA only with PREADY high, so no read returns the fault. An equivalence check does not apply, because the register's reset value differs.
+* M013 changes the reset value of prdata_q in the register file of mxu_csr (mxu_csr_regs). prdata_q and pready_q are loaded at the same clock edges, and pready_q resets to 0, so the reset value of prdata_q is on PRDATA only while PREADY is low. A requester samples PRDATA only with PREADY high, so no read returns the fault. An equivalence check does not apply, because the register's reset value differs.

@@ -58,6 +58,8 @@ UNIT_TESTS = {
 TOP = "dv/tests/top/test_top.py::"
 FILE_TESTS = {
     "rtl/csr/mxu_csr.sv": TOP + "test_registers",
+    "rtl/csr/mxu_csr_regs.sv": TOP + "test_registers",
+    "rtl/csr/mxu_csr_status.sv": TOP + "test_registers",
     "rtl/csr/mxu_csr_perf.sv": TOP + "test_gemm_64_bf16",
     "rtl/csr/mxu_dma_err_log.sv": TOP + "test_dma_errors",
     "rtl/unpack/mxu_unpack_conv.sv": TOP + "test_formats",

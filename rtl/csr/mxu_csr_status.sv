@@ -1,0 +1,316 @@
+`include "mxu_assert.svh"
+
+module mxu_csr_status
+  import mxu_pkg::*;
+  import mxu_csr_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // register file
+  input  csr_write_t       write_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // the illegal-command record keeps only the opcode and tag of the head
+  input  cmd_head_t        staged_head_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output csr_status_regs_t regs_o,
+  output logic             run_o,
+  output logic             irq_o,
+
+  // command path
+  input logic                  push_refused_i,
+  input refuse_e               push_reason_i,
+  input logic                  queues_empty_i,
+  input logic    [ENGINES-1:0] done_valid_i,
+  input done_t   [ENGINES-1:0] done_i,
+  input logic    [ENGINES-1:0] engine_busy_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // only the math engine's semaphore stall is counted
+  input logic    [ENGINES-1:0] sem_wait_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // engine events
+  input logic                                               axi_idle_i,
+  input unpack_evt_t [               1:0]                   unpack_evt_i,
+  input logic        [RESULT_COUNT_W-1:0]                   ovf_count_i,
+  input logic        [RESULT_COUNT_W-1:0]                   flush_count_i,
+  input logic                                               pack_sat_i,
+  input dma_err_t                                           dma_err_i,
+  input logic        [               1:0][DMA_GRANULES-1:0] dma_moved_i,
+  input math_perf_t                                         math_perf_i,
+  input logic                                               spad_conflict_i
+);
+
+  localparam int unsigned PERF_INC_W = 7;
+  localparam int unsigned LOG_COUNT_W = $clog2(DMA_ERR_LOG_DEPTH + 1);
+
+  // register writes
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits of the write data are ignored
+  csr_ctrl_t        ctrl_write;
+  csr_sticky_t      sticky_write;
+  csr_irq_t         irq_write;
+  csr_dma_err_pop_t pop_write;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ctrl_write   = write_i.data;
+  assign sticky_write = write_i.data;
+  assign irq_write    = write_i.data;
+  assign pop_write    = write_i.data;
+
+  // command events
+  logic        illegal_event;
+  logic        refused_event;
+  logic        dma_err_event;
+  logic        log_drop;
+  csr_sticky_t sticky_set;
+  logic        numeric_event;
+  logic        halt_event;
+
+  assign illegal_event = push_refused_i
+                      && (push_reason_i inside {REFUSE_OPCODE, REFUSE_FORMAT, REFUSE_COUNT,
+                                                REFUSE_ALIGN});
+  assign refused_event = push_refused_i && (push_reason_i inside {REFUSE_FULL, REFUSE_LIST_FULL});
+  assign dma_err_event = dma_err_i.valid;
+
+  always_comb begin
+    sticky_set           = '0;
+    sticky_set.nan_inf   = unpack_evt_i[0].nan_inf || unpack_evt_i[1].nan_inf;
+    sticky_set.scale_sat = unpack_evt_i[0].scale_sat || unpack_evt_i[1].scale_sat;
+    sticky_set.fp8_flush = unpack_evt_i[0].fp8_flush || unpack_evt_i[1].fp8_flush;
+    sticky_set.refused   = refused_event;
+    sticky_set.illegal   = illegal_event;
+    sticky_set.dma_err   = dma_err_event;
+    sticky_set.overflow  = ovf_count_i != '0;
+    sticky_set.flush     = flush_count_i != '0;
+    sticky_set.pack_sat  = pack_sat_i;
+  end
+
+  assign numeric_event = sticky_set.nan_inf || sticky_set.scale_sat || sticky_set.fp8_flush
+                      || sticky_set.overflow || sticky_set.flush || sticky_set.pack_sat;
+
+  // control, status and sticky state
+  logic         run_q;
+  logic         halt_on_error_q;
+  logic         halted_q;
+  csr_sticky_t  sticky_q;
+  csr_sticky_t  sticky_clear;
+  refuse_e      push_reason_q;
+  csr_illegal_t illegal_q;
+  csr_irq_t     irq_enable_q;
+  csr_irq_t     irq_status_q;
+  csr_irq_t     irq_status_clear;
+  csr_irq_t     irq_set;
+  logic         irq_q;
+  logic         run;
+
+  assign halt_event = halt_on_error_q && (illegal_event || dma_err_event);
+
+  always_comb begin
+    irq_set = '0;
+    for (int unsigned l = 0; l < ENGINES; l++) begin
+      irq_set.done[l] = done_valid_i[l] && done_i[l].irq;
+    end
+    irq_set.dma_err      = dma_err_event;
+    irq_set.illegal      = illegal_event;
+    irq_set.numeric      = numeric_event;
+    irq_set.log_overflow = log_drop;
+  end
+
+  assign sticky_clear     = write_i.sticky ? sticky_write : '0;
+  assign irq_status_clear = write_i.irq_status ? irq_write : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q           <= 1'b0;
+      halt_on_error_q <= 1'b0;
+      halted_q        <= 1'b0;
+      sticky_q        <= '0;
+      push_reason_q   <= REFUSE_NONE;
+      illegal_q       <= '0;
+      irq_enable_q    <= '0;
+      irq_status_q    <= '0;
+      irq_q           <= 1'b0;
+    end else begin
+      if (write_i.ctrl) begin
+        run_q           <= ctrl_write.run;
+        halt_on_error_q <= ctrl_write.halt_on_error;
+        halted_q        <= 1'b0;
+      end
+      if (halt_event) begin
+        run_q    <= 1'b0;
+        halted_q <= 1'b1;
+      end
+
+      sticky_q <= (sticky_q & ~sticky_clear) | sticky_set;
+
+      if (push_refused_i) begin
+        push_reason_q <= push_reason_i;
+      end
+      if (illegal_event && !sticky_q.illegal) begin
+        illegal_q.reason <= push_reason_i;
+        illegal_q.opcode <= staged_head_i.opcode;
+        illegal_q.tag    <= staged_head_i.tag;
+      end
+
+      if (write_i.irq_enable) begin
+        irq_enable_q.done         <= irq_write.done;
+        irq_enable_q.dma_err      <= irq_write.dma_err;
+        irq_enable_q.illegal      <= irq_write.illegal;
+        irq_enable_q.numeric      <= irq_write.numeric;
+        irq_enable_q.log_overflow <= irq_write.log_overflow;
+      end
+      irq_status_q <= (irq_status_q & ~irq_status_clear) | irq_set;
+      irq_q        <= (irq_status_q & irq_enable_q) != '0;
+    end
+  end
+
+  // a halt stops starts in the cycle its error is reported, which is the first cycle in which
+  // the post of the failing DMA command can grant a wait
+  assign run   = run_q && !halt_event;
+  assign run_o = run;
+  assign irq_o = irq_q;
+
+  // saturating result counters
+  logic [CSR_W-1:0] ovf_q;
+  logic [CSR_W-1:0] flush_q;
+  logic [  CSR_W:0] ovf_sum;
+  logic [  CSR_W:0] flush_sum;
+
+  assign ovf_sum   = {1'b0, ovf_q} + (CSR_W + 1)'(ovf_count_i);
+  assign flush_sum = {1'b0, flush_q} + (CSR_W + 1)'(flush_count_i);
+
+  // a write leaves the counter at 0, without the results counted in its own cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovf_q   <= '0;
+      flush_q <= '0;
+    end else begin
+      if (write_i.ovf_count) begin
+        ovf_q <= '0;
+      end else begin
+        ovf_q <= ovf_sum[CSR_W] ? '1 : ovf_sum[CSR_W-1:0];
+      end
+      if (write_i.flush_count) begin
+        flush_q <= '0;
+      end else begin
+        flush_q <= flush_sum[CSR_W] ? '1 : flush_sum[CSR_W-1:0];
+      end
+    end
+  end
+
+  // last completed tag per list
+  logic [ENGINES-1:0][TAG_W-1:0] last_tag_q;
+  logic [ENGINES-1:0]            last_tag_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_tag_q       <= '0;
+      last_tag_valid_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < ENGINES; l++) begin
+        if (done_valid_i[l]) begin
+          last_tag_q[l]       <= done_i[l].tag;
+          last_tag_valid_q[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // dma error log
+  logic     [      LOG_COUNT_W-1:0] log_count;
+  logic                             log_overflow;
+  logic     [DMA_ERR_DROPPED_W-1:0] log_dropped;
+  // verilator lint_off UNUSEDSIGNAL
+  // an empty log shows an all-zero head, so its valid bit is not read
+  dma_err_t                         log_head;
+  // verilator lint_on UNUSEDSIGNAL
+
+  mxu_dma_err_log #(
+    .DROP_W(DMA_ERR_DROPPED_W)
+  ) u_dma_err_log (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .err_i     (dma_err_i),
+    .pop_i     (write_i.dma_err_pop && pop_write.pop),
+    .clear_i   (write_i.dma_err_pop && pop_write.clear),
+    .count_o   (log_count),
+    .overflow_o(log_overflow),
+    .dropped_o (log_dropped),
+    .drop_o    (log_drop),
+    .head_o    (log_head)
+  );
+
+  // performance counters
+  logic [PERF_COUNTERS-1:0][PERF_INC_W-1:0] perf_inc;
+  logic [PERF_COUNTERS-1:0][     CSR_W-1:0] perf_count;
+
+  always_comb begin
+    perf_inc                    = '0;
+    perf_inc[PERF_CYCLES]       = PERF_INC_W'(1);
+    perf_inc[PERF_MATH_ACTIVE]  = PERF_INC_W'(math_perf_i.active);
+    perf_inc[PERF_ISSUE]        = PERF_INC_W'(math_perf_i.issue);
+    perf_inc[PERF_STALL_BANK]   = PERF_INC_W'(math_perf_i.stall_bank);
+    perf_inc[PERF_STALL_SEM]    = PERF_INC_W'(sem_wait_i[ENG_MATH]);
+    perf_inc[PERF_STALL_HAZARD] = PERF_INC_W'(math_perf_i.stall_hazard);
+    for (int unsigned l = 0; l < ENGINES; l++) begin
+      perf_inc[PERF_BUSY_DMA+l] = PERF_INC_W'(engine_busy_i[l]);
+    end
+    perf_inc[PERF_DMA_BYTES] = PERF_INC_W'(GRANULE_BYTES) *
+        PERF_INC_W'($unsigned($countones(dma_moved_i)));
+    perf_inc[PERF_SPAD_CONFLICT] = PERF_INC_W'(spad_conflict_i);
+    perf_inc[PERF_EMPTY] = PERF_INC_W'(math_perf_i.empty);
+  end
+
+  mxu_csr_perf #(
+    .COUNTERS(PERF_COUNTERS),
+    .INC_W   (PERF_INC_W),
+    .COUNT_W (CSR_W)
+  ) u_perf (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(write_i.perf_clear),
+    .inc_i  (perf_inc),
+    .count_o(perf_count)
+  );
+
+  // register values
+  always_comb begin
+    regs_o                    = '0;
+    regs_o.ctrl.run           = run;
+    regs_o.ctrl.halt_on_error = halt_on_error_q;
+    regs_o.status.idle        = queues_empty_i && (engine_busy_i == '0) && axi_idle_i;
+    regs_o.status.quiet       = !run && !engine_busy_i[ENG_DMA] && axi_idle_i;
+    regs_o.status.run         = run;
+    regs_o.status.halted      = halted_q || halt_event;
+    regs_o.push_status.reason = push_reason_q;
+    regs_o.illegal            = illegal_q;
+    regs_o.sticky             = sticky_q;
+    regs_o.ovf_count.count    = ovf_q;
+    regs_o.flush_count.count  = flush_q;
+    for (int unsigned l = 0; l < ENGINES; l++) begin
+      regs_o.last_tag[l].tag   = last_tag_q[l];
+      regs_o.last_tag[l].valid = last_tag_valid_q[l];
+    end
+    regs_o.irq_enable              = irq_enable_q;
+    regs_o.irq_status              = irq_status_q;
+    regs_o.dma_err_status.held     = log_count;
+    regs_o.dma_err_status.overflow = log_overflow;
+    regs_o.dma_err_status.dropped  = log_dropped;
+    regs_o.dma_err_info.tag        = log_head.tag;
+    regs_o.dma_err_info.resp       = log_head.resp;
+    regs_o.dma_err_addr_lo.addr    = log_head.addr[CSR_W-1:0];
+    regs_o.dma_err_addr_hi.addr    = log_head.addr[AXI_ADDR_W-1:CSR_W];
+    for (int unsigned n = 0; n < PERF_COUNTERS; n++) begin
+      regs_o.perf[n].count = perf_count[n];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // disable iff reads rst_ni as a synchronous signal in the lint model only
+  // verilator lint_off SYNCASYNCNET
+  `MXU_ASSERT(csr_irq_known, !$isunknown(irq_o))
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
