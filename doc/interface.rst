@@ -918,6 +918,8 @@ In every math-active cycle math either issues an instruction, has its next instr
 
 The fraction of math-active cycles that issue an instruction is PERF[2] / PERF[1].
 
+PERF[1], PERF[2], PERF[3], PERF[5] and PERF[13] are one cycle late, because the events of math are registered before they are counted. A read of them misses the events of the cycle before its setup cycle, and a PERF_CLEAR leaves the events of that cycle in them.
+
 Scratchpad banks
 ----------------
 

@@ -241,6 +241,18 @@ module mxu_csr_status
     .head_o    (log_head)
   );
 
+  // math events reach the counters through a register, because the sequencer drives them
+  // from its issue decision
+  math_perf_t math_perf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      math_perf_q <= '0;
+    end else begin
+      math_perf_q <= math_perf_i;
+    end
+  end
+
   // performance counters
   logic [PERF_COUNTERS-1:0][PERF_INC_W-1:0] perf_inc;
   logic [PERF_COUNTERS-1:0][     CSR_W-1:0] perf_count;
@@ -248,18 +260,18 @@ module mxu_csr_status
   always_comb begin
     perf_inc                    = '0;
     perf_inc[PERF_CYCLES]       = PERF_INC_W'(1);
-    perf_inc[PERF_MATH_ACTIVE]  = PERF_INC_W'(math_perf_i.active);
-    perf_inc[PERF_ISSUE]        = PERF_INC_W'(math_perf_i.issue);
-    perf_inc[PERF_STALL_BANK]   = PERF_INC_W'(math_perf_i.stall_bank);
+    perf_inc[PERF_MATH_ACTIVE]  = PERF_INC_W'(math_perf_q.active);
+    perf_inc[PERF_ISSUE]        = PERF_INC_W'(math_perf_q.issue);
+    perf_inc[PERF_STALL_BANK]   = PERF_INC_W'(math_perf_q.stall_bank);
     perf_inc[PERF_STALL_SEM]    = PERF_INC_W'(sem_wait_i[ENG_MATH]);
-    perf_inc[PERF_STALL_HAZARD] = PERF_INC_W'(math_perf_i.stall_hazard);
+    perf_inc[PERF_STALL_HAZARD] = PERF_INC_W'(math_perf_q.stall_hazard);
     for (int unsigned l = 0; l < ENGINES; l++) begin
       perf_inc[PERF_BUSY_DMA+l] = PERF_INC_W'(engine_busy_i[l]);
     end
     perf_inc[PERF_DMA_BYTES] = PERF_INC_W'(GRANULE_BYTES) *
         PERF_INC_W'($unsigned($countones(dma_moved_i)));
     perf_inc[PERF_SPAD_CONFLICT] = PERF_INC_W'(spad_conflict_i);
-    perf_inc[PERF_EMPTY] = PERF_INC_W'(math_perf_i.empty);
+    perf_inc[PERF_EMPTY] = PERF_INC_W'(math_perf_q.empty);
   end
 
   mxu_csr_perf #(
