@@ -121,9 +121,7 @@ module mxu_sem
   logic host_ack_q;
   logic host_refused_q;
 
-  assign host_refused = host_write_bad
-                     || (host_post && (host_post_gnt == '0))
-                     || (host_valid_i && !(host_req_i.op inside {SEM_OP_WRITE, SEM_OP_POST}));
+  assign host_refused = host_write_bad || (host_post && (host_post_gnt == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -335,9 +335,9 @@ package mxu_pkg;
   } done_t;
 
   // host semaphore access
-  typedef enum logic [1:0] {
-    SEM_OP_WRITE = 2'd0,
-    SEM_OP_POST  = 2'd1
+  typedef enum logic [0:0] {
+    SEM_OP_WRITE = 1'd0,
+    SEM_OP_POST  = 1'd1
   } sem_op_e;
 
   typedef struct packed {
