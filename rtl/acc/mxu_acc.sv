@@ -41,11 +41,6 @@ module mxu_acc
                            && (math_wr_i.block == pack_rd_i.block);
   assign pack_rd_gnt_o = pack_rd_i.valid && !pack_math_rd_clash && !pack_math_wr_clash;
 
-  // held pack request
-  logic pack_hold;
-
-  assign pack_hold = pack_rd_i.valid && !pack_rd_gnt_o;
-
   // requests of each half
   logic  [ACC_HALVES-1:0] rd_en;
   addr_t [ACC_HALVES-1:0] rd_addr;
@@ -172,20 +167,22 @@ module mxu_acc
   assign pack_rvalid_o  = pack_rvalid_q;
   assign pack_rd_data_o = block_t'(pack_rd_data_q);
 
+`ifndef SYNTHESIS
   // port sharing
   `MXU_ASSERT_KNOWN(acc_ctrl_known, {math_rd_i.valid, math_wr_i.valid, pack_rd_i.valid})
   `MXU_ASSERT(acc_math_rd_known, math_rd_i.valid |-> !$isunknown({math_rd_i.half, math_rd_i.block}))
   `MXU_ASSERT(acc_math_wr_known, math_wr_i.valid |-> !$isunknown({math_wr_i.half, math_wr_i.block}))
   `MXU_ASSERT(acc_pack_rd_known, pack_rd_i.valid |-> !$isunknown({pack_rd_i.half, pack_rd_i.block}))
 
-  // held pack read check
+  // held pack request, probed by the top-level testbench
+  logic                 pack_hold;
   logic [ACC_BLOCK_W:0] pack_where;
 
+  assign pack_hold  = pack_rd_i.valid && !pack_rd_gnt_o;
   assign pack_where = {pack_rd_i.half, pack_rd_i.block};
 
   `MXU_ASSERT(acc_pack_rd_held, pack_hold |=> pack_rd_i.valid && $stable(pack_where))
 
-`ifndef SYNTHESIS
   // read results against a model of the halves kept from the ports alone
   // a read must return its block as left by every math write requested no later than the
   // read, which a math write and a pack grant of one block in one cycle would break, and

@@ -445,6 +445,8 @@ module mxu_unpacker
     $error("the beat buffer needs at least two beats");
   end
 
+`ifndef SYNTHESIS
+  // one read per bank in a beat
   logic bank_clash;
 
   always_comb begin
@@ -478,5 +480,6 @@ module mxu_unpacker
 
   `MXU_ASSERT(unpacker_ungranted_held, held_back != '0 |=> ((present & $past(held_back)) == $past
                                        (held_back)) && $stable(req_addr_q))
+`endif
 
 endmodule
