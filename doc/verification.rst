@@ -489,8 +489,8 @@ Exclusions are kept in dv/coverage_exclusions.txt, one a line: a path glob from 
      - Every case item is a return.
    * - rtl/unpack/mxu_unpack_pkg.sv, the case items of granule_log
      - Every case item is a return.
-   * - rtl/csr/mxu_csr_regs.sv, the default of the read data case
-     - The case lists all 26 values of csr_reg_e.
+   * - rtl/csr/mxu_csr_regs.sv and rtl/csr/mxu_csr_status.sv, the defaults of the read data cases
+     - Each case lists all 26 values of csr_reg_e.
    * - rtl/pack/mxu_pack_conv.sv, the defaults of the two cases on the conversion kind
      - The cases list all four values of pack_conv_kind_e.
    * - rtl/pack/mxu_pack_ctrl.sv, the default of the case on out_fmt that sets out_log

@@ -59,9 +59,10 @@ module mxu_csr
   output logic irq_o
 );
 
-  csr_write_t       write;
-  csr_status_regs_t status_regs;
-  cmd_head_t        staged_head;
+  csr_write_t             write;
+  csr_read_t              read;
+  logic       [CSR_W-1:0] status_rdata;
+  cmd_head_t              staged_head;
 
   mxu_csr_regs #(
     .ROWS     (ROWS),
@@ -94,7 +95,8 @@ module mxu_csr
     .queue_room_i   (queue_room_i),
     .pool_free_i    (pool_free_i),
     .write_o        (write),
-    .status_regs_i  (status_regs)
+    .read_o         (read),
+    .status_rdata_i (status_rdata)
   );
 
   // the head word of the staged command
@@ -105,7 +107,8 @@ module mxu_csr
     .rst_ni         (rst_ni),
     .write_i        (write),
     .staged_head_i  (staged_head),
-    .regs_o         (status_regs),
+    .read_i         (read),
+    .rdata_o        (status_rdata),
     .run_o          (run_o),
     .irq_o          (irq_o),
     .push_refused_i (push_refused_i),
@@ -129,7 +132,9 @@ module mxu_csr
 `ifndef SYNTHESIS
   // disable iff reads rst_ni as a synchronous signal in the lint model only
   // verilator lint_off SYNCASYNCNET
-  `MXU_ASSERT(csr_halted_not_running, status_regs.status.halted |-> !run_o)
+  `MXU_ASSERT(csr_one_write, $onehot0({write.ctrl, write.sticky, write.ovf_count,
+                                       write.flush_count, write.irq_enable, write.irq_status,
+                                       write.dma_err_pop, write.perf_clear}))
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -3,6 +3,7 @@ package mxu_csr_pkg;
   import mxu_pkg::*;
 
   localparam int unsigned CSR_W = 32;
+  localparam int unsigned CSR_INDEX_W = 4;
   localparam int unsigned PERF_COUNTERS = 14;
   localparam int unsigned DMA_ERR_HELD_W = $clog2(DMA_ERR_LOG_DEPTH + 1);
   localparam int unsigned DMA_ERR_DROPPED_W = 16;
@@ -186,24 +187,11 @@ package mxu_csr_pkg;
     logic [CSR_W-1:0] data;
   } csr_write_t;
 
-  // registers kept by the status part
+  // register read answered by the status part
   typedef struct packed {
-    csr_ctrl_t                      ctrl;
-    csr_status_t                    status;
-    csr_push_status_t               push_status;
-    csr_illegal_t                   illegal;
-    csr_sticky_t                    sticky;
-    csr_count_t                     ovf_count;
-    csr_count_t                     flush_count;
-    csr_last_tag_t [ENGINES-1:0]    last_tag;
-    csr_irq_t                       irq_enable;
-    csr_irq_t                       irq_status;
-    csr_dma_err_status_t            dma_err_status;
-    csr_dma_err_info_t              dma_err_info;
-    csr_dma_err_addr_lo_t           dma_err_addr_lo;
-    csr_dma_err_addr_hi_t           dma_err_addr_hi;
-    csr_count_t [PERF_COUNTERS-1:0] perf;
-  } csr_status_regs_t;
+    csr_reg_e               sel;
+    logic [CSR_INDEX_W-1:0] index;
+  } csr_read_t;
 
   // dma error log entry
   typedef struct packed {

@@ -42,8 +42,9 @@ module mxu_csr_regs
   input  logic          [CMD_COUNT_W-1:0]                  pool_free_i,
 
   // status part
-  output csr_write_t       write_o,
-  input  csr_status_regs_t status_regs_i
+  output csr_write_t             write_o,
+  output csr_read_t              read_o,
+  input  logic       [CSR_W-1:0] status_rdata_i
 );
 
   // register map
@@ -74,12 +75,11 @@ module mxu_csr_regs
   localparam logic [11:0] PERF_OFFSET = 12'h200;
 
   localparam csr_id_t ID = '{value: 32'h4D58_5530};
-  localparam int unsigned INDEX_W = 4;
   localparam int unsigned WORD_W = $clog2(CMD_WORDS);
 
   // address decode
   csr_reg_e                       sel;
-  logic     [        INDEX_W-1:0] index;
+  logic     [    CSR_INDEX_W-1:0] index;
   logic     [$clog2(ENGINES)-1:0] list_index;
 
   function automatic logic in_array(input logic [11:0] addr, input logic [11:0] base,
@@ -133,7 +133,7 @@ module mxu_csr_regs
         endcase
       end
     end
-    index = INDEX_W'((paddr_i - offset) >> 2);
+    index = CSR_INDEX_W'((paddr_i - offset) >> 2);
   end
 
   assign list_index = index[$clog2(ENGINES)-1:0];
@@ -284,30 +284,22 @@ module mxu_csr_regs
   end
 
   // read data
+  assign read_o = '{sel: sel, index: index};
+
   always_comb begin
     rdata = '0;
     case (sel)
-      REG_ID:              rdata = ID;
-      REG_CONFIG:          rdata = config_read;
-      REG_CTRL:            rdata = status_regs_i.ctrl;
-      REG_STATUS:          rdata = status_regs_i.status;
-      REG_POOL:            rdata = pool_read;
-      REG_QUEUE:           rdata = queue_read;
-      REG_CMD:             rdata = cmd_q[index[WORD_W-1:0]];
-      REG_PUSH_STATUS:     rdata = status_regs_i.push_status;
-      REG_ILLEGAL:         rdata = status_regs_i.illegal;
-      REG_SEM:             rdata = sem_read;
-      REG_STICKY:          rdata = status_regs_i.sticky;
-      REG_OVF_COUNT:       rdata = status_regs_i.ovf_count;
-      REG_FLUSH_COUNT:     rdata = status_regs_i.flush_count;
-      REG_LAST_TAG:        rdata = status_regs_i.last_tag[list_index];
-      REG_IRQ_ENABLE:      rdata = status_regs_i.irq_enable;
-      REG_IRQ_STATUS:      rdata = status_regs_i.irq_status;
-      REG_DMA_ERR_STATUS:  rdata = status_regs_i.dma_err_status;
-      REG_DMA_ERR_INFO:    rdata = status_regs_i.dma_err_info;
-      REG_DMA_ERR_ADDR_LO: rdata = status_regs_i.dma_err_addr_lo;
-      REG_DMA_ERR_ADDR_HI: rdata = status_regs_i.dma_err_addr_hi;
-      REG_PERF:            rdata = status_regs_i.perf[index];
+      REG_ID:     rdata = ID;
+      REG_CONFIG: rdata = config_read;
+      REG_POOL:   rdata = pool_read;
+      REG_QUEUE:  rdata = queue_read;
+      REG_CMD:    rdata = cmd_q[index[WORD_W-1:0]];
+      REG_SEM:    rdata = sem_read;
+      REG_CTRL, REG_STATUS, REG_PUSH_STATUS, REG_ILLEGAL, REG_STICKY, REG_OVF_COUNT,
+          REG_FLUSH_COUNT, REG_LAST_TAG, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_DMA_ERR_STATUS,
+          REG_DMA_ERR_INFO, REG_DMA_ERR_ADDR_LO, REG_DMA_ERR_ADDR_HI, REG_PERF: begin
+        rdata = status_rdata_i;
+      end
       REG_NONE, REG_DOORBELL, REG_SEM_POST, REG_DMA_ERR_POP, REG_PERF_CLEAR: begin
         rdata = '0;
       end

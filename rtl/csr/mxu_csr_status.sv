@@ -8,14 +8,15 @@ module mxu_csr_status
   input logic rst_ni,
 
   // register file
-  input  csr_write_t       write_i,
+  input  csr_write_t             write_i,
   // verilator lint_off UNUSEDSIGNAL
   // the illegal-command record keeps only the opcode and tag of the head
-  input  cmd_head_t        staged_head_i,
+  input  cmd_head_t              staged_head_i,
   // verilator lint_on UNUSEDSIGNAL
-  output csr_status_regs_t regs_o,
-  output logic             run_o,
-  output logic             irq_o,
+  input  csr_read_t              read_i,
+  output logic       [CSR_W-1:0] rdata_o,
+  output logic                   run_o,
+  output logic                   irq_o,
 
   // command path
   input logic                  push_refused_i,
@@ -95,11 +96,13 @@ module mxu_csr_status
   logic         halted_q;
   csr_sticky_t  sticky_q;
   csr_sticky_t  sticky_clear;
+  csr_sticky_t  sticky_d;
   refuse_e      push_reason_q;
   csr_illegal_t illegal_q;
   csr_irq_t     irq_enable_q;
   csr_irq_t     irq_status_q;
   csr_irq_t     irq_status_clear;
+  csr_irq_t     irq_status_d;
   csr_irq_t     irq_set;
   logic         irq_q;
   logic         run;
@@ -119,6 +122,14 @@ module mxu_csr_status
 
   assign sticky_clear     = write_i.sticky ? sticky_write : '0;
   assign irq_status_clear = write_i.irq_status ? irq_write : '0;
+
+  // reserved bits stay 0 without a register
+  always_comb begin
+    sticky_d              = (sticky_q & ~sticky_clear) | sticky_set;
+    sticky_d.reserved     = '0;
+    irq_status_d          = (irq_status_q & ~irq_status_clear) | irq_set;
+    irq_status_d.reserved = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,7 +153,7 @@ module mxu_csr_status
         halted_q <= 1'b1;
       end
 
-      sticky_q <= (sticky_q & ~sticky_clear) | sticky_set;
+      sticky_q <= sticky_d;
 
       if (push_refused_i) begin
         push_reason_q <= push_reason_i;
@@ -160,7 +171,7 @@ module mxu_csr_status
         irq_enable_q.numeric      <= irq_write.numeric;
         irq_enable_q.log_overflow <= irq_write.log_overflow;
       end
-      irq_status_q <= (irq_status_q & ~irq_status_clear) | irq_set;
+      irq_status_q <= irq_status_d;
       irq_q        <= (irq_status_q & irq_enable_q) != '0;
     end
   end
@@ -287,41 +298,92 @@ module mxu_csr_status
   );
 
   // register values
+  csr_ctrl_t                                  ctrl_read;
+  csr_status_t                                status_read;
+  csr_push_status_t                           push_status_read;
+  csr_count_t                                 ovf_read;
+  csr_count_t                                 flush_read;
+  csr_last_tag_t                              last_tag_read;
+  csr_dma_err_status_t                        log_status_read;
+  csr_dma_err_info_t                          log_info_read;
+  csr_dma_err_addr_lo_t                       log_addr_lo_read;
+  csr_dma_err_addr_hi_t                       log_addr_hi_read;
+  csr_count_t                                 perf_read;
+  logic                 [$clog2(ENGINES)-1:0] list_index;
+
+  assign list_index = read_i.index[$clog2(ENGINES)-1:0];
+
   always_comb begin
-    regs_o                    = '0;
-    regs_o.ctrl.run           = run;
-    regs_o.ctrl.halt_on_error = halt_on_error_q;
-    regs_o.status.idle        = queues_empty_i && (engine_busy_i == '0) && axi_idle_i;
-    regs_o.status.quiet       = !run && !engine_busy_i[ENG_DMA] && axi_idle_i;
-    regs_o.status.run         = run;
-    regs_o.status.halted      = halted_q || halt_event;
-    regs_o.push_status.reason = push_reason_q;
-    regs_o.illegal            = illegal_q;
-    regs_o.sticky             = sticky_q;
-    regs_o.ovf_count.count    = ovf_q;
-    regs_o.flush_count.count  = flush_q;
-    for (int unsigned l = 0; l < ENGINES; l++) begin
-      regs_o.last_tag[l].tag   = last_tag_q[l];
-      regs_o.last_tag[l].valid = last_tag_valid_q[l];
-    end
-    regs_o.irq_enable              = irq_enable_q;
-    regs_o.irq_status              = irq_status_q;
-    regs_o.dma_err_status.held     = log_count;
-    regs_o.dma_err_status.overflow = log_overflow;
-    regs_o.dma_err_status.dropped  = log_dropped;
-    regs_o.dma_err_info.tag        = log_head.tag;
-    regs_o.dma_err_info.resp       = log_head.resp;
-    regs_o.dma_err_addr_lo.addr    = log_head.addr[CSR_W-1:0];
-    regs_o.dma_err_addr_hi.addr    = log_head.addr[AXI_ADDR_W-1:CSR_W];
-    for (int unsigned n = 0; n < PERF_COUNTERS; n++) begin
-      regs_o.perf[n].count = perf_count[n];
-    end
+    ctrl_read                = '0;
+    ctrl_read.run            = run;
+    ctrl_read.halt_on_error  = halt_on_error_q;
+
+    status_read              = '0;
+    status_read.idle         = queues_empty_i && (engine_busy_i == '0) && axi_idle_i;
+    status_read.quiet        = !run && !engine_busy_i[ENG_DMA] && axi_idle_i;
+    status_read.run          = run;
+    status_read.halted       = halted_q || halt_event;
+
+    push_status_read         = '0;
+    push_status_read.reason  = push_reason_q;
+
+    ovf_read.count           = ovf_q;
+    flush_read.count         = flush_q;
+
+    last_tag_read            = '0;
+    last_tag_read.tag        = last_tag_q[list_index];
+    last_tag_read.valid      = last_tag_valid_q[list_index];
+
+    log_status_read          = '0;
+    log_status_read.held     = log_count;
+    log_status_read.overflow = log_overflow;
+    log_status_read.dropped  = log_dropped;
+
+    log_info_read            = '0;
+    log_info_read.tag        = log_head.tag;
+    log_info_read.resp       = log_head.resp;
+
+    log_addr_lo_read.addr    = log_head.addr[CSR_W-1:0];
+
+    log_addr_hi_read         = '0;
+    log_addr_hi_read.addr    = log_head.addr[AXI_ADDR_W-1:CSR_W];
+
+    perf_read.count          = perf_count[read_i.index];
+  end
+
+  // read data of the registers kept here
+  always_comb begin
+    case (read_i.sel)
+      REG_CTRL:            rdata_o = ctrl_read;
+      REG_STATUS:          rdata_o = status_read;
+      REG_PUSH_STATUS:     rdata_o = push_status_read;
+      REG_ILLEGAL:         rdata_o = illegal_q;
+      REG_STICKY:          rdata_o = sticky_q;
+      REG_OVF_COUNT:       rdata_o = ovf_read;
+      REG_FLUSH_COUNT:     rdata_o = flush_read;
+      REG_LAST_TAG:        rdata_o = last_tag_read;
+      REG_IRQ_ENABLE:      rdata_o = irq_enable_q;
+      REG_IRQ_STATUS:      rdata_o = irq_status_q;
+      REG_DMA_ERR_STATUS:  rdata_o = log_status_read;
+      REG_DMA_ERR_INFO:    rdata_o = log_info_read;
+      REG_DMA_ERR_ADDR_LO: rdata_o = log_addr_lo_read;
+      REG_DMA_ERR_ADDR_HI: rdata_o = log_addr_hi_read;
+      REG_PERF:            rdata_o = perf_read;
+      REG_NONE, REG_ID, REG_CONFIG, REG_POOL, REG_QUEUE, REG_CMD, REG_DOORBELL, REG_SEM,
+          REG_SEM_POST, REG_DMA_ERR_POP, REG_PERF_CLEAR: begin
+        rdata_o = '0;
+      end
+      default: begin
+        rdata_o = '0;
+      end
+    endcase
   end
 
 `ifndef SYNTHESIS
   // disable iff reads rst_ni as a synchronous signal in the lint model only
   // verilator lint_off SYNCASYNCNET
   `MXU_ASSERT(csr_irq_known, !$isunknown(irq_o))
+  `MXU_ASSERT(csr_halted_not_running, halted_q |-> !run_q)
   // verilator lint_on SYNCASYNCNET
 `endif
 
