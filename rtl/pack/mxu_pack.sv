@@ -49,10 +49,12 @@ module mxu_pack
   acc_fmt_e                                   lane_slot_fmt;
   out_fmt_e                                   lane_out_fmt;
   logic                                       lane_relu;
+  logic                                       lane_stochastic;
+  sr_seed_t                                   lane_reseed;
   logic           [          LANES-1:0][31:0] lane_result;
   logic           [          LANES-1:0]       lane_sat;
   logic                                       stage_valid;
-  pack_stage_t                                stage;
+  pack_write_t                                stage;
 
   // control and first stage
   mxu_pack_ctrl #(
@@ -74,13 +76,14 @@ module mxu_pack
     .spad_rdata_i (spad_rdata_i),
     .pipe_en_i    (pipe_en),
     .last_done_i  (last_done),
-    .land_ptr_i   (land_ptr),
     .ring_sel_o   (ring_sel),
     .lane_valid_o (lane_valid),
     .slot_fmt_o   (lane_slot_fmt),
     .out_fmt_o    (lane_out_fmt),
     .relu_o       (lane_relu),
     .scale_o      (lane_scale),
+    .stochastic_o (lane_stochastic),
+    .reseed_o     (lane_reseed),
     .stage_valid_o(stage_valid),
     .stage_o      (stage)
   );
@@ -111,6 +114,9 @@ module mxu_pack
       .relu_i      (lane_relu),
       .multiplier_i(lane_scale[l].multiplier),
       .shift_i     (lane_scale[l].shift),
+      .key_i       (sr_lane_key(SR_PACK_KEY_STEP, l)),
+      .stochastic_i(lane_stochastic),
+      .reseed_i    (lane_reseed),
       .result_o    (lane_result[l]),
       .sat_o       (lane_sat[l])
     );
@@ -136,5 +142,32 @@ module mxu_pack
 
   // output checks
   `MXU_ASSERT_KNOWN(pack_ctrl_known, {spad_valid_o, acc_rd_o.valid, done_valid_o, cmd_ready_o})
+
+`ifndef SYNTHESIS
+  // blocks landed in the ring and not yet taken, counted from the accumulator returns and
+  // the moves of the control's read pointer
+  localparam int unsigned RING_CNT_W = $clog2(PACK_RING + 1);
+
+  logic [PACK_RING_IDX_W-1:0] read_ptr_q;
+  logic [PACK_RING_IDX_W-1:0] taken;
+  logic [     RING_CNT_W-1:0] landed_q;
+  logic [     RING_CNT_W-1:0] landed;
+
+  assign taken  = ring_sel.read - read_ptr_q;
+  assign landed = landed_q - RING_CNT_W'(taken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr_q <= '0;
+      landed_q   <= '0;
+    end else begin
+      read_ptr_q <= ring_sel.read;
+      landed_q   <= landed + RING_CNT_W'(acc_rvalid_i);
+    end
+  end
+
+  `MXU_ASSERT(pack_ring_landed_bound, landed <= RING_CNT_W'(PACK_RING))
+  `MXU_ASSERT(pack_ring_landed, (land_ptr - ring_sel.read) == PACK_RING_IDX_W'(landed))
+`endif
 
 endmodule
