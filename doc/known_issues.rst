@@ -19,6 +19,8 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs
      - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` and ``make ci`` prove the four equivalent rows again with register cuts, 26 s on one job.
+   * - Layouts of mxu_csr and mxu_cmd on earlier RTL
+     - The layout builds ``mxu_csr_r2`` and ``mxu_cmd_r2``, their gate-level reset checks and the engine timing of ``make synth`` were run before the math events were registered in mxu_csr and the host semaphore operation became one bit, so the Physical design chapter gives their figures for the earlier RTL. On the current RTL, ``make synth-unit UNIT=mxu_csr UNIT_PARAMS='ROWS 2'`` gives 9,875 cells (1,302.3 um²), against 9,772 cells (1,285.7 um²) for the earlier RTL in the same flow, with 1,771.9 ps of setup slack at WC from register to register and 900.3 ps from an input, and ``make gls-unit-csr`` passes.
    * - Wires between layout parts
      - Every build of ``make pnr`` passes sign-off, but the packer and the scratchpad are laid out by parts and the math array by its lanes, combiners and one row of the Dst select, so the wires between the parts are timed only by ``make synth``, without wire models. No layout of the whole engine is run.
    * - FP8 unpack beside its scale granules
