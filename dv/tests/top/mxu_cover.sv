@@ -38,10 +38,11 @@ module mxu_cover
   input logic      axi_bready_i,
   input axi_resp_e axi_bresp_i,
 
-  input logic       math_issue_i,
-  input logic       dst_read_i,
-  input logic [2:0] dst_dist_i,
-  input logic       acc_read_i
+  input logic              math_issue_i,
+  input math_issue_t       math_issue_cmd_i,
+  input logic              dst_read_i,
+  input logic        [2:0] dst_dist_i,
+  input logic              acc_read_i
 );
 
   // command fields at the start
@@ -94,6 +95,117 @@ module mxu_cover
   `MXU_COVER(cov_fwd_distance_3, dst_read_i && (dst_dist_i == 3'd3))
   `MXU_COVER(cov_fwd_distance_4, dst_read_i && (dst_dist_i == 3'd4))
   `MXU_COVER(cov_fwd_ram, acc_read_i)
+
+  // issued instructions by operation, accumulator format and rounding mode
+  logic issue_nearest;
+  logic issue_stochastic;
+  logic issue_matmul;
+  logic issue_elwmul;
+  logic issue_elwadd;
+  logic issue_elwsub;
+  logic issue_fp32;
+  logic issue_bf16;
+  logic issue_fp16;
+  logic issue_int32;
+
+  assign issue_nearest    = math_issue_cmd_i.valid && !math_issue_cmd_i.stochastic;
+  assign issue_stochastic = math_issue_cmd_i.valid && math_issue_cmd_i.stochastic;
+  assign issue_matmul     = math_issue_cmd_i.op == MOP_MATMUL;
+  assign issue_elwmul     = math_issue_cmd_i.op == MOP_ELWMUL;
+  assign issue_elwadd     = math_issue_cmd_i.op == MOP_ELWADD;
+  assign issue_elwsub     = math_issue_cmd_i.op == MOP_ELWSUB;
+  assign issue_fp32       = math_issue_cmd_i.acc_fmt == ACC_FP32;
+  assign issue_bf16       = math_issue_cmd_i.acc_fmt == ACC_BF16;
+  assign issue_fp16       = math_issue_cmd_i.acc_fmt == ACC_FP16;
+  assign issue_int32      = math_issue_cmd_i.acc_fmt == ACC_INT32;
+
+  `MXU_COVER(cov_rn_matmul_fp32, issue_nearest && issue_matmul && issue_fp32)
+  `MXU_COVER(cov_rn_matmul_bf16, issue_nearest && issue_matmul && issue_bf16)
+  `MXU_COVER(cov_rn_matmul_fp16, issue_nearest && issue_matmul && issue_fp16)
+  `MXU_COVER(cov_rn_matmul_int32, issue_nearest && issue_matmul && issue_int32)
+  `MXU_COVER(cov_rn_elwmul_fp32, issue_nearest && issue_elwmul && issue_fp32)
+  `MXU_COVER(cov_rn_elwmul_bf16, issue_nearest && issue_elwmul && issue_bf16)
+  `MXU_COVER(cov_rn_elwmul_fp16, issue_nearest && issue_elwmul && issue_fp16)
+  `MXU_COVER(cov_rn_elwmul_int32, issue_nearest && issue_elwmul && issue_int32)
+  `MXU_COVER(cov_rn_elwadd_fp32, issue_nearest && issue_elwadd && issue_fp32)
+  `MXU_COVER(cov_rn_elwadd_bf16, issue_nearest && issue_elwadd && issue_bf16)
+  `MXU_COVER(cov_rn_elwadd_fp16, issue_nearest && issue_elwadd && issue_fp16)
+  `MXU_COVER(cov_rn_elwadd_int32, issue_nearest && issue_elwadd && issue_int32)
+  `MXU_COVER(cov_rn_elwsub_fp32, issue_nearest && issue_elwsub && issue_fp32)
+  `MXU_COVER(cov_rn_elwsub_bf16, issue_nearest && issue_elwsub && issue_bf16)
+  `MXU_COVER(cov_rn_elwsub_fp16, issue_nearest && issue_elwsub && issue_fp16)
+  `MXU_COVER(cov_rn_elwsub_int32, issue_nearest && issue_elwsub && issue_int32)
+  `MXU_COVER(cov_sr_matmul_bf16, issue_stochastic && issue_matmul && issue_bf16)
+  `MXU_COVER(cov_sr_matmul_fp16, issue_stochastic && issue_matmul && issue_fp16)
+  `MXU_COVER(cov_sr_elwmul_bf16, issue_stochastic && issue_elwmul && issue_bf16)
+  `MXU_COVER(cov_sr_elwmul_fp16, issue_stochastic && issue_elwmul && issue_fp16)
+  `MXU_COVER(cov_sr_elwadd_bf16, issue_stochastic && issue_elwadd && issue_bf16)
+  `MXU_COVER(cov_sr_elwadd_fp16, issue_stochastic && issue_elwadd && issue_fp16)
+  `MXU_COVER(cov_sr_elwsub_bf16, issue_stochastic && issue_elwsub && issue_bf16)
+  `MXU_COVER(cov_sr_elwsub_fp16, issue_stochastic && issue_elwsub && issue_fp16)
+
+  // a reseed issued while instructions ahead of it are still in the math pipeline
+  localparam int unsigned ISSUE_TO_WRITE = 9;
+
+  logic [ISSUE_TO_WRITE-1:0] issued_recent_q;
+  logic                      issue_reseed;
+
+  always_ff @(posedge clk_i or negedge rst_sync_ni) begin
+    if (!rst_sync_ni) begin
+      issued_recent_q <= '0;
+    end else begin
+      issued_recent_q <= {issued_recent_q[ISSUE_TO_WRITE-2:0], math_issue_cmd_i.valid};
+    end
+  end
+
+  assign issue_reseed = math_issue_cmd_i.valid && math_issue_cmd_i.reseed.load;
+
+  `MXU_COVER(cov_sr_reseed_in_flight, issue_reseed && (issued_recent_q != '0))
+  `MXU_COVER(cov_sr_reseed_nearest, issue_reseed && !math_issue_cmd_i.stochastic)
+
+  // stochastic packs of every conversion pair that push validation accepts
+  pack_cmd_t  pack_cmd;
+  pack_spec_t pack_spec;
+  logic       pack_stochastic;
+  logic       pack_from_fp32;
+  logic       pack_from_bf16;
+  logic       pack_from_fp16;
+  logic       pack_from_int32;
+  logic       pack_to_fp32;
+  logic       pack_to_bf16;
+  logic       pack_to_fp16;
+  logic       pack_to_e4m3;
+  logic       pack_to_e5m2;
+
+  assign pack_cmd        = pack_cmd_t'(eng_cmd_i[ENG_PACK]);
+  assign pack_spec       = pack_spec_t'(pack_cmd.head.spec);
+  assign pack_stochastic = eng_cmd_start_i[ENG_PACK] && pack_spec.stochastic;
+  assign pack_from_fp32  = pack_spec.slot_fmt == ACC_FP32;
+  assign pack_from_bf16  = pack_spec.slot_fmt == ACC_BF16;
+  assign pack_from_fp16  = pack_spec.slot_fmt == ACC_FP16;
+  assign pack_from_int32 = pack_spec.slot_fmt == ACC_INT32;
+  assign pack_to_fp32    = pack_spec.out_fmt == OUT_FP32;
+  assign pack_to_bf16    = pack_spec.out_fmt == OUT_BF16;
+  assign pack_to_fp16    = pack_spec.out_fmt == OUT_FP16;
+  assign pack_to_e4m3    = pack_spec.out_fmt == OUT_FP8_E4M3;
+  assign pack_to_e5m2    = pack_spec.out_fmt == OUT_FP8_E5M2;
+
+  `MXU_COVER(cov_sr_pack_fp32_fp32, pack_stochastic && pack_from_fp32 && pack_to_fp32)
+  `MXU_COVER(cov_sr_pack_fp32_bf16, pack_stochastic && pack_from_fp32 && pack_to_bf16)
+  `MXU_COVER(cov_sr_pack_fp32_fp16, pack_stochastic && pack_from_fp32 && pack_to_fp16)
+  `MXU_COVER(cov_sr_pack_fp32_e4m3, pack_stochastic && pack_from_fp32 && pack_to_e4m3)
+  `MXU_COVER(cov_sr_pack_fp32_e5m2, pack_stochastic && pack_from_fp32 && pack_to_e5m2)
+  `MXU_COVER(cov_sr_pack_bf16_bf16, pack_stochastic && pack_from_bf16 && pack_to_bf16)
+  `MXU_COVER(cov_sr_pack_bf16_fp32, pack_stochastic && pack_from_bf16 && pack_to_fp32)
+  `MXU_COVER(cov_sr_pack_bf16_fp16, pack_stochastic && pack_from_bf16 && pack_to_fp16)
+  `MXU_COVER(cov_sr_pack_bf16_e4m3, pack_stochastic && pack_from_bf16 && pack_to_e4m3)
+  `MXU_COVER(cov_sr_pack_bf16_e5m2, pack_stochastic && pack_from_bf16 && pack_to_e5m2)
+  `MXU_COVER(cov_sr_pack_fp16_fp16, pack_stochastic && pack_from_fp16 && pack_to_fp16)
+  `MXU_COVER(cov_sr_pack_fp16_fp32, pack_stochastic && pack_from_fp16 && pack_to_fp32)
+  `MXU_COVER(cov_sr_pack_fp16_bf16, pack_stochastic && pack_from_fp16 && pack_to_bf16)
+  `MXU_COVER(cov_sr_pack_fp16_e4m3, pack_stochastic && pack_from_fp16 && pack_to_e4m3)
+  `MXU_COVER(cov_sr_pack_fp16_e5m2, pack_stochastic && pack_from_fp16 && pack_to_e5m2)
+  `MXU_COVER(cov_sr_pack_int32_fp32, pack_stochastic && pack_from_int32 && pack_to_fp32)
 
   // command store and semaphores
   `MXU_COVER(cov_pool_full, push_refused_i && (push_reason_i == REFUSE_FULL))
@@ -213,6 +325,7 @@ bind mxu_top mxu_cover u_cover (
   .axi_bready_i(m_axi_bready_o),
   .axi_bresp_i(axi_resp_e'(m_axi_bresp_i)),
   .math_issue_i(math_perf.issue),
+  .math_issue_cmd_i(issue),
   .dst_read_i(u_math_array.dst_read),
   .dst_dist_i(u_math_array.dst_dist),
   .acc_read_i(math_acc_rd.valid)
