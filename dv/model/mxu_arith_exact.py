@@ -1,4 +1,4 @@
-"""Result data of math instructions in exact rational arithmetic, from the Numerics chapter.
+"""Result data of math instructions and pack conversions in exact rational arithmetic, from the Numerics chapter.
 
 Each rounding step of the chapter is applied to Fraction values on a grid of powers of two,
 so that this checker shares neither code nor integer layout with mxu_arith or mxu_arith_scalar.
@@ -42,6 +42,26 @@ def round_away(value, unit, events=None, tie=None):
         events.add(tie)
     count = math.floor(abs(value) / unit + Fraction(1, 2))
     return (-count if value < 0 else count) * unit
+
+
+def round_stochastic(value, unit, random, events=None):
+    """A non-negative value rounded to a multiple of unit by the stochastic rule with the 16-bit R random.
+
+    F is the fraction of a unit below the truncated value, cut to 16 bits; one unit is added when F + R
+    reaches 2^16.
+    """
+    units = value / unit
+    kept = math.floor(units)
+    below = math.floor((units - kept) * (1 << 16))
+    if events is not None:
+        if units == kept:
+            events.add("stochastic exact")
+        elif below + random == 1 << 16:
+            events.add("stochastic carry at the limit")
+        elif below + random == (1 << 16) - 1:
+            events.add("stochastic truncation at the limit")
+        events.add("stochastic up" if below + random >= 1 << 16 else "stochastic down")
+    return (kept + (below + random >= 1 << 16)) * unit
 
 
 def round_up(value, unit, events=None, tie=None):
@@ -142,14 +162,21 @@ def dst_value(slot, acc_fmt):
     return exp, (-value if sign else value)
 
 
-def encode(total, acc_fmt, events=None):
-    """(slot, overflow, flush) of an unrounded sum, rounded once into the slot format."""
+def encode(total, acc_fmt, events=None, random=None):
+    """(slot, overflow, flush) of an unrounded sum, rounded once into the slot format.
+
+    The magnitude is rounded to nearest with ties away from zero, or stochastically with the R random.
+    """
     if total == 0:
         return 0, False, False
     sign = int(total < 0)
     precision, bias = SLOT_PRECISION[acc_fmt], SLOT_BIAS[acc_fmt]
     magnitude = abs(total)
-    rounded = round_away(magnitude, power(floor_log2(magnitude) - precision + 1), events, "final tie")
+    unit = power(floor_log2(magnitude) - precision + 1)
+    if random is None:
+        rounded = round_away(magnitude, unit, events, "final tie")
+    else:
+        rounded = round_stochastic(magnitude, unit, random, events)
     exponent = floor_log2(rounded)
     biased = exponent + bias
     if events is not None and exponent > floor_log2(magnitude):
@@ -171,13 +198,16 @@ def encode(total, acc_fmt, events=None):
     return sign << 31 | biased << 23 | int(fraction) << (24 - precision), False, False
 
 
-def combine(lanes, dst, acc_fmt, events=None):
-    """Aligns the lane values (ties up) and the Dst datum (ties away) to their common exponent and rounds."""
+def combine(lanes, dst, acc_fmt, events=None, random=None):
+    """Aligns the lane values (ties up) and the Dst datum (ties away) to their common exponent and rounds.
+
+    A stochastic sum (random given) is aligned to 23 fractional bits, as an FP32 one is.
+    """
     lanes = [entry for entry in lanes if entry is not None]
     exponents = [exponent for exponent, _ in lanes] + ([] if dst is None else [dst[0]])
     if not exponents:
         return 0, False, False
-    fraction_bits = 23 if acc_fmt == ACC_FP32 else 10
+    fraction_bits = 23 if acc_fmt == ACC_FP32 or random is not None else 10
     unit = power(max(exponents) - SLOT_BIAS[acc_fmt] - fraction_bits)
     total = Fraction(0)
     for _, value in lanes:
@@ -186,7 +216,7 @@ def combine(lanes, dst, acc_fmt, events=None):
         total += round_away(dst[1], unit, events, "dst tie")
     if events is not None and total == 0:
         events.add("cancelled")
-    return encode(total, acc_fmt, events)
+    return encode(total, acc_fmt, events, random)
 
 
 # instructions
@@ -196,13 +226,16 @@ def int8(word):
     return word - 256 if word & 0x80 else word
 
 
-def datum(op, opnd_fmt, acc_fmt, phase, clear, a_words, b_words, slot, events=None):
+def datum(op, opnd_fmt, acc_fmt, phase, clear, a_words, b_words, slot, events=None, random=None):
     """(new slot, overflow, flush) of one output datum.
 
     a_words and b_words are the 16 words A[k][j] and B[i][k] of a MATMUL, or one word each for the
     element-wise instructions. slot is the slot before the instruction, not read with clear. events,
-    when given, collects the names of the rounding ties and limits that the datum meets.
+    when given, collects the names of the rounding ties and limits that the datum meets. random is None
+    to round to nearest, or the 16-bit R of a stochastic instruction into a BF16 or FP16 slot.
     """
+    if random is not None and acc_fmt not in (ACC_BF16, ACC_FP16):
+        raise ValueError("stochastic rounding needs a BF16 or FP16 slot")
     slot = 0 if clear else int(slot) & 0xFFFFFFFF
     if opnd_fmt == OPND_INT8:
         before = slot - (1 << 32) if slot >> 31 else slot
@@ -228,7 +261,118 @@ def datum(op, opnd_fmt, acc_fmt, phase, clear, a_words, b_words, slot, events=No
     else:
         b_word = b_words ^ (1 << 18) if op == ELWSUB else b_words
         lanes = [lane(bypass_terms([a_words, b_word], opnd_fmt), opnd_fmt, acc_fmt, 0, events)]
-    result = combine(lanes, dst, acc_fmt, events)
+    result = combine(lanes, dst, acc_fmt, events, None if random is None else int(random))
     if events is not None:
         events.update(name for name, flag in zip(("overflow", "flush"), result[1:]) if flag)
     return result
+
+
+# pack conversions
+
+OUT_FP32, OUT_BF16, OUT_FP16, OUT_E4M3, OUT_E5M2, OUT_INT8, OUT_INT32 = range(7)
+
+# precision, smallest normal exponent, the magnitude that overflows to infinity (None for FP8, which
+# saturates above its largest finite value instead), that largest value and the width
+PACK_OUTPUTS = {
+    OUT_FP32: (24, -126, power(128), None, 32),
+    OUT_BF16: (8, -126, power(128), None, 16),
+    OUT_FP16: (11, -14, power(16), None, 16),
+    OUT_E4M3: (4, -6, None, Fraction(448), 8),
+    OUT_E5M2: (3, -14, None, Fraction(57344), 8),
+}
+PACK_NAN_CODES = {OUT_BF16: 0x7FC0, OUT_FP16: 0x7E00, OUT_E4M3: 0x7F, OUT_E5M2: 0x7E}
+PACK_INFINITY_CODES = {OUT_FP32: 0x7F800000, OUT_BF16: 0x7F80, OUT_FP16: 0x7C00}
+
+
+def round_even(value, unit, events=None):
+    """A non-negative value rounded to a multiple of unit, to nearest, ties to even."""
+    units = value / unit
+    kept = math.floor(units)
+    if events is not None and units - kept == Fraction(1, 2):
+        events.add("pack tie")
+    if units - kept > Fraction(1, 2) or (units - kept == Fraction(1, 2) and kept % 2):
+        kept += 1
+    return kept * unit
+
+
+def slot_reading(slot, slot_fmt):
+    """(sign, value) of a slot as pack reads it, the value being a Fraction, "nan" or "inf"."""
+    sign = slot >> 31 & 1
+    if slot_fmt == ACC_INT32:
+        value = slot - (1 << 32) if sign else slot
+        return int(value < 0), Fraction(abs(value))
+    if slot_fmt == ACC_FP16:
+        exp = slot >> 26 & 0x1F
+        if exp == 0:
+            return 0, Fraction(0)
+        return sign, (1 + Fraction(slot >> 16 & 0x3FF, 1 << 10)) * power(exp - 15)
+    if slot_fmt == ACC_BF16:
+        slot &= 0xFFFF0000
+    exp, fraction = slot >> 23 & 0xFF, slot & 0x7FFFFF
+    if exp == 255:
+        return sign, "nan" if fraction else "inf"
+    if exp == 0:
+        return sign, Fraction(fraction) * power(-149)
+    return sign, (1 + Fraction(fraction, 1 << 23)) * power(exp - 127)
+
+
+def encode_output(magnitude, out_fmt):
+    """The unsigned code of a magnitude that out_fmt holds exactly."""
+    precision, smallest = PACK_OUTPUTS[out_fmt][:2]
+    if magnitude == 0:
+        return 0
+    exponent = floor_log2(magnitude)
+    if exponent < smallest:
+        count = magnitude / power(smallest - precision + 1)
+        assert count.denominator == 1
+        return int(count)
+    fraction = (magnitude / power(exponent) - 1) * (1 << (precision - 1))
+    assert fraction.denominator == 1
+    return (exponent - smallest + 1) << (precision - 1) | int(fraction)
+
+
+def pack_datum(slot, slot_fmt, out_fmt, relu=False, random=None, events=None):
+    """(code, saturated) of one slot converted by PACK, from the Interface and Numerics chapters.
+
+    random is None to round to nearest, ties to even, or the slot's 16-bit R. INT8 outputs are not
+    covered. events, when given, collects the rounding cases met.
+    """
+    slot = int(slot) & 0xFFFFFFFF
+    if relu and slot >> 31:
+        slot = 0
+    if out_fmt == OUT_INT32 or (slot_fmt, out_fmt) == (ACC_FP32, OUT_FP32):
+        return slot, False
+    if (slot_fmt, out_fmt) in ((ACC_BF16, OUT_BF16), (ACC_FP16, OUT_FP16)):
+        return slot >> 16, False
+    if (slot_fmt, out_fmt) == (ACC_BF16, OUT_FP32):
+        return slot & 0xFFFF0000, False
+    precision, smallest, overflow, largest, width = PACK_OUTPUTS[out_fmt]
+    sign, value = slot_reading(slot, slot_fmt)
+    sign_bit = sign << (width - 1)
+    if (slot_fmt, out_fmt) == (ACC_FP16, OUT_FP32):
+        return sign_bit | encode_output(value, out_fmt), False
+    if value == "nan":
+        return sign_bit | PACK_NAN_CODES[out_fmt], False
+    if largest is not None and (value == "inf" or value > largest):
+        if events is not None:
+            events.add("saturation")
+        return sign_bit | encode_output(largest, out_fmt), True
+    if value == "inf":
+        return sign_bit | PACK_INFINITY_CODES[out_fmt], False
+
+    if value == 0:
+        return sign_bit, False
+    unit = power(max(floor_log2(value), smallest) - precision + 1)
+    if events is not None and floor_log2(value) < smallest:
+        events.add("subnormal")
+    if random is None:
+        rounded = round_even(value, unit, events)
+    else:
+        rounded = round_stochastic(value, unit, int(random), events)
+    if events is not None and rounded == 0:
+        events.add("rounded to zero")
+    if overflow is not None and rounded >= overflow:
+        if events is not None:
+            events.add("overflow to infinity")
+        return sign_bit | PACK_INFINITY_CODES[out_fmt], False
+    return sign_bit | encode_output(rounded, out_fmt), False
