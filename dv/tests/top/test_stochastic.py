@@ -466,31 +466,48 @@ def observed_half(env, half):
 
 
 def compare_blocks(env, label, expected, blocks, half=0, select=None, limit=12):
-    """Design slots from the last dump against expected slots (block, row, column) of the listed blocks."""
-    observed = observed_half(env, half)
+    """Design slots from the last dump, and the model's, against expected slots (block, row, column) of the
+    listed blocks."""
     select = np.ones((ROWS, 16), dtype=bool) if select is None else select
-    wrong = []
-    for block in blocks:
-        for i, j in np.argwhere(select):
-            want, seen = int(expected[block, i, j]) & MASK32, int(observed[block, i, j])
-            if want != seen:
-                wrong.append(f"half {half} block {block} slot ({i}, {j}): expected {want:08x} observed {seen:08x}")
-    for line in wrong[:limit]:
-        env.log.error("%s: %s", label, line)
-    if wrong:
-        env.fail(f"{label}: {len(wrong)} slots differ from the exact stochastic reference")
-    return len(wrong)
+    wrong = 0
+    for source, slots in (("design", observed_half(env, half)), ("model", env.model.acc[half])):
+        lines = []
+        for block in blocks:
+            for i, j in np.argwhere(select):
+                want, seen = int(expected[block, i, j]) & MASK32, int(slots[block, i, j]) & MASK32
+                if want != seen:
+                    lines.append(f"{source} half {half} block {block} slot ({i}, {j}): expected {want:08x} "
+                                 f"observed {seen:08x}")
+        for line in lines[:limit]:
+            env.log.error("%s: %s", label, line)
+        if lines:
+            env.fail(f"{label}: {len(lines)} slots of the {source} differ from the exact stochastic reference")
+        wrong += len(lines)
+    return wrong
+
+
+def model_outputs(env, c):
+    """Output words of a pack in the model's scratchpad."""
+    addresses = output_addresses(c)
+    words = np.zeros(addresses.shape, dtype=np.int64)
+    for byte in range(mm.OUT_BYTES[c.out_fmt]):
+        words |= env.model.spad[(addresses + byte) % mm.SPAD_BYTES].astype(np.int64) << (8 * byte)
+    return words
 
 
 def compare_pack_words(env, label, c, expected, limit=8):
-    observed = observed_outputs(env, c)
-    wrong = np.argwhere(observed != expected)
-    for r, column in wrong[:limit]:
-        env.log.error("%s: output (%d, %d): expected %x observed %x", label, r, column, expected[r, column],
-                      observed[r, column])
-    if len(wrong):
-        env.fail(f"{label}: {len(wrong)} of {expected.size} pack outputs differ from the stochastic reference")
-    return len(wrong)
+    """Pack outputs of the design, from the last dump, and of the model against expected words."""
+    wrong = 0
+    for source, observed in (("design", observed_outputs(env, c)), ("model", model_outputs(env, c))):
+        positions = np.argwhere(observed != expected)
+        for r, column in positions[:limit]:
+            env.log.error("%s: %s output (%d, %d): expected %x observed %x", label, source, r, column,
+                          expected[r, column], observed[r, column])
+        if len(positions):
+            env.fail(f"{label}: {len(positions)} of {expected.size} {source} pack outputs differ from the "
+                     "stochastic reference")
+        wrong += len(positions)
+    return wrong
 
 
 async def read_counts(env):
@@ -547,7 +564,7 @@ def random_bank(rng):
     return a_bits, b_bits
 
 
-def random_math(rng, tag, half, stochastic, op=None, acc_fmt=None, reseed=None, seed=None):
+def random_math(rng, tag, half, stochastic, op=None, acc_fmt=None, reseed=None, seed=None, clear=None):
     """A MATH command of a few instructions into a few blocks of half, on operands of its own style."""
     if acc_fmt is None:
         acc_fmt = int(rng.integers(0, 4))
@@ -557,7 +574,8 @@ def random_math(rng, tag, half, stochastic, op=None, acc_fmt=None, reseed=None, 
     single = op in (mm.ELWADD, mm.ELWSUB) or opnd_fmt == mm.OPND_INT8
     element = op != mm.MATMUL
     tile = int(rng.choice(STYLE_TILES[opnd_fmt]))
-    fields = dict(op=op, opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, clear=int(rng.random() < 0.3), release_step=0,
+    clear = rng.random() < 0.3 if clear is None else clear
+    fields = dict(op=op, opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, clear=int(clear), release_step=0,
                   passes=1 if single else int(rng.integers(1, 5)), m_count=int(rng.integers(1, 4)),
                   n_count=1 if element else int(rng.integers(1, 3)), half=half, k_steps=int(rng.integers(1, 3)),
                   acc_base=int(rng.integers(0, BLOCKS)), m_stride=int(rng.integers(0, 4)),
@@ -671,6 +689,7 @@ async def sr_random_streams(dut):
         acc_half = env.model.acc[1 - half].copy()
         order = maths + packs
         rng.shuffle(order)
+        packs = [c for c in order if c.opcode == mm.OPC_PACK]
         await run_queued(env, order)
         await env.check(label)
         check_packs(env, label, replay, packs, acc_half, reached)
@@ -1059,10 +1078,10 @@ def corner_round(rng, in_fmt, seed):
     put_group(groups["threshold"], ordinary)
     put_block(sources["threshold"], addends(ordinary, threshold_steps))
 
-    def command(index, op, block, a_group, b_block, clear=0, **extra):
-        return mm.math(op=op, opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, clear=clear, release_step=0, passes=1, m_count=1,
-                       n_count=1, half=0, k_steps=1, acc_base=block, a_base=a_group, b_base=b_block, stochastic=1,
-                       tag=(0x40 + 16 * fp16 + index) & 0xFF, **extra)
+    def command(index, op, block, a_group, b_block, clear=0, release_step=0, **extra):
+        return mm.math(op=op, opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, clear=clear, release_step=release_step, passes=1,
+                       m_count=1, n_count=1, half=0, k_steps=1, acc_base=block, a_base=a_group, b_base=b_block,
+                       stochastic=1, tag=(0x40 + 16 * fp16 + index) & 0xFF, **extra)
 
     add, sub = mm.ELWADD, mm.ELWSUB
     commands = [
@@ -1435,7 +1454,10 @@ async def sr_refused(dut):
     if refused != len(cases):
         env.fail(f"{name}: {refused} pushes refused, the cases hold {len(cases)} refused combinations")
 
-    # the accepted commands run from a valid bank
+    # the accepted commands run from a valid bank, unless the design queued commands that the model refused
+    if env.errors:
+        await env.reset()
+        env.finish()
     a_bits, b_bits = random_bank(rng)
     await env.write_ok(reg("CTRL"), CTRL_RUN)
     await fill_bank(env, a_bits, RANDOM_A, b_bits, RANDOM_B)
@@ -1445,19 +1467,19 @@ async def sr_refused(dut):
 
 # release 1.0 command streams
 
-async def push_words(env, staged, c, words):
-    """Writes only the listed staging words that differ from the staged ones, as a host that writes the words its
-    command defines, and pushes. The model receives c, the command as its words are meant; returns the command
-    that the staging registers hold."""
+async def push_words(env, c, words):
+    """Writes only those of the listed staging words that differ from what CMD holds, as a host that writes the
+    words its command defines, and pushes. The model receives c, the command as its words are meant; returns the
+    command that the staging registers held."""
+    staged = [await env.read(reg("CMD", word)) for word in range(8)]
     for word in words:
         if staged[word] != c.words[word]:
             await env.write_ok(reg("CMD", word), c.words[word])
             staged[word] = c.words[word]
     sent = mm.from_words(staged)
-    error = await env.write_checked(reg("DOORBELL"), 0)
-    if error:
+    if await env.write_checked(reg("DOORBELL"), 0):
         reason = (await env.read(reg("PUSH_STATUS"))) & 0xF
-        env.fail(f"push of {sent} refused with reason {reason}")
+        env.fail(f"push of {sent} refused with reason {reason}, words {' '.join(f'{w:08x}' for w in staged)}")
         return sent
     env.model.push(c)
     return sent
@@ -1477,11 +1499,9 @@ async def sr_release_words(dut):
     bank_a, bank_b = await fill_bank(env, a_bits, RANDOM_A, b_bits, RANDOM_B)
     await run_queued(env, clear_halves(0xE0))
     await check_all(env, f"{name}_start")
+    acc = env.model.acc.copy()
     window = OutputWindow()
-    staged = [0] * 8
     reached = Counter()
-    math_replay = MathReplay(ROWS)
-    pack_replay = PackReplay(ROWS)
     stale_seed = int(rng.integers(1, 1 << 32))
     env.stage_axi(0x180000, rng.integers(0, 256, 0x400, dtype=np.uint8).tobytes())
 
@@ -1495,74 +1515,68 @@ async def sr_release_words(dut):
     unpack = mm.unpack(unit_b=0, in_fmt=mm.IN_BF16, release_step=0, spad_addr=0x7F000, row_stride=0x20,
                        slot_stride=0x20, count=1, first_slot=1, k_steps=3, scale_addr=0x100, wait_en=1, wait_sem=0,
                        tag=0x13)
-    await push_words(env, staged, sr_pack, range(8))
-    await push_words(env, staged, sr_math, (0, 1, 2, 3, 4, 7))
-    await push_words(env, staged, dma, range(7))
-    await push_words(env, staged, unpack, range(7))
-    stale = staged[5:]
+    await push_words(env, sr_pack, range(8))
+    await push_words(env, sr_math, (0, 1, 2, 3, 4, 7))
+    await push_words(env, dma, range(7))
+    await push_words(env, unpack, range(7))
+    stale = [await env.read(reg("CMD", word)) for word in (5, 6, 7)]
     env.log.info("%s: staging words 5 to 7 before the release 1.0 commands %s", name, [f"{w:#x}" for w in stale])
-    if 0 in stale or stale[2] != stale_seed:
-        raise CheckFailure(f"{name}: staging words 5 to 7 are {stale}, not all nonzero with the seed in word 7")
-    await env.wait_idle()
-    await check_all(env, f"{name}_before")
-    acc = env.model.acc.copy()
-    math_replay.command(sr_math, acc, bank_a, bank_b, compute=False)
-    pack_replay.command(sr_pack, acc[1])
+    if stale != [dma.words[5], unpack.words[6], stale_seed] or 0 in stale:
+        raise CheckFailure(f"{name}: staging words 5 to 7 are {stale}, not those the DMA, the UNPACK and the seed "
+                           "left")
 
     # release 1.0 commands: MATH writes words 0 to 4 and PACK words 0 to 5
     releases = []
     for index, acc_fmt in enumerate((mm.ACC_BF16, mm.ACC_FP16, mm.ACC_BF16)):
         c = random_math(rng, 0x20 + index, 0, False, acc_fmt=acc_fmt, reseed=False)
-        sent = await push_words(env, staged, c, range(5))
+        sent = await push_words(env, c, range(5))
         releases.append(c)
         reached["MATH pushed with stale words 5 to 7"] += int(sent.words[5:] == stale)
     for index, out_fmt in enumerate((mm.OUT_BF16, mm.OUT_E4M3)):
         c = random_pack(rng, window, 0x28 + index, 1, mm.ACC_FP32, out_fmt, False, reseed=False)
-        sent = await push_words(env, staged, c, range(6))
+        sent = await push_words(env, c, range(6))
         releases.append(c)
         reached["PACK pushed with stale words 6 and 7"] += int(sent.words[6:] == stale[1:])
-    await env.wait_idle()
-    await check_all(env, f"{name}_release")
 
-    # stochastic commands without reseed, in the words release 1.0 software writes
-    follow_math = random_math(rng, 0x30, 0, True, op=mm.MATMUL, acc_fmt=mm.ACC_BF16, reseed=False)
+    # stochastic commands without reseed, in the words release 1.0 software writes; the MATH command clears, so
+    # that its result does not depend on the blocks the release commands left
+    follow_math = random_math(rng, 0x30, 0, True, op=mm.MATMUL, acc_fmt=mm.ACC_BF16, reseed=False, clear=True)
     follow_pack = random_pack(rng, window, 0x31, 1, mm.ACC_FP32, mm.OUT_E5M2, True, reseed=False)
-    acc = observed_half(env, 0)[None].repeat(2, axis=0)
-    acc[1] = observed_half(env, 1)
-    await push_words(env, staged, follow_math, range(5))
-    await push_words(env, staged, follow_pack, range(6))
+    await push_words(env, follow_math, range(5))
+    await push_words(env, follow_pack, range(6))
     await env.wait_idle()
-    await check_all(env, f"{name}_follow")
+    await check_all(env, name)
 
-    # the followers against the replay, and the replay against the generators a stale word 7 or a stepping
+    # the followers against the replay, and the replay against the generators that a stale word 7 or a stepping
     # release command would leave
-    stale_math = MathReplay(ROWS, stale_seed)
-    stepping = math_replay.generators.copy()
+    math_replay = MathReplay(ROWS)
+    pack_replay = PackReplay(ROWS)
+    math_replay.command(sr_math, acc.copy(), bank_a, bank_b, compute=False)
+    pack_replay.command(sr_pack, acc[1])
+    math_stepping = math_replay.generators.copy()
+    pack_stepping = pack_replay.generators.copy()
     for c in releases:
-        if c.opcode == mm.OPC_MATH:
-            for _ in instruction_list(c):
-                stepping.step()
+        work = (instruction_list(c) if c.opcode == mm.OPC_MATH else pack_beats(c, ROWS))
+        for _ in work:
+            (math_stepping if c.opcode == mm.OPC_MATH else pack_stepping).step()
     expected = acc.copy()
     math_replay.command(follow_math, expected, bank_a, bank_b, SUBSET)
     blocks = sorted({block for *_, block, _ in instruction_list(follow_math)})
     compare_blocks(env, f"{name} stochastic MATH after the release commands", expected[0], blocks, select=SUBSET)
-    for wrong, generators in (("stale seed taken", stale_math.generators), ("release commands stepping", stepping)):
+    for wrong, generators in (("stale seed taken", Generators(MATH_KEY, 16 * ROWS, stale_seed)),
+                              ("release commands stepping", math_stepping)):
         other = MathReplay(ROWS)
         other.generators = generators
         alternative = acc.copy()
         other.command(follow_math, alternative, bank_a, bank_b, SUBSET)
         reached[f"math {wrong} changes the follower"] += differs(expected, alternative, blocks)
 
-    stale_pack = PackReplay(ROWS, stale_seed)
-    stepping_pack = PackReplay(ROWS)
-    stepping_pack.generators = pack_replay.generators.copy()
-    for c in releases:
-        if c.opcode == mm.OPC_PACK:
-            for _ in pack_beats(c, ROWS):
-                stepping_pack.generators.step()
     words = pack_replay.command(follow_pack, acc[1])[0]
     compare_pack_words(env, f"{name} stochastic PACK after the release commands", follow_pack, words)
-    for wrong, other in (("stale seed taken", stale_pack), ("release commands stepping", stepping_pack)):
+    for wrong, generators in (("stale seed taken", Generators(PACK_KEY, PACK_LANES, stale_seed)),
+                              ("release commands stepping", pack_stepping)):
+        other = PackReplay(ROWS)
+        other.generators = generators
         reached[f"pack {wrong} changes the follower"] += int((other.command(follow_pack, acc[1])[0] != words).any())
     wanted = ["MATH pushed with stale words 5 to 7", "PACK pushed with stale words 6 and 7"]
     wanted += [f"{unit} {wrong} changes the follower" for unit in ("math", "pack")
