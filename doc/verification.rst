@@ -308,6 +308,9 @@ The top-level tests are built at ROWS = 8 unless MXU_TOP_ROWS names another size
    * - dv/tests/top/test_math_spec.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
      - Rules of the MATH section and the math counters of the Status section, with expected values from the model or from the chapter. test_math_random_fields draws every field of up to 14 MATH commands per burst over its whole width and keeps those that push validation accepts and whose operand slots hold the command's own operand style. Eight bursts run with run clear beside the unpacks that refill and release both operand banks, four commands per unpacker and bank, the first three without release_step. The bursts must reach A tile, B block, row group and accumulator block indices that wrap, two clearing instructions of one command into one block, every op and format pair, both halves, and K steps with and without release. Every accumulator datum, LAST_TAG of both unpackers and math, IRQ_STATUS.done[3], PERF[2], PERF[13] and the PERF[1] partition are compared after each burst. test_math_loop_order runs five MATMUL, ELWMUL and ELWADD commands whose m and n indices meet in shared blocks, and the test computes each result with the loops of the chapter and with six other nestings. At least one other nesting must give another image, and the design must give the chapter's. test_math_forward_gaps reads a block 2 to 10 cycles after its last write at a distance of two instructions, the cycles set by a format wait on another block, and 1 to 10 instructions after its last write with no wait. Every issue cycle must follow the acc_fmt rule, and every datum is compared with the model. test_math_completion_places pushes 20 one-instruction commands that post a semaphore at max 0, the seventeenth also waiting on a semaphore at 0. Exactly 16 must start, with PERF[4] at 0 and QUEUE[3].count at 4. Each host write of value 0 and max 1 must then accept the oldest completion (LAST_TAG[3] and done[3]) and let one more command start, adding 10 to PERF[13], and PERF[4] must count every cycle in which the seventeenth could start but for its wait. test_math_semaphore_wait holds a command that waits on a semaphore behind a command of 320 instructions and two started commands, where PERF[4] must stay 0, and PERF[4] must then count every cycle until the host posts. test_math_wait_split makes a read behind a write of another acc_fmt the first instruction of a K step on the next bank. With that bank valid it must wait 9 hazard cycles and no bank cycle, and with the bank filled only after a host post it must count bank wait alone, PERF[5] staying 0.
+   * - dv/tests/top/test_stochastic.py
+     - mxu_top in mxu_tb_top, ROWS = 2 and 8
+     - The Stochastic rounding sections of the Interface and Numerics chapters. Every datum is compared with the model, and the stochastic ones also with a replay written in the test from the two chapters, which the model must match too. The replay steps its own generators per instruction and per data beat, forms each MATH result in exact rational arithmetic (the lanes of mxu_arith_exact, every term aligned to 23 fractional bits) and rounds it and each pack conversion by the F + R rule. test_sr_random_streams runs six bursts of ten MATH commands of every operation and format pair and five packs of every pair, the flags set and clear, with reseeds to random seeds, 0, all ones and a lane constant, queued back to back. test_sr_accumulate runs stochastic MATMULs into one block over 12 K steps and 3 passes, then into two, three and sixteen blocks, and ten commands that switch between nearest and stochastic into the same blocks, for BF16 and FP16, and the probes must show Dst reads at distances 1, 2 and 3 and from the RAM. test_sr_reseed_order queues C1 stochastic with reseed A, C2 nearest with reseed B, C3 stochastic without reseed and a reseed right behind C3, for MATH and PACK, and skipping C2's reseed or letting C2 step the generators must change C3. test_sr_math_corners reads at distance 1 an all-ones significand at the largest exponent (BF16 overflow, FP16 clamp) or an ordinary value, plus addends that put F + R at 2^16 and at 2^16 - 1 under a seed chosen for it, and covers the BF16 underflow edge, exact results and a value minus itself (+0), with OVF_COUNT and FLUSH_COUNT against the replay. test_sr_pack_corners packs NaN, infinity, signed-zero, INT32-limit and range-edge slots with every stochastic pair, with and without relu, and FP32 slots whose F + R lies on the thresholds of BF16, E4M3, E5M2 and FP16 outputs in pairs and last blocks. test_sr_refused pushes every refused combination, also beside count and alignment faults, and checks PSLVERR, PUSH_STATUS, ILLEGAL, STICKY, IRQ_STATUS, QUEUE and POOL. test_sr_release_words pushes release 1.0 MATH and PACK commands that write words 0 to 4 (0 to 5) while a DMA, an UNPACK and a reseeding command have left words 5 to 7 nonzero, and the stochastic commands after them must continue the earlier sequences. test_sr_reset cuts a stochastic MATMUL and a stochastic pack of 1,024 blocks with rst_ni, and the stochastic commands after it must use seed 0.
    * - dv/tests/top/test_ordering_spec.py, test_load_completion_seen
      - mxu_top in mxu_tb_top
      - Six rounds in which a load writes an A tile and a load writes a copy area, both at a scratchpad stride that wraps downwards, so that each load's last row is the first row read by the command that waits on its post, unpacker A and a store. The R beats are held back for 20 to 300 cycles, and most rounds run a pack of rows in the same banks beside them. The accumulator, the scratchpad and the stored bytes are compared with the model.
