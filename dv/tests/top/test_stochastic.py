@@ -419,14 +419,16 @@ def odd_part(units):
     return units >> ((units & -units).bit_length() - 1)
 
 
-async def fill_bank(env, a_bits, a_formats, b_bits, b_formats, tag=0xC0):
-    """Unpacks four A tiles and eight B blocks, one command each, into the next bank, and returns its operands."""
+def bank_images(a_bits, a_formats, b_bits, b_formats):
     loads = [(OPERANDS + t * TILE_BYTES, matrix_image(a_bits[t], mm.IN_BYTES[a_formats[t]], ROW_STRIDE))
              for t in range(4)]
     loads += [(OPERANDS + 0x1000 + b * BLOCK_BYTES, matrix_image(b_bits[b], mm.IN_BYTES[b_formats[b]], ROW_STRIDE))
               for b in range(8)]
-    await env.preload(loads)
-    bank = env.model.write_bank[0]
+    return loads
+
+
+def bank_unpacks(a_formats, b_formats, tag):
+    """Unpacks of four A tiles and eight B blocks, one command each, the last of each unpacker releasing."""
     commands = [mm.unpack(unit_b=0, in_fmt=a_formats[t], release_step=int(t == 3), spad_addr=OPERANDS + t * TILE_BYTES,
                           row_stride=ROW_STRIDE, slot_stride=TILE_BYTES, count=1, first_slot=t, k_steps=1,
                           tag=(tag + t) & 0xFF) for t in range(4)]
@@ -434,7 +436,14 @@ async def fill_bank(env, a_bits, a_formats, b_bits, b_formats, tag=0xC0):
                            spad_addr=OPERANDS + 0x1000 + b * BLOCK_BYTES, row_stride=ROW_STRIDE,
                            slot_stride=BLOCK_BYTES, count=1, first_slot=b, k_steps=1, tag=(tag + 4 + b) & 0xFF)
                  for b in range(8)]
-    await env.run_stream(commands)
+    return commands
+
+
+async def fill_bank(env, a_bits, a_formats, b_bits, b_formats, tag=0xC0):
+    """Unpacks four A tiles and eight B blocks into the next bank, and returns its operands."""
+    await env.preload(bank_images(a_bits, a_formats, b_bits, b_formats))
+    bank = env.model.write_bank[0]
+    await env.run_stream(bank_unpacks(a_formats, b_formats, tag))
     return env.model.opnd_a[bank].copy(), env.model.opnd_b[bank].copy()
 
 
@@ -1375,7 +1384,10 @@ async def sr_refused(dut):
     name = "sr_refused"
     env = make_env(dut, name, backpressure=0)
     rng = np.random.default_rng([env.seed, ROWS])
-    await env.start(run=False)
+    await env.start()
+    a_bits, b_bits = random_bank(rng)
+    await env.preload(bank_images(a_bits, RANDOM_A, b_bits, RANDOM_B))
+    await env.write_ok(reg("CTRL"), 0)
     math_base = dict(op=mm.MATMUL, clear=1, release_step=0, passes=1, m_count=1, n_count=1, k_steps=1)
     pack_base = dict(m_count=1, n_count=1, spad_addr=OUTPUTS, row_stride=256)
     cases = []
@@ -1396,8 +1408,9 @@ async def sr_refused(dut):
     cases.append(mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_INT8, stochastic=1, **pack_base))
     legal = [mm.math(opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, stochastic=1, reseed=1, seed=0xFFFFFFFF, **math_base)
              for opnd_fmt, acc_fmt in ((mm.OPND_EXP8, mm.ACC_BF16), (mm.OPND_FP16, mm.ACC_FP16))]
+    # the packs read the other half, which math leaves alone, so that their slots do not race with math
     legal += [mm.pack(slot_fmt=slot_fmt, out_fmt=out_fmt, stochastic=1, reseed=int(rng.integers(0, 2)), seed=3,
-                      **pack_base) for slot_fmt, out_fmt in SR_PAIRS]
+                      half=1, **pack_base) for slot_fmt, out_fmt in SR_PAIRS]
     order = list(rng.permutation(len(cases) + len(legal)))
     pushes = [(cases + legal)[index] for index in order]
     illegal_seen = False
@@ -1458,9 +1471,7 @@ async def sr_refused(dut):
     if env.errors:
         await env.reset()
         env.finish()
-    a_bits, b_bits = random_bank(rng)
-    await env.write_ok(reg("CTRL"), CTRL_RUN)
-    await fill_bank(env, a_bits, RANDOM_A, b_bits, RANDOM_B)
+    await run_queued(env, bank_unpacks(RANDOM_A, RANDOM_B, 0xC0))
     await env.check(name, final=True)
     env.finish()
 
