@@ -810,7 +810,7 @@ def differs(first, second, blocks):
     return any(not np.array_equal(first[0, block] & MASK32, second[0, block] & MASK32) for block in blocks)
 
 
-def reseed_math_commands(rng, tag, acc_fmt, seeds):
+def reseed_math_commands(tag, acc_fmt, seeds):
     """C1 stochastic with reseed A, C2 nearest with reseed B, C3 stochastic without reseed, then C4 with reseed C
     right behind C3 and C5 continuing it. C3 reads the block of C1's last instruction."""
     opnd_fmt = mm.OPND_FP16 if acc_fmt == mm.ACC_FP16 else mm.OPND_EXP8
@@ -880,7 +880,7 @@ async def sr_reseed_order(dut):
         seeds = [math_seeds[(round_index + k) % 4] for k in range(3)]
         maths = []
         for acc_fmt in SR_ACC:
-            maths += reseed_math_commands(rng, 0x20 + 8 * round_index, acc_fmt, seeds)
+            maths += reseed_math_commands(0x20 + 8 * round_index, acc_fmt, seeds)
         pseeds = [pack_seeds[(round_index + k) % 4] for k in range(3)]
         packs = reseed_pack_commands(rng, window, 0x80 + 8 * round_index, pseeds)
         acc = env.model.acc.copy()
@@ -895,7 +895,7 @@ async def sr_reseed_order(dut):
         for index, c in enumerate(maths):
             generators = math_replay.generators.copy()
             before = acc.copy()
-            math_replay.command(c, acc, bank_a, bank_b, SUBSET)
+            math_replay.command(c, acc, bank_a, bank_b, SUBSET if c.op == mm.MATMUL else None)
             if index % 5 != 2:
                 continue
             # C3 as it would come out with C2's reseed skipped, or with C2's instructions stepping the generators
@@ -913,8 +913,11 @@ async def sr_reseed_order(dut):
                 alternative = before.copy()
                 other.command(c, alternative, bank_a, bank_b, SUBSET)
                 reached[f"math {wrong} changes C3"] += differs(acc, alternative, blocks)
-        blocks = sorted({block for c in maths for *_, block, _ in instruction_list(c)})
-        compare_blocks(env, label, acc[0], blocks, select=SUBSET)
+        # blocks that a MATMUL writes are replayed in part, the others whole
+        partly = {block for c in maths if c.op == mm.MATMUL for *_, block, _ in instruction_list(c)}
+        wholly = {block for c in maths for *_, block, _ in instruction_list(c)} - partly
+        compare_blocks(env, label, acc[0], sorted(partly), select=SUBSET)
+        compare_blocks(env, label, acc[0], sorted(wholly))
 
         for index, c in enumerate(packs):
             generators = pack_replay.generators.copy()
