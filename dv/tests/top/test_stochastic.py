@@ -1621,11 +1621,7 @@ async def sr_reset(dut):
                         acc_base=0, m_count=32, n_count=32, m_stride=1, n_stride=1, spad_addr=OUTPUTS,
                         row_stride=0x400, tag=0x21)
     await env.write_ok(reg("PERF_CLEAR"), 0)
-    for c in (long_math, long_pack):
-        for word, value in enumerate(c.words):
-            await env.write_ok(reg("CMD", word), value)
-        if await env.write_checked(reg("DOORBELL"), 0):
-            env.fail(f"push of {c} refused")
+    await env.push_all([long_math, long_pack])
     await ClockCycles(dut.clk, 300)
     issued = await env.read(reg("PERF", env_module.PERF_ISSUED))
     busy = [await env.read(reg("PERF", PERF_BUSY_MATH)), await env.read(reg("PERF", PERF_BUSY_PACK))]
