@@ -830,7 +830,7 @@ Stochastic rounding
 
 A MATH or PACK command with stochastic set rounds with a random number R in place of round to nearest. The rounding rule and the results it gives are in the Numerics chapter. This section gives where each R comes from, so that every result is a function of the command stream and the seeds alone.
 
-Math has one generator per datum position of a block, ROWS x 16 in all, and pack has one per conversion lane, 64 in all. Each generator is a 32-bit xorshift. A step replaces the state x by x ^ (x << 13), then by x ^ (x >> 17), then by x ^ (x << 5), all modulo 2^32, and R is bits [31:16] of the state after the step. Generator l of a unit has the constant K(l) given below. A reseed with seed S loads generator l with S XOR K(l), or with K(l) where that is 0. Every constant is odd, so no two generators of a unit share one and none is 0.
+Math has one generator per datum position of a block, ROWS x 16 in all, and pack has one per conversion lane, 64 in all. Each generator is a 32-bit xorshift. A step replaces the state x by x ^ (x << 13), then by x ^ (x >> 17), then by x ^ (x << 5), all modulo 2^32, and R is bits [31:16] of the state after the step. Generator l of a unit has the constant K(l) given below. A reseed with seed S loads generator l with S XOR K(l), or with K(l) where that is 0. Both multipliers are odd, so no two generators of a unit share a constant and none is 0.
 
 .. list-table:: Generator constants
    :header-rows: 1
@@ -967,6 +967,8 @@ Each result datum that math writes into the accumulator is counted in OVF_COUNT 
 In every math-active cycle math either issues an instruction, has its next instruction waiting for the operand bank or for a hazard, or holds no instruction, so PERF[1] = PERF[2] + PERF[3] + PERF[5] + PERF[13] (modulo 2^32). An instruction issues two cycles after the start of its command at the earliest, and its result is written 9 cycles after it issues. A math command that starts while math is not active therefore adds one PERF[13] cycle before its first instruction, and the last instruction before math goes idle adds 9 after it. A command that starts at least one cycle before the last instruction of the command ahead of it issues its first instruction right after that one, so it adds none.
 
 The fraction of math-active cycles that issue an instruction is PERF[2] / PERF[1].
+
+PERF[1], PERF[2], PERF[3], PERF[5] and PERF[13] are one cycle late, because the events of math are registered before they are counted. A read of them misses the events of the cycle before its setup cycle, and a PERF_CLEAR leaves the events of that cycle in them.
 
 Scratchpad banks
 ----------------

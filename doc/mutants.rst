@@ -6,7 +6,7 @@ The mutant table ``dv/mutants/mutants.tsv`` lists one-line faults that are plant
 Table
 -----
 
-The table is tab-separated with one header line. A row is never rewritten once committed, except for its status, its line number, the whitespace of its text and a signal name that the RTL has renamed, which leaves the fault the same.
+The table is tab-separated with one header line. A row is never rewritten once committed, except for its status, its line number, its file when a module is split and the line moves with its logic, the whitespace of its text and a signal name that the RTL has renamed, which leaves the fault the same.
 
 .. list-table:: Columns of mutants.tsv
    :header-rows: 1
@@ -41,7 +41,7 @@ The rules for the table are these:
 Drawing
 -------
 
-``dv/mutants/draw.py --seed S --count N`` appends N rows. The candidate lines are the lines of taped-out logic in every ``.sv`` file under ``rtl/`` except ``rtl/pkg`` and ``rtl/common``. Comments, preprocessor lines, assertion macros, the ``ifndef SYNTHESIS`` blocks, module headers, declarations, loop headers and reset conditions are skipped, and so is a line to which no operator applies. GNU ``shuf`` orders the candidates with a random source derived from the seed. The first candidates of that order that are not yet in the table give ceil(N/2) control rows and floor(N/2) datapath rows, so every unit is drawn from roughly in proportion to its size.
+``dv/mutants/draw.py --seed S --count N`` appends N rows. With ``--since REVISION`` it draws only from the lines added or changed since that git revision, which is how the rows of a new feature are drawn on its own lines. The candidate lines are the lines of taped-out logic in every ``.sv`` file under ``rtl/`` except ``rtl/pkg`` and ``rtl/common``. Comments, preprocessor lines, assertion macros, the ``ifndef SYNTHESIS`` blocks, module headers, declarations, loop headers and reset conditions are skipped, and so is a line to which no operator applies. GNU ``shuf`` orders the candidates with a random source derived from the seed. The first candidates of that order that are not yet in the table give ceil(N/2) control rows and floor(N/2) datapath rows, so every unit is drawn from roughly in proportion to its size.
 
 A line is control when one of its signal names contains a control word (valid, ready, busy, state, count, grant, pending, stall, hazard, sticky, step, error, write and similar) or has a short one (en, ptr, req, gnt, last, first, sel, rst and similar) as an underscore-separated part. Every other line is datapath. Names in capitals are parameters and do not count. The rule is mechanical, so the classification of a few lines differs from an engineer's judgement (M011 sets a rounding sticky bit, M027 steps a scratchpad address), and it is kept as drawn.
 
@@ -335,4 +335,4 @@ M005 moves the clamp threshold of a forwarded FP16 sum whose rounding carries in
 Two rows are waived, which is the limit:
 
 * M018 changes an argument of the ``$error`` message in the elaboration check of ROWS_PER_BANK. The check's generate block is not elaborated for a legal depth, so the mutated text never reaches a legal design.
-* M013 changes the reset value of prdata_q in mxu_csr. prdata_q and pready_q are loaded at the same clock edges, and pready_q resets to 0, so the reset value of prdata_q is on PRDATA only while PREADY is low. A requester samples PRDATA only with PREADY high, so no read returns the fault. An equivalence check does not apply, because the register's reset value differs.
+* M013 changes the reset value of prdata_q in the register file of mxu_csr (mxu_csr_regs). prdata_q and pready_q are loaded at the same clock edges, and pready_q resets to 0, so the reset value of prdata_q is on PRDATA only while PREADY is low. A requester samples PRDATA only with PREADY high, so no read returns the fault. An equivalence check does not apply, because the register's reset value differs.
