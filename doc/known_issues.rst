@@ -26,4 +26,4 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Wide enables not yet placed at full size
      - The issue signal of mxu_seq, the packer's ``pipe_en``, the scratchpad grant (into the packer, the DMA and the unpackers), the pop of an unpacker's beat buffer, the write-stage valid of the Dst select and the bank and write selects of the operand file each reach thousands of registers at ROWS = 8, and no layout build holds these fan-outs at full size. Each unit's synthesis times its own share, and only the engine timing of ``make synth`` holds the whole paths, without wires. Registered copies of the enables per group of registers, or a registered grant at a cycle of scratchpad latency for every requester, would cut them and were not built. The ready path of mxu_cmd into its free-list head no longer exists, because the refill decision is taken from registered state, and since ROWS does not change that logic, ``make pnr-mxu_cmd_r2`` times the remaining ready paths at full size and passes with 85.7 ps of setup slack at WC. The Physical design chapter lists the fan-outs and their figures under Engine timing.
    * - Review findings left open
-     - A review of every unit and new tests of the specification found one functional fault, a command that waits on the post of a failing DMA command starting while halt_on_error is set, which is fixed and tested (test_halt_before_waiter). The overflow and flush counts of the math array are registered before mxu_csr. These weaknesses are left. ``perf_o.issue`` of mxu_seq feeds a 32-bit counter adder of mxu_csr combinationally (1,296.0 ps of slack from mxu_seq into mxu_csr in ``make synth``). The semaphore proof leaves out cmd_decode_held and cmd_push_answered, because it cuts out the pool and the push checker, and the sequencer's proof leaves out the checks of mxu_fwd_sel, which use operators that its front end does not read, so only simulation checks them. The port-rule assertions of mxu_srcrf hold in its proof by the harness's assumptions. The accumulator's port model compares only blocks written since the last reset, and the reference model forgets the scratchpad and the accumulator at a reset, which the Clock and reset section keeps, so only test_reset_keeps_rams, which restores the model's images by hand, checks what a reset keeps (every other accumulator block of both halves and every other scratchpad granule, at ROWS = 2 and 8). A model kept through resets from a declaration initializer made test_elementwise and test_unpack_b_rate fail its read check at ROWS = 8 in CI, the cause was not traced, and the change was withdrawn. Known-value checks (``MXU_ASSERT_KNOWN``) cannot fail under Verilator, which is two-state, and are empty in the proofs. The ``acc_fmt`` field of the accumulator write request is read by no unit, ``land_ptr_i`` of mxu_pack_ctrl feeds only a check, and the semaphore unit keeps a host operation term that mxu_csr never drives, because removing it changes the netlist of mxu_cmd. The probes ``dst_read`` of mxu_math_array and ``pack_hold`` of mxu_acc and some check-only terms of mxu_pack_wq and mxu_unpacker sit outside the check blocks, and synthesis removes them. mxu_csr.sv has about 640 lines and decodes its register fields by bit position rather than with a packed type per register.
+     - A review of every unit and new tests of the specification found one functional fault, a command that waits on the post of a failing DMA command starting while halt_on_error is set, which is fixed and tested (test_halt_before_waiter). The overflow and flush counts of the math array are registered before mxu_csr. These weaknesses are left. ``perf_o.issue`` of mxu_seq feeds a 32-bit counter adder of mxu_csr combinationally (1,296.0 ps of slack from mxu_seq into mxu_csr in ``make synth``). The semaphore proof leaves out cmd_decode_held and cmd_push_answered, because it cuts out the pool and the push checker, and the sequencer's proof leaves out the checks of mxu_fwd_sel, which use operators that its front end does not read, so only simulation checks them. The port-rule assertions of mxu_srcrf hold in its proof by the harness's assumptions. The accumulator's port model compares only blocks written since the last reset, and the reference model forgets the scratchpad and the accumulator at a reset, which the Clock and reset section keeps, so only test_reset_keeps_rams, which restores the model's images by hand, checks what a reset keeps (every other accumulator block of both halves and every other scratchpad granule, at ROWS = 2 and 8). A model kept through resets from a declaration initializer made test_elementwise and test_unpack_b_rate fail its read check at ROWS = 8 in CI, the cause was not traced, and the change was withdrawn. Known-value checks (``MXU_ASSERT_KNOWN``) cannot fail under Verilator, which is two-state, and are empty in the proofs. ``land_ptr_i`` of mxu_pack_ctrl feeds only a check, and the semaphore unit keeps a host operation term that mxu_csr never drives, because removing it changes the netlist of mxu_cmd. The probe ``pack_hold`` of mxu_acc and some check-only terms of mxu_pack_wq and mxu_unpacker sit outside the check blocks, and synthesis removes them. mxu_csr.sv has about 640 lines and decodes its register fields by bit position rather than with a packed type per register.

@@ -178,12 +178,11 @@ module mxu_seq_hazard_fv
 
   // write request a cycle ahead of the write
   always_comb begin
-    acc_wr         = '0;
-    acc_wr.valid   = stage_q[STAGE_W-1].valid;
-    acc_wr.half    = stage_q[STAGE_W-1].half;
-    acc_wr.block   = stage_q[STAGE_W-1].block;
-    acc_wr.acc_fmt = stage_q[STAGE_W-1].acc_fmt;
-    acc_wr.last    = stage_q[STAGE_W-1].last;
+    acc_wr       = '0;
+    acc_wr.valid = stage_q[STAGE_W-1].valid;
+    acc_wr.half  = stage_q[STAGE_W-1].half;
+    acc_wr.block = stage_q[STAGE_W-1].block;
+    acc_wr.last  = stage_q[STAGE_W-1].last;
   end
 
   function automatic tag_t watched_tag(logic [TAG_W-1:0] number);

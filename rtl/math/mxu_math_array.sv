@@ -130,13 +130,6 @@ module mxu_math_array
     acc_rd_o.block = stage_q[STAGE_REQ].block;
   end
 
-  // dst read, a testbench probe
-  // verilator lint_off UNUSEDSIGNAL
-  logic dst_read;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign dst_read = stage_valid_q[STAGE_A] && !stage_q[STAGE_A].clear;
-
   // combiner controls and seeds per row
   combine_ctrl_t [ROWS-1:0] combine_ctrl_q;
   sr_seed_t      [ROWS-1:0] combine_reseed_q;
@@ -277,12 +270,11 @@ module mxu_math_array
 
   // accumulator write request
   always_comb begin
-    acc_wr_o         = '0;
-    acc_wr_o.valid   = stage_valid_q[STAGE_W-1];
-    acc_wr_o.half    = stage_q[STAGE_W-1].half;
-    acc_wr_o.block   = stage_q[STAGE_W-1].block;
-    acc_wr_o.acc_fmt = stage_q[STAGE_W-1].acc_fmt;
-    acc_wr_o.last    = stage_q[STAGE_W-1].last;
+    acc_wr_o       = '0;
+    acc_wr_o.valid = stage_valid_q[STAGE_W-1];
+    acc_wr_o.half  = stage_q[STAGE_W-1].half;
+    acc_wr_o.block = stage_q[STAGE_W-1].block;
+    acc_wr_o.last  = stage_q[STAGE_W-1].last;
   end
 
   // status count adder trees
@@ -347,6 +339,7 @@ module mxu_math_array
   logic        [HISTORY:STAGE_W+1] gone_valid_q;
   math_stage_t [HISTORY:STAGE_W+1] gone_q;
   logic                            lanes_in_step;
+  logic                            dst_read;
   logic        [      DISTANCES:0] nearest;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -376,6 +369,8 @@ module mxu_math_array
       assign source[s]       = gone_q[s];
     end
   end
+
+  assign dst_read = stage_valid_q[STAGE_A] && !stage_q[STAGE_A].clear;
 
   // expected source of the dst at stage A, worked out from the instructions alone
   always_comb begin

@@ -380,7 +380,6 @@ package mxu_pkg;
     logic                   valid;
     logic                   half;
     logic [ACC_BLOCK_W-1:0] block;
-    acc_fmt_e               acc_fmt;
     logic                   last;
   } acc_wr_t;
 

@@ -34,7 +34,7 @@ ACC_FP32, ACC_BF16, ACC_FP16, ACC_INT32 = arith.ACC_FP32, arith.ACC_BF16, arith.
 # packed struct layouts of mxu_pkg, most significant field first
 ISSUE_FIELDS = (("valid", 1), ("op", 2), ("opnd_fmt", 2), ("acc_fmt", 2), ("phase", 2), ("clear", 1),
                 ("half", 1), ("block", 5), ("last", 1), ("stochastic", 1), ("reseed", 1), ("seed", 32))
-ACC_WR_FIELDS = (("valid", 1), ("half", 1), ("block", 5), ("acc_fmt", 2), ("last", 1))
+ACC_WR_FIELDS = (("valid", 1), ("half", 1), ("block", 5), ("last", 1))
 ACC_RD_FIELDS = (("valid", 1), ("half", 1), ("block", 5))
 
 MAX_REPORTED = 60
@@ -453,11 +453,10 @@ class MathArrayBench:
         if not self.in_flight[addr]:
             del self.in_flight[addr]
         self.written += 1
-        if ((fields["half"], fields["block"]) != addr or fields["acc_fmt"] != instruction.acc_fmt
-                or fields["last"] != instruction.last):
+        if (fields["half"], fields["block"]) != addr or fields["last"] != instruction.last:
             self.fail(f"cycle {self.cycle}: instruction {instruction.index} wrote half {fields['half']} "
-                      f"block {fields['block']} format {fields['acc_fmt']} last {fields['last']}, expected "
-                      f"{instruction.half}/{instruction.block} format {instruction.acc_fmt} last {instruction.last}")
+                      f"block {fields['block']} last {fields['last']}, expected "
+                      f"{instruction.half}/{instruction.block} last {instruction.last}")
         if self.reads and self.reads[0] is instruction:
             self.fail(f"instruction {instruction.index} ({instruction.mode()}) wrote without reading the accumulator")
             self.reads.popleft()
