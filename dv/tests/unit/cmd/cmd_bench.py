@@ -68,6 +68,11 @@ def done_of(command):
     return done_word(command.tag, command.post_en, command.post_sem, command.irq)
 
 
+def push_reason(command, rows):
+    """The push check's reason by the model's rules."""
+    return mm.validate(command, rows)
+
+
 def legal_command(engine, **head):
     """A small legal command for one list; head fields (tag, waits, posts, irq) as given."""
     if engine == ENG_DMA:
@@ -372,7 +377,7 @@ class CmdBench:
             assert ack == 0 and refused == 0, f"cycle {cyc}: push answer without a push"
         if self.push_flight is not None and self.push_flight[1] is None:
             command = self.push_flight[0]
-            expected = mm.validate(command, self.rows)
+            expected = push_reason(command, self.rows)
             if expected == REFUSE_NONE:
                 if model_free == 0:
                     expected = REFUSE_FULL

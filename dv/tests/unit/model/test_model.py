@@ -18,6 +18,12 @@ import mxu_streams as streams  # noqa: E402
 ROWS = 8
 
 
+@pytest.fixture(autouse=True)
+def streams_of_model_size(monkeypatch):
+    # mxu_streams takes its block size from MXU_TOP_ROWS, which names the size of a top-level build
+    monkeypatch.setattr(streams, "ROWS", ROWS)
+
+
 def spad_words(model, addr, count, width):
     raw = model.spad[addr:addr + count * width]
     return raw.view({1: np.uint8, 2: np.uint16, 4: np.uint32}[width]).astype(np.int64)
@@ -492,9 +498,25 @@ def test_semaphore_post_waits_for_room():
     (mm.math(op=mm.ELWMUL, passes=4, m_count=1, n_count=1, k_steps=1, a_base=8), mm.REFUSE_COUNT),
     (mm.math(passes=1, m_count=1, n_count=1, k_steps=1, a_base=4), mm.REFUSE_COUNT),
     (mm.math(passes=1, m_count=9, n_count=1, k_steps=1), mm.REFUSE_COUNT),
+    (mm.math(acc_fmt=mm.ACC_BF16, passes=1, m_count=1, n_count=1, k_steps=1, stochastic=1), mm.REFUSE_NONE),
+    (mm.math(opnd_fmt=mm.OPND_FP16, acc_fmt=mm.ACC_FP16, passes=1, m_count=1, n_count=1, k_steps=1, stochastic=1,
+             reseed=1, seed=5), mm.REFUSE_NONE),
+    (mm.math(acc_fmt=mm.ACC_FP32, passes=1, m_count=1, n_count=1, k_steps=1, stochastic=1), mm.REFUSE_FORMAT),
+    (mm.math(opnd_fmt=mm.OPND_INT8, acc_fmt=mm.ACC_INT32, passes=1, m_count=1, n_count=1, k_steps=1, stochastic=1),
+     mm.REFUSE_FORMAT),
+    (mm.math(acc_fmt=mm.ACC_FP32, passes=1, m_count=1, n_count=1, k_steps=1, reseed=1, seed=5), mm.REFUSE_NONE),
+    (mm.math(acc_fmt=mm.ACC_FP32, passes=5, m_count=1, n_count=1, k_steps=1, stochastic=1), mm.REFUSE_FORMAT),
+    (mm.math(acc_fmt=mm.ACC_BF16, passes=5, m_count=1, n_count=1, k_steps=1, stochastic=1), mm.REFUSE_COUNT),
     (mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_BF16, m_count=1, n_count=1), mm.REFUSE_FORMAT),
     (mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, m_count=1, n_count=5), mm.REFUSE_COUNT),
     (mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=7, m_count=1, n_count=1), mm.REFUSE_FORMAT),
+    (mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_FP32, m_count=1, n_count=1, stochastic=1), mm.REFUSE_NONE),
+    (mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_FP32, m_count=1, n_count=1, stochastic=1), mm.REFUSE_NONE),
+    (mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT32, m_count=1, n_count=1, stochastic=1), mm.REFUSE_FORMAT),
+    (mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, m_count=1, n_count=1, stochastic=1), mm.REFUSE_FORMAT),
+    (mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, m_count=1, n_count=1, reseed=1), mm.REFUSE_NONE),
+    (mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, m_count=0, n_count=1, stochastic=1), mm.REFUSE_FORMAT),
+    (mm.pack(slot_fmt=mm.ACC_FP16, out_fmt=mm.OUT_E4M3, m_count=0, n_count=1, stochastic=1), mm.REFUSE_COUNT),
     (mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_E5M2, m_count=33, n_count=1), mm.REFUSE_COUNT),
     (mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_E5M2, m_count=32, n_count=32, row_stride=8),
      mm.REFUSE_ALIGN),
