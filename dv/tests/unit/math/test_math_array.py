@@ -14,6 +14,7 @@ if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 
 from model import mxu_arith as arith  # noqa: E402
+from model import mxu_model  # noqa: E402
 
 import cocotb  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
@@ -38,10 +39,6 @@ ACC_WR_FIELDS = (("valid", 1), ("half", 1), ("block", 5), ("last", 1))
 ACC_RD_FIELDS = (("valid", 1), ("half", 1), ("block", 5))
 
 MAX_REPORTED = 60
-
-# generator constant step of the math unit, K(l) = step * (l + 1) mod 2^32
-SR_MATH_KEY_STEP = 0x9E3779B9
-STATE_MASK = (1 << 32) - 1
 
 
 def pack_fields(fields, **values):
@@ -85,28 +82,9 @@ def unpack_slots(value, rows):
     return data.astype(np.int64).reshape(rows, COLS)
 
 
-class MathGenerators:
-    """The math unit's rounding generators, one per datum position of a block, stepped in issue order."""
-
-    def __init__(self, rows):
-        self.rows = rows
-        lanes = np.arange(rows * COLS, dtype=np.uint64)
-        self.keys = ((lanes + np.uint64(1)) * np.uint64(SR_MATH_KEY_STEP)) & np.uint64(STATE_MASK)
-        self.state = self.keys.copy()
-
-    def reseed(self, seed):
-        seeded = np.uint64(seed) ^ self.keys
-        self.state = np.where(seeded == 0, self.keys, seeded)
-
-    def step(self):
-        """Steps every generator and returns R, (ROWS, 16), slot (i, j) from generator 16 i + j."""
-        mask = np.uint64(STATE_MASK)
-        state = self.state
-        state = state ^ ((state << np.uint64(13)) & mask)
-        state = state ^ (state >> np.uint64(17))
-        state = state ^ ((state << np.uint64(5)) & mask)
-        self.state = state
-        return (state >> np.uint64(16)).astype(np.int64).reshape(self.rows, COLS)
+def math_generators(rows):
+    """The model's math generators after a reset, generator 16 i + j serving slot (i, j)."""
+    return mxu_model.Generators(mxu_model.MATH_KEY_STEP, rows * COLS)
 
 
 def mode_name(op, opnd_fmt, acc_fmt, phase, clear):
@@ -151,7 +129,12 @@ class Instruction:
         return self.half, self.block
 
     def mode(self):
-        return mode_name(self.op, self.opnd_fmt, self.acc_fmt, self.phase, self.clear)
+        text = mode_name(self.op, self.opnd_fmt, self.acc_fmt, self.phase, self.clear)
+        if self.stochastic:
+            text += " stochastic"
+        if self.seed is not None:
+            text += f" reseed {self.seed:#010x}"
+        return text
 
     def prepare(self, poison):
         self.issue_word = pack_fields(ISSUE_FIELDS, valid=1, op=self.op, opnd_fmt=self.opnd_fmt,
@@ -225,7 +208,7 @@ class MathArrayBench:
         self.mismatched = []
         self.forward_reads = 0
         self.read_write_collisions = 0
-        self.generators = MathGenerators(self.rows)
+        self.generators = math_generators(self.rows)
 
     def fail(self, text):
         self.failure_count += 1
@@ -286,7 +269,7 @@ class MathArrayBench:
         self.in_flight.clear()
         self.stage_r = None
         self.issued = self.written
-        self.generators = MathGenerators(self.rows)
+        self.generators = math_generators(self.rows)
 
     def check_idle_outputs(self, in_reset=False):
         where = " in reset" if in_reset else ""
@@ -422,7 +405,7 @@ class MathArrayBench:
             if instruction.seed is not None:
                 self.generators.reseed(instruction.seed)
             if instruction.stochastic:
-                instruction.random = self.generators.step()
+                instruction.random = self.generators.step().reshape(self.rows, COLS)
             self.stage_r = instruction
             self.issued += 1
             self.issue_i.value = instruction.issue_word
@@ -510,12 +493,11 @@ class MathArrayBench:
             self.compare(instruction, expected, observed[n], seen_ovf, seen_flush)
 
     def model_result(self, instruction):
-        """The model's result of an instruction on the Dst it read."""
-        if instruction.stochastic:
-            raise NotImplementedError("the model has no stochastic rounding")
+        """The model's result of an instruction on the Dst it read, with its R if it rounds stochastically."""
         return arith.apply_instruction(instruction.op, instruction.opnd_fmt, instruction.acc_fmt, instruction.phase,
                                        instruction.clear, instruction.a_tile, instruction.b_block,
-                                       instruction.a_elw, instruction.dst)
+                                       instruction.a_elw, instruction.dst,
+                                       instruction.random if instruction.stochastic else None)
 
     def compare(self, instruction, expected, data, ovf, flush):
         addr = instruction.addr
@@ -1175,6 +1157,229 @@ async def forwarding_chains(dut):
     bench.finish("forwarding_chains", started)
 
 
+# stochastic rounding
+
+SR_PAIRS = ((EXP8, ACC_BF16), (FP16, ACC_FP16))
+SR_GAPS = {"1": (1,), "2": (2,), "3": (3,), "4": (4,), "ram": tuple(range(5, 13))}
+SR_GAP_WEIGHTS = (0.4, 0.15, 0.15, 0.1, 0.2)
+SR_DISTANCES = tuple(SR_GAPS)
+
+
+def sr_seed(rng, rows):
+    """Word 7 of a reseed: random, 0, all ones or the constant of one generator."""
+    kind = int(rng.integers(0, 4))
+    if kind == 0:
+        return int(rng.integers(0, 1 << 32))
+    if kind == 1:
+        return 0
+    if kind == 2:
+        return 0xFFFFFFFF
+    return int(mxu_model.lane_keys(mxu_model.MATH_KEY_STEP, rows * COLS)[int(rng.integers(0, rows * COLS))])
+
+
+def sr_stream(rng, rows, count):
+    """Instructions into one BF16 or FP16 block, nearest and stochastic mixed, each reading the
+    block at distance 1 to 4 from the one before or from the RAM, with instructions into other
+    blocks filling the gaps. The block changes format only through a clear, which reads nothing."""
+    home = (int(rng.integers(0, 2)), int(rng.integers(0, ACC_BLOCKS)))
+    others = [(half, block) for half in range(2) for block in range(ACC_BLOCKS) if (half, block) != home]
+    other_pairs = {addr: arith.LEGAL_FORMATS[int(rng.integers(0, len(arith.LEGAL_FORMATS)))] for addr in others}
+    instructions = []
+    homes = 0
+    pair = None
+
+    # the block's own operands stay mostly in a middle range, so that its sums keep bits below
+    # the last place instead of sitting at an infinity or the clamp
+    def operands(opnd_fmt, op, middle):
+        roll = rng.random()
+        if roll < 0.05:
+            return extreme_block(rng, rows, opnd_fmt, op)
+        if roll < 0.1 or not middle:
+            return random_block(rng, rows, opnd_fmt, op)
+        low, high = (110, 140) if opnd_fmt == EXP8 else (3, 17)
+        bf16 = opnd_fmt == EXP8 and rng.random() < 0.5
+        return tuple(random_words(rng, shape, opnd_fmt, low, high, bf16)
+                     for shape in ((KDIM, COLS), (rows, COLS), (rows, COLS)))
+
+    def emit(addr, opnd_fmt, acc_fmt, clear, stochastic, label, preload=None):
+        op = int(rng.integers(0, 4))
+        phase = 0 if op in (ELWADD, ELWSUB) else int(rng.integers(0, 4))
+        data = operands(opnd_fmt, op, addr == home)
+        instruction = Instruction(op, opnd_fmt, acc_fmt, phase, clear, *addr, *data,
+                                  last=int(rng.integers(0, 2)), label=label, preload=preload)
+        instruction.stochastic = int(stochastic)
+        if rng.random() < 0.04:
+            instruction.seed = sr_seed(rng, rows)
+        instructions.append(instruction)
+        return instruction
+
+    while homes < count:
+        gap_name = SR_DISTANCES[int(rng.choice(len(SR_DISTANCES), p=SR_GAP_WEIGHTS))]
+        gap = int(rng.choice(SR_GAPS[gap_name]))
+        for _ in range(gap - 1):
+            addr = others[int(rng.integers(0, len(others)))]
+            opnd_fmt, acc_fmt = other_pairs[addr]
+            emit(addr, opnd_fmt, acc_fmt, int(rng.random() < 0.1),
+                 acc_fmt in (ACC_BF16, ACC_FP16) and rng.random() < 0.5, "filler")
+        change = pair is None or rng.random() < 0.04
+        if change:
+            pair = SR_PAIRS[int(rng.integers(0, len(SR_PAIRS)))]
+        preload = Stimulus(rows, int(rng.integers(0, 1 << 30))).dst_filler(pair[1]) if not instructions else None
+        instruction = emit(home, *pair, int(change or rng.random() < 0.05), rng.random() < 0.6,
+                           f"block, gap {gap_name}", preload)
+        instruction.distance = gap if homes else None
+        homes += 1
+    return instructions
+
+
+def sr_coverage(instructions):
+    """Counts of the cases the stochastic stream is meant to reach."""
+    counts = {f"stochastic read at distance {name}": 0 for name in SR_DISTANCES}
+    counts.update({"stochastic behind stochastic at distance 1": 0, "stochastic behind nearest at distance 1": 0,
+                   "nearest behind stochastic at distance 1": 0, "reseeds": 0,
+                   "stochastic overflow or clamp read back": 0, "stochastic flush read back": 0,
+                   "datums rounded otherwise than to nearest": 0})
+    previous = None
+    for instruction in instructions:
+        counts["reseeds"] += int(instruction.seed is not None)
+        if instruction.label == "filler":
+            continue
+        reads = previous is not None and not instruction.clear
+        if reads and instruction.stochastic:
+            name = str(instruction.distance) if instruction.distance <= 4 else "ram"
+            counts[f"stochastic read at distance {name}"] += 1
+        if reads and instruction.distance == 1:
+            if previous.stochastic and instruction.stochastic:
+                counts["stochastic behind stochastic at distance 1"] += 1
+            elif instruction.stochastic:
+                counts["stochastic behind nearest at distance 1"] += 1
+            elif previous.stochastic:
+                counts["nearest behind stochastic at distance 1"] += 1
+        if instruction.stochastic and instruction.model is not None:
+            nearest = arith.apply_instruction(instruction.op, instruction.opnd_fmt, instruction.acc_fmt,
+                                              instruction.phase, instruction.clear, instruction.a_tile,
+                                              instruction.b_block, instruction.a_elw, instruction.dst)
+            counts["datums rounded otherwise than to nearest"] += int(np.count_nonzero(
+                nearest.slots != instruction.model.slots))
+        if reads and previous.stochastic and previous.model is not None:
+            counts["stochastic overflow or clamp read back"] += int(previous.model.overflow.any())
+            counts["stochastic flush read back"] += int(previous.model.flush.any())
+        previous = instruction
+    return counts
+
+
+SR_MINIMUM = {"reseeds": 40, "stochastic overflow or clamp read back": 10, "stochastic flush read back": 5,
+              "datums rounded otherwise than to nearest": 2000}
+
+
+@cocotb.test()
+async def stochastic_streams(dut):
+    """Nearest and stochastic instructions into one block, read forward and from the RAM, with reseeds."""
+    started = time.perf_counter()
+    bench = await start(dut, 91)
+    bench.forward = True
+    rng = np.random.default_rng(92)
+    count = int(os.environ.get("MXU_SR_INSTRUCTIONS", 2000 * 2 // bench.rows))
+    instructions = sr_stream(rng, bench.rows, count)
+    bench.submit(instructions)
+    await bench.run()
+    bench.check_completed()
+
+    counts = sr_coverage(instructions)
+    dut._log.info("stochastic_streams coverage: " + ", ".join(f"{name} {value}" for name, value in counts.items()))
+    for instruction, expected in bench.mismatched:
+        dut._log.error(forwarding_context(instructions, instruction, expected))
+    for name, value in counts.items():
+        if value < SR_MINIMUM.get(name, 50):
+            bench.fail(f"stochastic_streams stimulus: only {value} cases of {name}")
+    bench.finish("stochastic_streams", started)
+
+
+# each case: label, operand and accumulator formats, the Dst slot, the exponents of the addend B
+# (mostly below one unit in the last place of the Dst), whether B is negative with A at the
+# smallest normal (A is +0 otherwise) and the mantissas of B (any when None)
+SR_CORNERS = (
+    ("bf16 all ones at 254 into infinity", EXP8, ACC_BF16, 0x7F7F0000, (240, 247), 0, None),
+    ("bf16 all ones carry to the next power", EXP8, ACC_BF16, 0x3FFF0000, (113, 120), 0, None),
+    ("fp16 all ones at 30 into exponent 31", FP16, ACC_FP16, 0x7BFF0000, (16, 20), 0, None),
+    ("fp16 all ones at 31 into the clamp", FP16, ACC_FP16, 0x7FFF0000, (17, 21), 0, None),
+    # 2^-126 (1 + 2^-7) minus 2^-126 (1 + m/1024) is 2^-126 (1 - (m - 8)/1024), with the bits below
+    # the last place at 2^-127 a quarter, half or three quarters of a unit
+    ("bf16 below the smallest normal", EXP8, ACC_BF16, 0x00810000, (1, 1), 1, (9, 10, 11)),
+    ("bf16 exact sum", EXP8, ACC_BF16, 0x3FC00000, (120, 127), 0, (0,)),
+)
+
+
+def sr_corner_cases(rng, stim, rounds):
+    """A stochastic ELWADD of a small addend to a Dst whose kept bits are all ones, or that sits at the
+    smallest normal, then an instruction into the same block at distance 1 that reads it forward."""
+    rows = stim.rows
+    shape = (rows, COLS)
+    zeros = np.zeros(shape, dtype=np.int64)
+    cases = []
+    for round_index in range(rounds):
+        for label, opnd_fmt, acc_fmt, slot, exponents, negative, mantissas in SR_CORNERS:
+            addr = stim.addr()
+            a_tile, _, _ = stim.filler(opnd_fmt)
+            man = rng.integers(0, 1024, shape) if mantissas is None else rng.choice(mantissas, shape)
+            exp = rng.integers(exponents[0], exponents[1] + 1, shape)
+            addend = arith.make_operand(np.full(shape, negative), man, exp)
+            smallest = arith.make_operand(0, 0, 1) if negative else 0
+            first = Instruction(ELWADD, opnd_fmt, acc_fmt, 0, 0, *addr, a_tile, addend,
+                                np.full(shape, smallest), label=label, preload=np.full(shape, slot))
+            first.stochastic = 1
+            second_addend = zeros if round_index % 2 else np.where(rng.random(shape) < 0.5, addend, 0)
+            second = Instruction(ELWADD, opnd_fmt, acc_fmt, 0, 0, *addr, a_tile, second_addend, zeros,
+                                 label=f"{label}, read at distance 1")
+            second.stochastic = int(round_index % 4 < 2)
+            cases.append((first, second))
+    return cases
+
+
+@cocotb.test()
+async def stochastic_corners(dut):
+    """Stochastic increments that carry into the next power, infinity, the FP16 clamp and the smallest normal."""
+    started = time.perf_counter()
+    bench = await start(dut, 95)
+    bench.forward = True
+    stim = Stimulus(bench.rows, 96)
+    rng = np.random.default_rng(97)
+    cases = sr_corner_cases(rng, stim, int(os.environ.get("MXU_SR_CORNER_ROUNDS", 32)))
+    for pair in cases:
+        bench.submit(pair)
+    await bench.run()
+    bench.check_completed()
+
+    # the same instruction with R at 0 and at 2^16 - 1 tells each datum's increment apart, by its
+    # slot or, into the FP16 clamp, by its overflow count
+    def outcome(result):
+        return result.slots + (result.overflow.astype(np.int64) << 32)
+
+    taken = {label: [0, 0, 0] for label, *_ in SR_CORNERS}
+    for first, _ in cases:
+        if first.model is None:
+            bench.fail(f"instruction {first.index} has no model result")
+            continue
+        bounds = [arith.apply_instruction(first.op, first.opnd_fmt, first.acc_fmt, first.phase, first.clear,
+                                          first.a_tile, first.b_block, first.a_elw, first.dst, random)
+                  for random in (0, 0xFFFF)]
+        inexact = outcome(bounds[0]) != outcome(bounds[1])
+        up = inexact & (outcome(first.model) == outcome(bounds[1]))
+        counts = taken[first.label]
+        counts[0] += int(np.count_nonzero(up))
+        counts[1] += int(np.count_nonzero(inexact & ~up))
+        counts[2] += int(np.count_nonzero(~inexact))
+    dut._log.info("stochastic_corners: " + ", ".join(f"{label} up {up} down {down} exact {exact}"
+                                                     for label, (up, down, exact) in taken.items()))
+    for label, (up, down, exact) in taken.items():
+        if label == "bf16 exact sum":
+            if up or down:
+                bench.fail(f"stochastic_corners stimulus: {up + down} datums of {label} are inexact")
+        elif min(up, down) < 100:
+            bench.fail(f"stochastic_corners stimulus: {label} rounds up {up} and down {down} times")
+    bench.finish("stochastic_corners", started)
+
+
 # error bound
 
 TRUNCATION = {
@@ -1389,6 +1594,7 @@ def _run(build_name, rows, testcase, run_name="run"):
 
 ARRAY_TESTS = ["reset_quiet", "reset_in_traffic", "directed_corners", "bf16_single_rounding", "random_modes",
                "forwarding_chains"]
+STOCHASTIC_TESTS = ["stochastic_streams", "stochastic_corners"]
 
 
 def test_math_array_r8():
@@ -1397,6 +1603,10 @@ def test_math_array_r8():
 
 def test_math_array_r2():
     _run("math_array_r2", 2, ARRAY_TESTS)
+
+
+def test_math_array_stochastic():
+    _run("math_array_r2", 2, STOCHASTIC_TESTS, "stochastic")
 
 
 def test_math_array_error_bound():
