@@ -13,8 +13,8 @@ if str(DV) not in sys.path:
 
 import cocotb  # noqa: E402
 from tests.unit.math.test_math_array import (ACC_BF16, ACC_BLOCKS, ACC_FP16, COLS, EXP8, FP16, KDIM,  # noqa: E402
-                                             MATMUL, PHASE_SHIFT, TRUNCATION, Instruction, MathArrayBench,
-                                             MathGenerators, arith, array_sources)
+                                             MATMUL, PHASE_SHIFT, TRUNCATION, Instruction, arith, array_sources,
+                                             math_generators, start)
 
 BLOCKS = 10000
 SHARDS = 4
@@ -156,17 +156,6 @@ def flush_free(a_tile, b_block, dst, fmt, unrounded, reference):
     return np.logical_and.accumulate(safe, axis=0)
 
 
-class Bound16Bench(MathArrayBench):
-    """The math array bench with the model's stochastic rounding for results it computes afresh."""
-
-    def model_result(self, instruction):
-        if not instruction.stochastic:
-            return super().model_result(instruction)
-        return arith.apply_instruction(instruction.op, instruction.opnd_fmt, instruction.acc_fmt, instruction.phase,
-                                       instruction.clear, instruction.a_tile, instruction.b_block,
-                                       instruction.a_elw, instruction.dst, random=instruction.random)
-
-
 def model_expectations(instructions, previous, generators, rows):
     """Sets the model's result of each instruction from the result of the pass before it (previous, an index).
 
@@ -177,7 +166,7 @@ def model_expectations(instructions, previous, generators, rows):
     for instruction in instructions:
         if instruction.seed is not None:
             generators.reseed(instruction.seed)
-        instruction.random = generators.step() if instruction.stochastic else None
+        instruction.random = generators.step().reshape(rows, COLS) if instruction.stochastic else None
     chunk = 512
     for first in range(0, len(instructions), chunk):
         part = range(first, min(first + chunk, len(instructions)))
@@ -201,8 +190,7 @@ def model_expectations(instructions, previous, generators, rows):
 async def bound16(dut, shard):
     """One shard of the 16-bit error-bound test, a quarter of its blocks over the four cases."""
     started = time.perf_counter()
-    bench = Bound16Bench(dut, 141 + shard)
-    await bench.reset()
+    bench = await start(dut, 141 + shard)
     rows = bench.rows
     rng = np.random.default_rng(14200 + shard)
     per_case = int(os.environ.get("MXU_BOUND16_BLOCKS", BLOCKS)) // SHARDS // len(CASES)
@@ -210,7 +198,7 @@ async def bound16(dut, shard):
     summary = {"blocks": 0, "worst": {}, "outside": 0, "datums": 0, "left_out": {}}
     sim_seconds = 0.0
     seeded = False
-    generators = MathGenerators(rows)
+    generators = math_generators(rows)
     for fmt, mode in CASES:
         opnd_fmt = OPND[fmt]
         acc_fmt = ACC[fmt]
