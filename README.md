@@ -20,6 +20,7 @@ Sombor-MXU is the matrix engine of one accelerator tile. A host programs it over
 - Unpackers for BF16, FP16, FP32 rounded to TF32, FP8 E4M3 and E5M2 with E8M0 block scales, and INT8, with transposition of A tiles.
 - MATMUL, ELWMUL, ELWADD and ELWSUB with one to four precision passes into FP32, BF16, FP16 or INT32 accumulator slots, one instruction per cycle, with results in flight forwarded to the next instruction into the same block.
 - Packer with copies, exact widening, round-to-nearest-even conversion to BF16 and FP16, saturating FP8, INT32 to FP32, INT8 with per-column scale, and ReLU, at two cycles per block for a dense FP32 output.
+- Stochastic rounding, chosen per MATH and PACK command, with one 32-bit xorshift generator per output datum of the math array and per conversion lane of the packer, seeded in command order. MATH rounds stochastically into BF16 and FP16 accumulators after aligning every term to 23 fractional bits, forwarded results included, and PACK in every floating-point narrowing and in INT32 to FP32.
 - Sticky status, saturating overflow and flush counts, interrupts and 14 performance counters, which account for every math-active cycle. The C register header is `sw/mxu_regs.h`.
 
 This is release 1.0. Every feature above is built and tested, `make pnr` passes all seventeen layout builds, and no entry of `doc/known_issues.rst` is a data corruption or a hang.
