@@ -513,7 +513,7 @@ Verilator puts the counter of a branch that ends in a return statement after the
 Cover points
 ------------
 
-The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, a module bound into mxu_top by the top-level testbench build, so they are counted by every top-level test and only there. Each counts the cycles in which its condition holds, with the reset low excluded except for the two reset points. Verilator counts them with ``--coverage-user``. The hit counts below are the merged counts of the last ``make coverage`` run.
+The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, a module bound into mxu_top by the top-level testbench build, so they are counted by every top-level test and only there. Each counts the cycles in which its condition holds, with the reset low excluded except for the two reset points. Verilator counts them with ``--coverage-user``. The hit counts below are the merged counts of the last ``make coverage`` run. The points from cov_rn_matmul_fp32 to cov_sr_pack_int32_fp32 were added with the stochastic rounding tests, and their counts are those of a coverage run of test_stochastic.py alone at ROWS = 8.
 
 .. list-table::
    :header-rows: 1
@@ -591,6 +591,132 @@ The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, 
    * - cov_fwd_ram
      - An instruction reads its Dst from the accumulator RAM.
      - 1567
+   * - cov_rn_matmul_fp32
+     - A MATMUL instruction into an FP32 accumulator issues with the stochastic flag clear.
+     - 540
+   * - cov_rn_matmul_bf16
+     - A MATMUL instruction into a BF16 accumulator issues with the stochastic flag clear.
+     - 32
+   * - cov_rn_matmul_fp16
+     - A MATMUL instruction into an FP16 accumulator issues with the stochastic flag clear.
+     - 57
+   * - cov_rn_matmul_int32
+     - A MATMUL instruction into an INT32 accumulator issues with the stochastic flag clear.
+     - 46
+   * - cov_rn_elwmul_fp32
+     - An ELWMUL instruction into an FP32 accumulator issues with the stochastic flag clear.
+     - 5
+   * - cov_rn_elwmul_bf16
+     - An ELWMUL instruction into a BF16 accumulator issues with the stochastic flag clear.
+     - 16
+   * - cov_rn_elwmul_fp16
+     - An ELWMUL instruction into an FP16 accumulator issues with the stochastic flag clear.
+     - 24
+   * - cov_rn_elwmul_int32
+     - An ELWMUL instruction into an INT32 accumulator issues with the stochastic flag clear.
+     - 16
+   * - cov_rn_elwadd_fp32
+     - An ELWADD instruction into an FP32 accumulator issues with the stochastic flag clear.
+     - 101
+   * - cov_rn_elwadd_bf16
+     - An ELWADD instruction into a BF16 accumulator issues with the stochastic flag clear.
+     - 8
+   * - cov_rn_elwadd_fp16
+     - An ELWADD instruction into an FP16 accumulator issues with the stochastic flag clear.
+     - 12
+   * - cov_rn_elwadd_int32
+     - An ELWADD instruction into an INT32 accumulator issues with the stochastic flag clear.
+     - 4
+   * - cov_rn_elwsub_fp32
+     - An ELWSUB instruction into an FP32 accumulator issues with the stochastic flag clear.
+     - 15
+   * - cov_rn_elwsub_bf16
+     - An ELWSUB instruction into a BF16 accumulator issues with the stochastic flag clear.
+     - 4
+   * - cov_rn_elwsub_fp16
+     - An ELWSUB instruction into an FP16 accumulator issues with the stochastic flag clear.
+     - 7
+   * - cov_rn_elwsub_int32
+     - An ELWSUB instruction into an INT32 accumulator issues with the stochastic flag clear.
+     - 17
+   * - cov_sr_matmul_bf16
+     - A MATMUL instruction into a BF16 accumulator issues with the stochastic flag set.
+     - 563
+   * - cov_sr_matmul_fp16
+     - A MATMUL instruction into an FP16 accumulator issues with the stochastic flag set.
+     - 214
+   * - cov_sr_elwmul_bf16
+     - An ELWMUL instruction into a BF16 accumulator issues with the stochastic flag set.
+     - 50
+   * - cov_sr_elwmul_fp16
+     - An ELWMUL instruction into an FP16 accumulator issues with the stochastic flag set.
+     - 35
+   * - cov_sr_elwadd_bf16
+     - An ELWADD instruction into a BF16 accumulator issues with the stochastic flag set.
+     - 15
+   * - cov_sr_elwadd_fp16
+     - An ELWADD instruction into an FP16 accumulator issues with the stochastic flag set.
+     - 26
+   * - cov_sr_elwsub_bf16
+     - An ELWSUB instruction into a BF16 accumulator issues with the stochastic flag set.
+     - 8
+   * - cov_sr_elwsub_fp16
+     - An ELWSUB instruction into an FP16 accumulator issues with the stochastic flag set.
+     - 7
+   * - cov_sr_reseed_in_flight
+     - An instruction that reseeds math's generators issues while an instruction issued in the 9 cycles before it is still in the pipeline.
+     - 25
+   * - cov_sr_reseed_nearest
+     - An instruction that reseeds math's generators issues for a command without the stochastic flag.
+     - 12
+   * - cov_sr_pack_fp32_fp32
+     - A stochastic PACK command starts with slot_fmt FP32 and out_fmt FP32.
+     - 4
+   * - cov_sr_pack_fp32_bf16
+     - A stochastic PACK command starts with slot_fmt FP32 and out_fmt BF16.
+     - 10
+   * - cov_sr_pack_fp32_fp16
+     - A stochastic PACK command starts with slot_fmt FP32 and out_fmt FP16.
+     - 8
+   * - cov_sr_pack_fp32_e4m3
+     - A stochastic PACK command starts with slot_fmt FP32 and out_fmt E4M3.
+     - 6
+   * - cov_sr_pack_fp32_e5m2
+     - A stochastic PACK command starts with slot_fmt FP32 and out_fmt E5M2.
+     - 6
+   * - cov_sr_pack_bf16_bf16
+     - A stochastic PACK command starts with slot_fmt BF16 and out_fmt BF16.
+     - 3
+   * - cov_sr_pack_bf16_fp32
+     - A stochastic PACK command starts with slot_fmt BF16 and out_fmt FP32.
+     - 3
+   * - cov_sr_pack_bf16_fp16
+     - A stochastic PACK command starts with slot_fmt BF16 and out_fmt FP16.
+     - 3
+   * - cov_sr_pack_bf16_e4m3
+     - A stochastic PACK command starts with slot_fmt BF16 and out_fmt E4M3.
+     - 3
+   * - cov_sr_pack_bf16_e5m2
+     - A stochastic PACK command starts with slot_fmt BF16 and out_fmt E5M2.
+     - 5
+   * - cov_sr_pack_fp16_fp16
+     - A stochastic PACK command starts with slot_fmt FP16 and out_fmt FP16.
+     - 3
+   * - cov_sr_pack_fp16_fp32
+     - A stochastic PACK command starts with slot_fmt FP16 and out_fmt FP32.
+     - 3
+   * - cov_sr_pack_fp16_bf16
+     - A stochastic PACK command starts with slot_fmt FP16 and out_fmt BF16.
+     - 5
+   * - cov_sr_pack_fp16_e4m3
+     - A stochastic PACK command starts with slot_fmt FP16 and out_fmt E4M3.
+     - 3
+   * - cov_sr_pack_fp16_e5m2
+     - A stochastic PACK command starts with slot_fmt FP16 and out_fmt E5M2.
+     - 3
+   * - cov_sr_pack_int32_fp32
+     - A stochastic PACK command starts with slot_fmt INT32 and out_fmt FP32.
+     - 5
    * - cov_pool_full
      - A push is refused because the command pool is full (REFUSE_FULL).
      - 2
@@ -627,6 +753,8 @@ The test plan's cover points are cover properties in dv/tests/top/mxu_cover.sv, 
    * - cov_reset_after_drain
      - rst_ni falls while the engine is quiet (run 0, no DMA command in progress, no AXI transaction outstanding), after a command has started since the previous reset.
      - 1
+
+Whether a stochastic result was rounded up is not seen at the boundaries between the units of mxu_top, so the stochastic points count the issue of instructions and the start of packs. The replay of test_stochastic.py records rounding up and truncation instead, and its corner tests require both at every edge they build.
 
 The forwarding points are sampled at stage A, where an instruction that reads its block takes its Dst from the nearest instruction ahead of it into the same block, or from the RAM. Distance 3 is reached at the top level by the random stream of test_corners.py and at the array's ports by the forwarding_chains test of the math array testbench.
 
@@ -772,6 +900,8 @@ The unit testbenches and the model tests were run with the assertions on, and th
      - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, on a loaded machine, in 75 s of processor time at ROWS = 2 and 114 s at ROWS = 8, the longest being test_unpack_stride_rates with 31 s at ROWS = 8. At ROWS = 2 they also passed with MXU_SEED set to 1 to 4, and test_dma_random_stream with 1 to 8. No design fault was found. With AWREADY held low the DMA sent its first W beat within 9 cycles of the push of every store, and up to 20 beats of several bursts before any AW request was accepted. Every unpack case at a full-rate stride or a multiple of 512 bytes took exactly the cycles of its bound, 128 bytes per cycle (64 for E4M3, at all 30 values) or one row per cycle, and the other strides took cycles in between, for example 128 busy cycles for four BF16 steps of unpacker B at a row stride of 0xB0 (ROWS = 8) against 64 at full rate. All twelve rounds of test_load_store_granules stored old and new granules together, and the load and the store of test_requester_alone moved half a beat per cycle each (998 R and 998 W beats in 1,996 cycles at ROWS = 8). A trace of the same transfers at ROWS = 2 showed them alternating cycle by cycle. A reading of the model against the DMA section found the model, not the design, wrong. It did not take AXI addresses modulo 2^48, and it indexed its memory image with the whole address, so a row past the top of the AXI space or above the image failed in the model. test_address_wrap and test_dma_error_beats therefore push equivalent commands to the model. The model now wraps row and burst addresses modulo 2^48 and repeats its memory image as the testbench memory does, and test_dma_wrap_records pushes such rows to both. Four deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: one bit flipped in the first byte of every loaded granule, 15 instead of 16 outstanding bursts, one bit flipped in each expected record address, and every unpack bound one cycle lower, which failed 240 of the 252 cases. The other twelve are unpacker B cases at ROWS = 2 outside the table, where a block of two rows is read faster than one row per cycle.
    * - dv/tests/top/test_math_spec.py
      - The six tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 29 s and 44 s of processor time, the longest being test_math_random_fields with 11 s and 19 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 4. They have not yet been part of a CI run. They found no fault of the design, and the model gave the image of the chapter's loop order in every case of test_math_loop_order. With 20 commands held on their posts exactly 16 started, PERF[1] read 26 with 10 empty cycles, and each accepted completion let one more command start and added 11 to PERF[1]. PERF[4] stayed 0 while 16 completions were held and behind the long command. A read behind a write of another format at the start of a K step waited 9 hazard cycles with the next bank valid, and with that bank filled 200 cycles after run it counted 224 bank wait cycles and no hazard. Four deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: one bit of an expected accumulator datum flipped (test_math_random_fields), 15 completion places instead of 16 (test_math_completion_places), format waits one cycle shorter (test_math_forward_gaps) and the expected image taken from another loop nesting (test_math_loop_order). A wait whose bank becomes valid inside its hazard window, which the Status section splits between PERF[3] and PERF[5], is not tested, because no stimulus places that cycle.
+   * - dv/tests/top/test_stochastic.py
+     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in about 85 s and 200 s of processor time, the longest being test_sr_accumulate with 47 s at ROWS = 8. They also passed with MXU_SEED set to each of 1 to 4 at ROWS = 2 and to 1 and 2 at ROWS = 8, and with coverage at ROWS = 8. They have not yet been part of a CI run. No design fault was found, and the model agreed with the test's replay on every datum that the replay computed. The tests were written before the design rounded stochastically, and on the RTL without it each of them failed, test_sr_refused on the pushes that the design accepted and the others on their stochastic results. test_sr_pack_corners passed once the packer rounded stochastically, and the others once the combiner did.
    * - dv/tests/top/test_ordering_spec.py
      - The five tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py on the builds without coverage, in 37 s and 59 s of processor time, the longest being test_chain_single_buffer with 20 s and 35 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 8. No design fault was found. After each held load every later DMA command posted in the next cycle after the one before it, so a round of four stores and a load posted in the five cycles after the load's post. Math started exactly 16 commands from the one whose post was held, and every unpack round counted no bank wait. test_chain_single_buffer queued 69 commands with run clear before the first refusal in every program, 64 in the pool and 5 in the decode registers. A reading of the model against the Completion section found the model wrong. It set LAST_TAG and done when a command finished, before its post was granted, which no test saw because the model was compared at idle only. It now sets them when the post is granted, and test_math_places compares its LAST_TAG[3] while a post is held. Five deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: the first two posts expected in swapped order, 15 completion places instead of 16, PERF[13] expected one lower, one bit flipped in the first stored byte of each copy, and a token expected on the pack's semaphore.
 
