@@ -20,7 +20,7 @@ from mxu_runner import run_top_level  # noqa: E402
 from mxu_streams import matrix_image  # noqa: E402
 from test_math_spec import instruction_list  # noqa: E402
 from test_pack_random import elementwise_fill, fp32_parts, tile_image  # noqa: E402
-from test_pack_spec import observed_outputs, output_addresses, pack_slots  # noqa: E402
+from test_pack_spec import observed_outputs, output_addresses  # noqa: E402
 
 import mxu_arith_exact as exact  # noqa: E402
 
@@ -38,7 +38,6 @@ RAND_RANGE = 1 << 16
 
 BLOCKS = mm.P["ACC_BLOCKS"]
 GROUPS = 16 // ROWS
-ROW_GROUPS = 64 // ROWS
 ROW_STRIDE = 64
 TILE_BYTES = 16 * ROW_STRIDE
 BLOCK_BYTES = ROWS * ROW_STRIDE
