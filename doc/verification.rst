@@ -901,7 +901,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_math_spec.py
      - The six tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 29 s and 44 s of processor time, the longest being test_math_random_fields with 11 s and 19 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 4. They have not yet been part of a CI run. They found no fault of the design, and the model gave the image of the chapter's loop order in every case of test_math_loop_order. With 20 commands held on their posts exactly 16 started, PERF[1] read 26 with 10 empty cycles, and each accepted completion let one more command start and added 11 to PERF[1]. PERF[4] stayed 0 while 16 completions were held and behind the long command. A read behind a write of another format at the start of a K step waited 9 hazard cycles with the next bank valid, and with that bank filled 200 cycles after run it counted 224 bank wait cycles and no hazard. Four deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: one bit of an expected accumulator datum flipped (test_math_random_fields), 15 completion places instead of 16 (test_math_completion_places), format waits one cycle shorter (test_math_forward_gaps) and the expected image taken from another loop nesting (test_math_loop_order). A wait whose bank becomes valid inside its hazard window, which the Status section splits between PERF[3] and PERF[5], is not tested, because no stimulus places that cycle.
    * - dv/tests/top/test_stochastic.py
-     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in about 85 s and 200 s of processor time, the longest being test_sr_accumulate with 47 s at ROWS = 8. They also passed with MXU_SEED set to each of 1 to 4 at ROWS = 2 and to 1 and 2 at ROWS = 8, and with coverage at ROWS = 8. They have not yet been part of a CI run. No design fault was found, and the model agreed with the test's replay on every datum that the replay computed. The tests were written before the design rounded stochastically, and on the RTL without it each of them failed, test_sr_refused on the pushes that the design accepted and the others on their stochastic results. test_sr_pack_corners passed once the packer rounded stochastically, and the others once the combiner did.
+     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in about 80 s and 165 s of processor time, the longest being test_sr_accumulate with 33 s at ROWS = 8. They also passed with MXU_SEED set to each of 1 to 4 at ROWS = 2 and to 1 and 2 at ROWS = 8, and with coverage at ROWS = 8. They have not yet been part of a CI run. No design fault was found, and the model agreed with the test's replay on every datum that the replay computed. The tests were written before the design rounded stochastically, and on the RTL without it each of them failed, test_sr_refused on the pushes that the design accepted and the others on their stochastic results. test_sr_pack_corners passed once the packer rounded stochastically, and the others once the combiner did.
    * - dv/tests/top/test_ordering_spec.py
      - The five tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py on the builds without coverage, in 37 s and 59 s of processor time, the longest being test_chain_single_buffer with 20 s and 35 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 8. No design fault was found. After each held load every later DMA command posted in the next cycle after the one before it, so a round of four stores and a load posted in the five cycles after the load's post. Math started exactly 16 commands from the one whose post was held, and every unpack round counted no bank wait. test_chain_single_buffer queued 69 commands with run clear before the first refusal in every program, 64 in the pool and 5 in the decode registers. A reading of the model against the Completion section found the model wrong. It set LAST_TAG and done when a command finished, before its post was granted, which no test saw because the model was compared at idle only. It now sets them when the post is granted, and test_math_places compares its LAST_TAG[3] while a post is held. Five deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: the first two posts expected in swapped order, 15 completion places instead of 16, PERF[13] expected one lower, one bit flipped in the first stored byte of each copy, and a token expected on the pack's semaphore.
 
