@@ -82,9 +82,18 @@ def unpack_slots(value, rows):
     return data.astype(np.int64).reshape(rows, COLS)
 
 
-def math_generators(rows):
-    """The model's math generators after a reset, generator 16 i + j serving slot (i, j)."""
-    return mxu_model.Generators(mxu_model.MATH_KEY_STEP, rows * COLS)
+class MathGenerators:
+    """The model's math generators after a reset, R in the shape of a block, generator 16 i + j serving slot (i, j)."""
+
+    def __init__(self, rows):
+        self.rows = rows
+        self.lanes = mxu_model.Generators(mxu_model.MATH_KEY_STEP, rows * COLS)
+
+    def reseed(self, seed):
+        self.lanes.reseed(seed)
+
+    def step(self):
+        return self.lanes.step().reshape(self.rows, COLS)
 
 
 def mode_name(op, opnd_fmt, acc_fmt, phase, clear):
@@ -208,7 +217,7 @@ class MathArrayBench:
         self.mismatched = []
         self.forward_reads = 0
         self.read_write_collisions = 0
-        self.generators = math_generators(self.rows)
+        self.generators = MathGenerators(self.rows)
 
     def fail(self, text):
         self.failure_count += 1
@@ -269,7 +278,7 @@ class MathArrayBench:
         self.in_flight.clear()
         self.stage_r = None
         self.issued = self.written
-        self.generators = math_generators(self.rows)
+        self.generators = MathGenerators(self.rows)
 
     def check_idle_outputs(self, in_reset=False):
         where = " in reset" if in_reset else ""
@@ -405,7 +414,7 @@ class MathArrayBench:
             if instruction.seed is not None:
                 self.generators.reseed(instruction.seed)
             if instruction.stochastic:
-                instruction.random = self.generators.step().reshape(self.rows, COLS)
+                instruction.random = self.generators.step()
             self.stage_r = instruction
             self.issued += 1
             self.issue_i.value = instruction.issue_word
