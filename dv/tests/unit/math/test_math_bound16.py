@@ -13,8 +13,8 @@ if str(DV) not in sys.path:
 
 import cocotb  # noqa: E402
 from tests.unit.math.test_math_array import (ACC_BF16, ACC_BLOCKS, ACC_FP16, COLS, EXP8, FP16, KDIM,  # noqa: E402
-                                             MATMUL, PHASE_SHIFT, TRUNCATION, Instruction, arith, array_sources,
-                                             math_generators, start)
+                                             MATMUL, PHASE_SHIFT, TRUNCATION, Instruction, MathGenerators, arith,
+                                             array_sources, start)
 
 BLOCKS = 10000
 SHARDS = 4
@@ -166,7 +166,7 @@ def model_expectations(instructions, previous, generators, rows):
     for instruction in instructions:
         if instruction.seed is not None:
             generators.reseed(instruction.seed)
-        instruction.random = generators.step().reshape(rows, COLS) if instruction.stochastic else None
+        instruction.random = generators.step() if instruction.stochastic else None
     chunk = 512
     for first in range(0, len(instructions), chunk):
         part = range(first, min(first + chunk, len(instructions)))
@@ -198,7 +198,7 @@ async def bound16(dut, shard):
     summary = {"blocks": 0, "worst": {}, "outside": 0, "datums": 0, "left_out": {}}
     sim_seconds = 0.0
     seeded = False
-    generators = math_generators(rows)
+    generators = MathGenerators(rows)
     for fmt, mode in CASES:
         opnd_fmt = OPND[fmt]
         acc_fmt = ACC[fmt]
