@@ -98,7 +98,7 @@ def walk_distribution(precision, start, steps, states):
     return probability
 
 
-# raw command path: the model is not run, every expectation comes from the references above
+# command path without the model
 
 async def push(env, command):
     for word, value in enumerate(command.words):
@@ -261,7 +261,7 @@ async def stochastic_stats(dut):
     await env.start()
     rng = env.np_rng
 
-    # operand images: bank 0 holds the walk, preset and half-unit tiles, bank 1 the pack slot parts
+    # operand banks, 0 with the walk, preset and half-unit tiles and 1 with the parts of the pack slots
     tile_bf16 = np.concatenate([np.full((8, 16), BF16_ONE), np.full((8, 16), BF16_STEP)])
     tile_fp16 = np.concatenate([np.full((8, 16), FP16_ONE), np.full((8, 16), FP16_STEP)])
     tile_half = np.full((32, 16), FP32_HALF_UNIT)
@@ -290,7 +290,7 @@ async def stochastic_stats(dut):
                       release_step=1)):
         await push(env, command)
 
-    # walks: presets of 1.0, then 2,048 K steps of one ELWADD each, stochastic and to nearest
+    # walks from 1.0, stochastic and to nearest
     exp8, fp16 = mm.OPND_EXP8, mm.OPND_FP16
     for command in (
             elwadd(exp8, mm.ACC_BF16, 0, BF16_WALK, WALK_BLOCKS, clear=1),
@@ -314,7 +314,7 @@ async def stochastic_stats(dut):
     if (source != FP32_HALF_UNIT).any():
         env.fail(f"pack source slots are not {FP32_HALF_UNIT:#x}: {np.unique(source)[:4]}")
 
-    # math lane sequences: cleared ELWADD of 1 + 2^-8 into BF16, one generator step per block
+    # math lane sequences, one generator step per block
     per_round = 32
     math_bits = np.zeros((ROWS * COLS, MATH_STEPS), dtype=np.uint8)
     for first in range(0, MATH_STEPS, per_round):

@@ -21,7 +21,7 @@ SHARDS = 4
 CASES = (("bf16", "nearest"), ("bf16", "stochastic"), ("fp16", "nearest"), ("fp16", "stochastic"))
 ACC = {"bf16": ACC_BF16, "fp16": ACC_FP16}
 OPND = {"bf16": EXP8, "fp16": FP16}
-# significant bits of the slot, and the bias and smallest normal magnitude of its exponent
+# significant bits, exponent bias and smallest normal magnitude of each slot format
 PRECISION = {"bf16": 8, "fp16": 11}
 SLOT_BIAS = {"bf16": 127, "fp16": 15}
 FLUSH_LIMIT = {"bf16": 2.0 ** -126, "fp16": 2.0 ** -14}
@@ -60,7 +60,7 @@ def narrow_data(rng, blocks, fmt):
     a_tile = words((KDIM, COLS))
     b_block = words((8, COLS))
 
-    # Dst of the products' size, or a clear; the low half of the slot is ignored and stays random
+    # dst of the products' size or a clear, with a random low half that the slot ignores
     clear = rng.random(blocks) < 0.5
     mid = low + spread - bias
     shape = (blocks, 8, COLS)
