@@ -79,6 +79,21 @@ The timing is taken before placement, with ideal clocks and no wires. The aim is
 
 The figures come from ``make synth-unit`` (``mxu_cmd`` at ROWS = 8, ``mxu_dma``, ``mxu_seq``, ``mxu_acc``, ``mxu_spad``, ``mxu_srcrf`` and the two conversions) and from the report of ``make synth`` (the other units). ``mxu_unpack`` and ``mxu_pack`` were synthesized with their conversion module as a black box (``SYNTH_BLACKBOXES``) and timed linked with its netlist, and their counts include the conversions. Inside the engine an input is driven by a register of another unit rather than 750 ps of outside logic, so input-to-register slack gains up to about 650 ps there. The command unit's path from the host semaphore request, for example, has about 1.75 ns of logic from a register of ``mxu_csr``.
 
+Stochastic rounding changed five of these units. On the current RTL ``make synth-unit`` gives these figures, each with the release's earlier RTL in the same flow in parentheses where it was run:
+
+.. csv-table:: Units changed by stochastic rounding and the review changes, ``make synth-unit``, WC setup slack, no wires
+   :header: Unit, Cells, Register to register, Input to register, Register to output
+   :widths: 28 18 18 18 18
+   :delim: |
+
+   ``mxu_combine`` | 11,645 (8,841) | 401.4 ps (345.6 ps) | 40.2 ps (92.8 ps) | 1,600.6 ps
+   ``mxu_pack_conv`` | 7,525 (6,826) | 1,087.4 ps (1,133.0 ps) | 415.5 ps (407.9 ps) | 833.7 ps (850.6 ps)
+   ``mxu_seq``, ROWS = 2 | 5,478 | 1,358.2 ps | 1,184.7 ps | 1,022.9 ps
+   ``mxu_cmd``, ROWS = 2 | 28,630 | 441.1 ps | 370.5 ps | 640.3 ps
+   ``mxu_csr``, ROWS = 2 | 9,875 (9,772) | 1,771.9 ps | 900.3 ps | 1,522.9 ps
+
+In ``mxu_combine`` the stage A loop went from 44 to 41 levels, and its worst path through R (a random bit through the 16-bit carries and the round decision) has 514.3 ps. The input-to-register figure is that of ``dst_i`` with its 500 ps input delay. The stage A figure depends on the synthesis's mapping more than on the logic. The same RTL with the random field moved to the end of the stage A record gives 173.6 ps, so 401.4 ps is one result of the mapping and not a dependable margin.
+
 The ``mxu_cmd`` row is of the current RTL (Command unit below). The ``mxu_unpack`` row predates the address generator as a module of its own (``mxu_unpack_addr``), which synthesis keeps apart with the same registers. Without the conversions, the synthesis step of ``make -f syn/flow.mk synth-unit UNIT=mxu_unpack`` with ``SYNTH_BLACKBOXES=mxu_unpack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gives 102,880 cells before the split and 104,928 after it at ROWS = 2, with 14,309 registers in both.
 
 The ``mxu_pack`` row predates two changes. A block is now read from the accumulator port in the cycle it lands, which adds a path from the read valid register through the select of 2,048 slot multiplexers to the first pipeline register, and the write queue is the module ``mxu_pack_wq`` with its write flag reset. ``make synth-unit UNIT=mxu_pack UNIT_PARAMS='ROWS 2' SYNTH_BLACKBOXES=mxu_pack_conv SYNTH_MINIMUM_KEEP_SIZE=`` gave 76,727 cells without the lanes before the changes and 83,977 after them. Its timing step, run by hand with the netlist of ``make synth-unit UNIT=mxu_pack_conv`` added to ``MXU_NETLISTS``, links 520,777 cells, with 533 ps of register-to-register slack at WC (slot format register into the first register of a lane, 28 levels), at least 1,068 ps from every input and 17 ps of hold slack at BC. At ROWS = 8 the same steps give 151,233 cells outside the lanes and 612,078 in all, 533.1 ps register to register, 1,225.1 ps between registers of the unit's own logic and 17.1 ps of hold slack.
@@ -245,6 +260,8 @@ Every build is checked by ``syn/pnr_report.tcl`` on the final database with the 
 Layout results
 --------------
 
+Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, ``mxu_pack_ctrl_r2``, ``mxu_pack_wq``, ``mxu_seq_r2`` and ``mxu_cmd_r2``, and the review changes that came with it those of ``mxu_csr_r2`` and ``mxu_acc_r2``. ``mxu_combine`` and ``mxu_pack_conv`` were laid out again on the current RTL and pass sign-off, with the figures in the table below. Their earlier layouts gave 8,662 cells and 49.7 ps of WC setup slack (``mxu_combine``) and 6,538 cells and 104.5 ps (``mxu_pack_conv``). The layouts of the other changed builds are not yet repeated on the current RTL, so their rows below are those of the earlier RTL, which the Known issues chapter lists.
+
 ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4``, the packer's three parts and the scratchpad's parts were laid out on the current RTL, apart from later changes to comments and checks. ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempt at ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
 
 .. csv-table:: Sign-off figures of the passed builds (``make pnr-<build>``, ``build/pnr/<build>.summary``), slack and TNS in ps
@@ -258,8 +275,8 @@ Layout results
    ``mxu_seq_r2`` | 5,966 | 804.4 | 2,034.6 | 682.7 / 0 | 9.2 / 0 | 821.8 / 0 | 7.8 / 0 | 0 | 0
    ``mxu_acc_r2`` | 22,017 (32 macros) | 9,881.8 | 26,001.2 | 529.5 / 0 | 35.0 / 0 | 746.9 / 0 | 19.9 / 0 | 0 | 0
    ``mxu_lane`` | 8,871 | 1,132.3 | 3,026.7 | 293.6 / 0 | 18.2 / 0 | 1,030.4 / 0 | 9.7 / 0 | 0 | 0
-   ``mxu_combine`` | 8,662 | 1,021.9 | 2,744.9 | 49.7 / 0 | 58.6 / 0 | 1,070.5 / 0 | 20.6 / 0 | 0 | 0
-   ``mxu_pack_conv`` | 6,538 | 743.6 | 2,074.1 | 104.5 / 0 | 34.7 / 0 | 914.1 / 0 | 17.4 / 0 | 0 | 0
+   ``mxu_combine`` | 11,697 | 1,372.2 | 3,594.4 | 44.8 / 0 | 28.5 / 0 | 1,061.7 / 0 | 13.7 / 0 | 0 | 0
+   ``mxu_pack_conv`` | 7,329 | 839.4 | 2,307.6 | 169.1 / 0 | 27.7 / 0 | 997.6 / 0 | 14.7 / 0 | 0 | 0
    ``mxu_fwd_sel_row`` | 7,270 | 979.1 | 2,303.5 | 78.8 / 0 | 37.6 / 0 | 168.0 / 0 | 17.3 / 0 | 0 | 0
    ``mxu_pack_ctrl_r2`` | 19,492 | 2,631.5 | 8,366.2 | 57.8 / 0 | 27.2 / 0 | 159.3 / 0 | 13.8 / 0 | 0 | 0
    ``mxu_pack_ring_r2`` | 38,932 | 5,356.7 | 13,121.0 | 324.9 / 0 | 28.2 / 0 | 648.6 / 0 | 14.7 / 0 | 0 | 0

@@ -23,7 +23,7 @@ Sombor-MXU is the matrix engine of one accelerator tile. A host programs it over
 - Stochastic rounding, chosen per MATH and PACK command, with one 32-bit xorshift generator per output datum of the math array and per conversion lane of the packer, seeded in command order. MATH rounds stochastically into BF16 and FP16 accumulators after aligning every term to 23 fractional bits, forwarded results included, and PACK in every floating-point narrowing and in INT32 to FP32.
 - Sticky status, saturating overflow and flush counts, interrupts and 14 performance counters, which account for every math-active cycle. The C register header is `sw/mxu_regs.h`.
 
-This is release 1.0. Every feature above is built and tested, `make pnr` passes all seventeen layout builds, and no entry of `doc/known_issues.rst` is a data corruption or a hang.
+This is release 1.0 with stochastic rounding added. Every feature above is built and tested, and no entry of `doc/known_issues.rst` is a data corruption or a hang. Stochastic rounding is not yet claimed as release 1.1, because the layouts of several builds whose netlists it changed have not been repeated (`doc/known_issues.rst` lists them).
 
 The specification is in `doc/`: `interface.rst` (ports, registers, commands, ordering, reset), `numerics.rst` (arithmetic contract and error bound), `verification.rst`, `mutants.rst`, `design_review.rst`, `physical.rst` and `known_issues.rst`.
 
@@ -66,7 +66,7 @@ Each figure names the make target or test that produced it on this repository's 
 | reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds, `mxu_csr_r2`, `mxu_cmd_r2`, `mxu_dma`, `mxu_unpack_r2_w1_b2` and the parts of the packer and the scratchpad on the current RTL, the others on earlier RTL whose sources changed since only by renames, assertions and package constants of the same values (`doc/physical.rst` names the netlists compared) | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `csr`, `cmd`, `dma`, `math_array`, `pack` and `spad` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames, assertions and package constants of the same values | `make gls-units` |
 
-Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for all seventeen builds, each with `make pnr-<build>`. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. `mxu_seq_r2`, `mxu_acc_r2`, `mxu_lane`, `mxu_combine`, `mxu_pack_conv` and `mxu_fwd_sel_row` were laid out on earlier RTL of this release, and the others on RTL that has changed since only in comments and checks. In every case the synthesized netlist of the current RTL is the same text once source attributes are stripped, as the Physical design chapter (`doc/physical.rst`) records with the builds' attempts and figures.
+Unit layouts at ROWS = 2 (`make pnr`) passed sign-off for all seventeen builds, each with `make pnr-<build>`, on the RTL of release 1.0. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. Stochastic rounding and the review changes that came with it changed the sources of `mxu_combine`, `mxu_pack_conv`, `mxu_pack_ctrl_r2`, `mxu_pack_wq`, `mxu_seq_r2`, `mxu_cmd_r2`, `mxu_csr_r2` and `mxu_acc_r2`. Of these, `mxu_combine` and `mxu_pack_conv` were laid out again on the current RTL and pass, and the table gives their new figures. The other rows are of release 1.0's RTL, and the builds still to be laid out again are listed in `doc/known_issues.rst`. The Physical design chapter (`doc/physical.rst`) records the builds' attempts and figures.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
@@ -75,9 +75,9 @@ Unit layouts at ROWS = 2 (`make pnr`) have passed sign-off for all seventeen bui
 | mxu_seq_r2 | 5,966 | 804.4 um² | +682.7 / +821.8 ps | +9.2 / +7.8 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
 | mxu_acc_r2 | 22,017 + 32 macros | 9,881.8 um² | +529.5 / +746.9 ps | +35.0 / +19.9 ps | 0 | 0 | all nets | `make pnr-mxu_acc_r2` |
 | mxu_lane | 8,871 | 1,132.3 um² | +293.6 / +1,030.4 ps | +18.2 / +9.7 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
-| mxu_combine | 8,662 | 1,021.9 um² | +49.7 / +1,070.5 ps | +58.6 / +20.6 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
+| mxu_combine | 11,697 | 1,372.2 um² | +44.8 / +1,061.7 ps | +28.5 / +13.7 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
 | mxu_csr_r2 | 11,234 | 1,390.8 um² | +455.9 / +772.0 ps | +24.3 / +12.6 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
-| mxu_pack_conv | 6,538 | 743.6 um² | +104.5 / +914.1 ps | +34.7 / +17.4 ps | 0 | 0 | all nets | `make pnr-mxu_pack_conv` |
+| mxu_pack_conv | 7,329 | 839.4 um² | +169.1 / +997.6 ps | +27.7 / +14.7 ps | 0 | 0 | all nets | `make pnr-mxu_pack_conv` |
 | mxu_fwd_sel_row | 7,270 | 979.1 um² | +78.8 / +168.0 ps | +37.6 / +17.3 ps | 0 | 0 | all nets | `make pnr-mxu_fwd_sel_row` |
 | mxu_pack_ctrl_r2 | 19,492 | 2,631.5 um² | +57.8 / +159.3 ps | +27.2 / +13.8 ps | 0 | 0 | all nets | `make pnr-mxu_pack_ctrl_r2` |
 | mxu_pack_ring_r2 | 38,932 | 5,356.7 um² | +324.9 / +648.6 ps | +28.2 / +14.7 ps | 0 | 0 | all nets | `make pnr-mxu_pack_ring_r2` |
