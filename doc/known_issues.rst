@@ -12,7 +12,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Stage A at the margin
      - In the engine timing after synthesis (``make synth``) of release 1.0, the accumulate loop of stage A in every combiner had 345.6 ps of setup slack at WC, 4.4 ps under the 350 ps margin kept for wires. With stochastic rounding, ``make synth-unit UNIT=mxu_combine`` gives 401.4 ps over 41 levels, but the same RTL with one record field in another order gives 173.6 ps, so the figure follows the synthesis's mapping more than the logic and is no dependable margin. The layout of ``mxu_combine`` alone passes with 44.8 ps of setup slack at WC with wires and with 500 ps allowed for the Dst ports (``make pnr-mxu_combine``, 49.7 ps in release 1.0), but the Dst path through the wires of the math array has not been timed after layout. A leading-one predictor beside the adder is not built.
    * - Layouts and gate-level checks not repeated on the current RTL
-     - Stochastic rounding and the review changes changed the sources of ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_csr_r2``, ``mxu_acc_r2``, ``mxu_pack_ctrl_r2`` and ``mxu_pack_wq``, whose layouts (``make pnr-<build>``) and reset checks (``make gls-<build>``) passed only on the RTL of release 1.0. ``mxu_combine`` and ``mxu_pack_conv`` pass both on the current RTL. Of the gate-level GEMMs, only ``make gls-unit-csr`` was run on the current RTL, and it passes. ``make gls-unit-<unit>`` for cmd, seq, math_array, lanes, acc, pack and unpack was not run. Until these pass, stochastic rounding is not claimed as release 1.1. The detailed routers of ``mxu_cmd_r2`` and ``mxu_acc_r2`` take two to three hours alone.
+     - Stochastic rounding and the review changes changed the sources of ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_acc_r2``, ``mxu_pack_ctrl_r2`` and ``mxu_pack_wq``, whose layouts (``make pnr-<build>``) and reset checks (``make gls-<build>``) passed only on the RTL of release 1.0. ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_csr_r2`` pass both on the current RTL. Of the gate-level GEMMs, only ``make gls-unit-csr`` was run on the current RTL, and it passes. ``make gls-unit-<unit>`` for cmd, seq, math_array, lanes, acc, pack and unpack was not run. Until these pass, stochastic rounding is not claimed as release 1.1. The detailed routers of ``mxu_cmd_r2`` and ``mxu_acc_r2`` take two to three hours alone.
    * - Reset recovery is not timed in the engine
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - CI run time
@@ -20,7 +20,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Mutant runs
-     - Every mutant row is settled: 24 are killed, M007, M012, M017 and M021 are proved equivalent, and M013 and M018 are waived, which is the limit of two. ``make mutants`` and ``make ci`` prove the four equivalent rows again with register cuts, 26 s on one job.
+     - Of the 36 rows, 29 are killed, M007, M012, M017 and M021 are proved equivalent, M013 and M018 are waived, which is the limit of two, and M037 survives. ``make mutants`` and ``make ci`` prove the four equivalent rows again with register cuts. The six rows M032 to M037 were drawn with ``--since`` on the lines that stochastic rounding and the review changes added, and five are killed. M037 reads unpacker B's FP8 flush event at index 2 instead of 1, which drops that event from STICKY.fp8_flush, and test_registers, its test, raises no FP8 flush on unpacker B. It needs a new check in that test and is open.
    * - Wires between layout parts
      - Every build of ``make pnr`` passes sign-off, but the packer and the scratchpad are laid out by parts and the math array by its lanes, combiners and one row of the Dst select, so the wires between the parts are timed only by ``make synth``, without wire models. No layout of the whole engine is run.
    * - FP8 unpack beside its scale granules

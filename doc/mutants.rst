@@ -76,6 +76,9 @@ The operator is picked from the fixed list below among those that apply to the l
 
 The first 30 rows (M001 to M030) were drawn with ``draw.py --seed 1 --count 30``. The test column was then set by hand for one row, M025, whose fault only shows in a performance counter that the register test reads after reset. Later it was set to the new test that kills a survivor (M003, M005, M027), and the two test_formats rows (M011, M014) gained MXU_TOP_ROWS=8, which they lost again when test_formats came to derive its block counts from ROWS. The draw depends on the candidate lines at the time, so it is reproduced only from the RTL of the landing that committed the table. M010 (``combine_ctrl.opnd_fmt = stage_q[STAGE_RD].opnd_fmt;`` in mxu_math_array) left the table when its line was replaced by the per-row copies of the combiner controls, and M031 was added with ``draw.py --seed 2 --count 1``, so the table holds 30 rows again, 16 of them control.
 
+
+Rows M032 to M037 were drawn with ``draw.py --seed 1101 --count 6 --since 4e44712``, on the lines that stochastic rounding and the review changes added to the RTL of release 1.0, before any of them ran. Their test column is the one that the draw gives.
+
 Running
 -------
 
@@ -122,7 +125,7 @@ Results
 
 Every row was run with ``run.py`` on the shared machine, the unit rows two at a time and the top-level rows three at a time, each against the test that its row named when it was drawn. Every mapped test passed on the unmodified copy. 21 rows were killed and 7 survived, and M005 and M018 were not run at first. Of the survivors, M003 and M027 are killed by new tests, which their rows now name, M007, M012, M017 and M021 are proved equivalent, and M013 is waived. M005 was then run against test_math_array_r8 and test_math_forwarded_clamp and survived both, and test_math_forwarded_carry_clamp kills it. The table thus holds 24 killed rows, 4 equivalent rows and 2 waived rows, and no row is open. M031, drawn later in place of M010, was killed by its test at the first run (``run.py --ids M031 --no-baseline``, the baseline of test_gemm_random having passed in the CI run of the same RTL). M011 and M014 were first killed on the ROWS = 8 build and, once test_formats had been sized by ROWS, again on the ROWS = 2 build (``run.py --ids M011 M014 --env MXU_TOP_ROWS=2``), after a baseline run that passed. M011 failed the first check of the FP32 slots, and M014 every check of the INT32 slots packed to FP32.
 
-.. list-table:: Results of the 30 rows
+.. list-table:: Results of the 36 rows
    :header-rows: 1
    :widths: 8 8 10 26 14 34
 
@@ -312,6 +315,42 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - test_gemm_random
      - killed
      -
+   * - M032
+     - math
+     - datapath
+     - test_math_array_r8
+     - killed
+     -
+   * - M033
+     - math
+     - datapath
+     - test_math_array_r8
+     - killed
+     -
+   * - M034
+     - pack
+     - datapath
+     - test_formats
+     - killed
+     -
+   * - M035
+     - csr
+     - control
+     - test_registers
+     - killed
+     -
+   * - M036
+     - pack
+     - control
+     - test_formats
+     - killed
+     -
+   * - M037
+     - csr
+     - control
+     - test_registers
+     - survived
+     - Unpacker B's FP8 flush event is read at index 2, and the test raises no flush on unpacker B. Listed in Known issues.
 
 Survivors
 ---------

@@ -260,7 +260,7 @@ Every build is checked by ``syn/pnr_report.tcl`` on the final database with the 
 Layout results
 --------------
 
-Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, ``mxu_pack_ctrl_r2``, ``mxu_pack_wq``, ``mxu_seq_r2`` and ``mxu_cmd_r2``, and the review changes that came with it those of ``mxu_csr_r2`` and ``mxu_acc_r2``. ``mxu_combine`` and ``mxu_pack_conv`` were laid out again on the current RTL and pass sign-off, with the figures in the table below. Their earlier layouts gave 8,662 cells and 49.7 ps of WC setup slack (``mxu_combine``) and 6,538 cells and 104.5 ps (``mxu_pack_conv``). The layouts of the other changed builds are not yet repeated on the current RTL, so their rows below are those of the earlier RTL, which the Known issues chapter lists.
+Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, ``mxu_pack_ctrl_r2``, ``mxu_pack_wq``, ``mxu_seq_r2`` and ``mxu_cmd_r2``, and the review changes that came with it those of ``mxu_csr_r2`` and ``mxu_acc_r2``. ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_csr_r2`` were laid out again on the current RTL and pass sign-off, with the figures in the table below. Their earlier layouts gave 8,662 cells and 49.7 ps of WC setup slack (``mxu_combine``), 6,538 cells and 104.5 ps (``mxu_pack_conv``) and 11,234 cells and 455.9 ps (``mxu_csr_r2``). The three ran side by side with three, three and two flow threads. The layouts of the other changed builds are not yet repeated on the current RTL, so their rows below are those of the earlier RTL, which the Known issues chapter lists.
 
 ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4``, the packer's three parts and the scratchpad's parts were laid out on the current RTL, apart from later changes to comments and checks. ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempt at ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
 
@@ -269,7 +269,7 @@ Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, 
    :widths: 16 10 9 9 10 10 10 10 6 10
    :delim: |
 
-   ``mxu_csr_r2`` | 11,234 | 1,390.8 | 3,444.9 | 455.9 / 0 | 24.3 / 0 | 772.0 / 0 | 12.6 / 0 | 0 | 0
+   ``mxu_csr_r2`` | 11,210 | 1,402.3 | 3,483.6 | 366.4 / 0 | 23.7 / 0 | 803.8 / 0 | 12.7 / 0 | 0 | 0
    ``mxu_cmd_r2`` | 30,841 (8 macros) | 5,978.9 | 14,709.3 | 85.7 / 0 | 29.3 / 0 | 563.2 / 0 | 5.1 / 0 | 0 | 0
    ``mxu_dma`` | 41,230 | 5,839.8 | 14,582.7 | 798.8 / 0 | 26.2 / 0 | 880.9 / 0 | 13.5 / 0 | 0 | 0
    ``mxu_seq_r2`` | 5,966 | 804.4 | 2,034.6 | 682.7 / 0 | 9.2 / 0 | 821.8 / 0 | 7.8 / 0 | 0 | 0
