@@ -63,8 +63,8 @@ Each figure names the make target or test that produced it on this repository's 
 | test plan cover points | 40 of 40 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 29 of 36 killed, 4 proved equivalent by register cuts (one also with eqy), proved again in every CI run, 2 waived, 1 survivor (M037, in `doc/known_issues.rst`) | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +368.8 ps, no endpoint failing or under the 350 ps wire margin outside the combiners; stage A inside each combiner +345.6 ps (13 endpoints 4.4 ps under the margin) | `make synth` |
-| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds, `mxu_csr_r2`, `mxu_cmd_r2`, `mxu_dma`, `mxu_unpack_r2_w1_b2` and the parts of the packer and the scratchpad on the current RTL, the others on earlier RTL whose sources changed since only by renames, assertions and package constants of the same values (`doc/physical.rst` names the netlists compared) | `make gls-<build>` |
-| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units, `csr`, `cmd`, `dma`, `math_array`, `pack` and `spad` on the current RTL (`make gls-unit-<unit>`), the others in one earlier run of the whole target (1 h 50 min with every synthesis, two compile jobs), whose sources changed since only by renames, assertions and package constants of the same values | `make gls-units` |
+| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds on the RTL of release 1.0, and in `mxu_combine`, `mxu_pack_conv` and `mxu_csr_r2` on the current RTL. `mxu_seq_r2`, `mxu_cmd_r2`, `mxu_acc_r2`, `mxu_pack_ctrl_r2` and `mxu_pack_wq` have changed since and were not checked again (`doc/known_issues.rst`) | `make gls-<build>` |
+| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units on the RTL of release 1.0, and for `csr` on the current RTL (`make gls-unit-csr`). The other units changed by stochastic rounding and the review changes (cmd, seq, math_array, lanes, acc, pack and unpack) were not run again (`doc/known_issues.rst`) | `make gls-units` |
 
 Unit layouts at ROWS = 2 (`make pnr`) passed sign-off for all seventeen builds, each with `make pnr-<build>`, on the RTL of release 1.0. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. Stochastic rounding and the review changes that came with it changed the sources of `mxu_combine`, `mxu_pack_conv`, `mxu_pack_ctrl_r2`, `mxu_pack_wq`, `mxu_seq_r2`, `mxu_cmd_r2`, `mxu_csr_r2` and `mxu_acc_r2`. Of these, `mxu_combine`, `mxu_pack_conv` and `mxu_csr_r2` were laid out again on the current RTL and pass, and the table gives their new figures. The other rows are of release 1.0's RTL, and the builds still to be laid out again are listed in `doc/known_issues.rst`. The Physical design chapter (`doc/physical.rst`) records the builds' attempts and figures.
 
