@@ -13,6 +13,8 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - In the engine timing after synthesis (``make synth``) of release 1.0, the accumulate loop of stage A in every combiner had 345.6 ps of setup slack at WC, 4.4 ps under the 350 ps margin kept for wires. With stochastic rounding, ``make synth-unit UNIT=mxu_combine`` gives 401.4 ps over 41 levels, but the same RTL with one record field in another order gives 173.6 ps, so the figure follows the synthesis's mapping more than the logic and is no dependable margin. The layout of ``mxu_combine`` alone passes with 44.8 ps of setup slack at WC with wires and with 500 ps allowed for the Dst ports (``make pnr-mxu_combine``, 49.7 ps in release 1.0), but the Dst path through the wires of the math array has not been timed after layout. A leading-one predictor beside the adder is not built.
    * - Layouts and gate-level checks not repeated on the current RTL
      - Stochastic rounding and the review changes changed the sources of ``mxu_seq_r2``, ``mxu_cmd_r2``, ``mxu_acc_r2``, ``mxu_pack_ctrl_r2`` and ``mxu_pack_wq``, whose layouts (``make pnr-<build>``) and reset checks (``make gls-<build>``) passed only on the RTL of release 1.0. ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_csr_r2`` pass both on the current RTL. Of the gate-level GEMMs, only ``make gls-unit-csr`` was run on the current RTL, and it passes. ``make gls-unit-<unit>`` for cmd, seq, math_array, lanes, acc, pack and unpack was not run. Until these pass, stochastic rounding is not claimed as release 1.1. The detailed routers of ``mxu_cmd_r2`` and ``mxu_acc_r2`` take two to three hours alone.
+   * - Packer misses the clock in the engine timing
+     - ``make synth`` on the current RTL (5,675,942 cells) fails setup at WC by up to 204.3 ps at 2,416 endpoints, all inside ``mxu_pack``, from the full flag of the write queue (``mxu_pack_wq``) through the pipeline enable into the first stage registers of ``mxu_pack_ctrl``, which now also carry the rounding mode and the seed of each beat, 13 levels. In release 1.0 the packer's worst path inside itself had 532.1 ps. The layouts of the packer's parts are timed with port shares and do not see this path. The fix, a registered copy of the enable for the first stage or the seed kept out of the enabled stage, is not built, so stochastic rounding is not claimed as release 1.1. The Dst path into the combiners has 316.3 ps, 272 endpoints under the 350 ps margin (368.8 ps in release 1.0), and stage A inside each combiner 401.4 ps.
    * - Reset recovery is not timed in the engine
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - CI run time

@@ -134,6 +134,8 @@ Engine timing
    Inside one lane, register to register | 982.9 ps | 0 | 0, 0, 608
    Inside one combiner, register to register | 345.6 ps | 0 | 0, 13, 323
 
+The table and the text below are of release 1.0's RTL. ``make synth`` on the current RTL, with stochastic rounding, ran in a folder beside other work with two jobs and linked 5,675,942 cells (``mxu_math_array`` 3,852,657, ``mxu_pack`` 657,219). It failed register to register at WC by 204.3 ps (TNS -51,453.4 ps, 2,416 of 308,652 endpoints failing), every failing path inside ``mxu_pack``, from the full flag of ``mxu_pack_wq`` through the pipeline enable into the first stage registers of ``mxu_pack_ctrl``. Stage A inside each combiner had 401.4 ps, the Dst path of ``mxu_math_array`` 316.3 ps (3 levels outside the combiner model, 272 endpoints under the margin), inputs 906.8 ps and outputs 1,488.0 ps. Hold at BC was as below. Known issues lists the miss.
+
 Every register-to-register path meets the clock with the 350 ps wire margin except 13 endpoints inside each combiner, the accumulate loop of stage A, with 345.6 ps of slack over 44 levels, which is 2,104 ps of logic and 4.4 ps under the margin. The worst path outside the combiners runs from the Dst select registers of the math array through the combiners' ``dst_i`` to their accumulate registers (368.8 ps, 3 levels outside the combiner model). Hold at BC before clock tree synthesis is -2.5 ps (TNS -43,111 ps) on an address pin of a scratchpad macro, 38.0 ps inside a lane and 20.8 ps inside a combiner. The path from an engine's ready through the command unit's refill arbiter to its free list, 483 ps from ``mxu_dma`` in the run before, no longer exists.
 
 .. csv-table:: Worst setup slack at WC between units in the engine timing (``make synth``), the ten worst pairs and four more
