@@ -41,7 +41,7 @@ module mxu_pack
 
   pack_ring_sel_t                             ring_sel;
   logic           [PACK_RING_IDX_W-1:0]       land_ptr;
-  logic                                       pipe_en;
+  pack_en_t                                   pipe_en;
   logic                                       last_done;
   pack_scale_t    [          LANES-1:0]       lane_scale;
   logic           [ PACK_BEAT_ROWS-1:0]       lane_valid;
@@ -74,7 +74,7 @@ module mxu_pack
     .acc_rvalid_i (acc_rvalid_i),
     .spad_rvalid_i(spad_rvalid_i),
     .spad_rdata_i (spad_rdata_i),
-    .pipe_en_i    (pipe_en),
+    .pipe_en_i    (pipe_en.ctrl),
     .last_done_i  (last_done),
     .ring_sel_o   (ring_sel),
     .lane_valid_o (lane_valid),
@@ -97,7 +97,7 @@ module mxu_pack
     .acc_rvalid_i (acc_rvalid_i),
     .acc_rd_data_i(acc_rd_data_i),
     .ring_sel_i   (ring_sel),
-    .pipe_en_i    (pipe_en),
+    .pipe_en_i    (pipe_en.ring),
     .slot_o       (lane_slot),
     .land_ptr_o   (land_ptr)
   );
@@ -106,7 +106,7 @@ module mxu_pack
     mxu_pack_conv u_conv (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .en_i        (pipe_en),
+      .en_i        (pipe_en.lanes[l/PACK_EN_LANE_GROUP]),
       .valid_i     (lane_valid[l/COLS]),
       .slot_i      (lane_slot[l]),
       .slot_fmt_i  (lane_slot_fmt),

@@ -33,7 +33,7 @@ module mxu_pack_ctrl
   // verilator lint_on UNUSEDSIGNAL
 
   // pipeline control
-  input  logic                           pipe_en_i,
+  input  pack_ctrl_en_t                  pipe_en_i,
   input  logic                           last_done_i,
   output pack_ring_sel_t                 ring_sel_o,
   output logic           [BEAT_ROWS-1:0] lane_valid_o,
@@ -135,7 +135,8 @@ module mxu_pack_ctrl
   logic                          scale_loaded_q;
 
   // first pipeline stage
-  logic                          pipe_en;
+  logic                          beats_en;
+  logic                          stage_en;
   logic                          p0_valid_q;
   logic        [            2:0] p0_rows_q;
   pack_stage_t                   p0_q;
@@ -263,8 +264,8 @@ module mxu_pack_ctrl
   assign bg_m_last_hit = (bg_m_q == bg_job.m_last);
   assign bg_first = (bg_m_q == '0) && (bg_n_q == '0) && (bg_beat_q == '0);
   assign bg_needs_scale = (bg_job.out_fmt == OUT_INT8);
-  assign bg_emit_read = pipe_en && bg_active && bg_needs_scale && !bg_scale_sent_q;
-  assign bg_emit_data   = pipe_en && bg_active && (!bg_needs_scale || (bg_scale_sent_q && scale_loaded_q))
+  assign bg_emit_read = beats_en && bg_active && bg_needs_scale && !bg_scale_sent_q;
+  assign bg_emit_data   = beats_en && bg_active && (!bg_needs_scale || (bg_scale_sent_q && scale_loaded_q))
                         && (ring_landed_q + RING_CNT_W'(acc_rvalid_i) >= bg_blocks);
 
   always_comb begin
@@ -404,18 +405,19 @@ module mxu_pack_ctrl
   end
 
   // first pipeline stage
-  assign pipe_en = pipe_en_i;
+  assign beats_en = pipe_en_i.beats;
+  assign stage_en = pipe_en_i.stage;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p0_valid_q <= 1'b0;
-    end else if (pipe_en) begin
+    end else if (stage_en) begin
       p0_valid_q <= bg_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pipe_en) begin
+    if (stage_en) begin
       p0_q          <= bg_stage;
       p0_rows_q     <= bg_rows;
       p0_slot_fmt_q <= bg_job.slot_fmt;
@@ -454,6 +456,7 @@ module mxu_pack_ctrl
       acc_rvalid_i && (ring_landed_q == '0 || (bg_pair && ring_landed_q == RING_CNT_W'(1'b1))) |-> bg_beat_q == '0)
   `MXU_ASSERT(pack_scale_reads_only, (spad_rvalid_i & ~scale_need_q) == '0)
   `MXU_ASSERT(pack_int8_columns, bg_active && bg_needs_scale |-> bg_job.n_last < COUNT_W'(3'd4))
+  `MXU_ASSERT(pack_ctrl_enable_copies_agree, beats_en == stage_en)
   `MXU_ASSERT_KNOWN(pack_ctrl_outputs_known, {acc_rd_o.valid, done_valid_o, cmd_ready_o, p0_valid_q
                     })
 

@@ -8,6 +8,21 @@ package mxu_pack_pkg;
   localparam int unsigned PACK_RING = 4;
   localparam int unsigned PACK_RING_IDX_W = $clog2(PACK_RING);
 
+  // pipeline enable copies
+  localparam int unsigned PACK_EN_LANE_GROUP = 8;
+  localparam int unsigned PACK_EN_LANE_COPIES = PACK_LANES / PACK_EN_LANE_GROUP;
+
+  typedef struct packed {
+    logic stage;
+    logic beats;
+  } pack_ctrl_en_t;
+
+  typedef struct packed {
+    pack_ctrl_en_t                  ctrl;
+    logic                           ring;
+    logic [PACK_EN_LANE_COPIES-1:0] lanes;
+  } pack_en_t;
+
   // conversion lane
   localparam int unsigned PACK_CONV_KEPT_W = 11;
   localparam int unsigned PACK_CONV_PRODUCT_W = 48;

@@ -16,7 +16,7 @@ module mxu_pack_wq
   input  pack_write_t                   stage_i,
   input  logic        [LANES-1:0][31:0] result_i,
   input  logic        [LANES-1:0]       lane_sat_i,
-  output logic                          pipe_en_o,
+  output pack_en_t                      pipe_en_o,
   output logic                          last_done_o,
   output logic                          sat_o,
 
@@ -49,10 +49,12 @@ module mxu_pack_wq
   logic        [GRANULES-1:0] push_mask;
   gaddr_t      [GRANULES-1:0] push_addr;
   granule_t    [GRANULES-1:0] push_data;
-  logic                       full;
   logic        [   PAIRS-1:0] push_clash;
   logic                       head_valid_q;
   logic                       tail_valid_q;
+  logic                       tail_valid_d;
+  pack_en_t                   hold_q;
+  logic                       pipe_hold_q;
   logic                       head_we_q;
   logic                       tail_we_q;
   logic                       head_last_q;
@@ -73,9 +75,10 @@ module mxu_pack_wq
   logic        [GRANULES-1:0] granted;
 
   // the pipeline holds whenever the queue may fill, so the enable comes from flops and the
-  // scratchpad grant stays off the lane paths
-  assign pipe_en   = !full;
-  assign pipe_en_o = pipe_en;
+  // scratchpad grant stays off the lane paths. Each group of pipeline registers takes its
+  // own copy of the tail flag, because one flop cannot drive the whole pipeline in a cycle.
+  assign pipe_en   = !pipe_hold_q;
+  assign pipe_en_o = ~hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,7 +171,6 @@ module mxu_pack_wq
   assign spad_wdata_o    = head_data_q;
   assign granted         = present & spad_gnt_i;
   assign pop             = head_valid_q && ((head_pend_q & ~granted) == '0);
-  assign full            = tail_valid_q;
   assign last_done_o     = pop && head_we_q && head_last_q;
 
   // head and tail loads
@@ -206,7 +208,7 @@ module mxu_pack_wq
       tail_pend_q  <= '0;
     end else begin
       head_valid_q <= head_from_input || head_from_tail || (head_valid_q && !pop);
-      tail_valid_q <= tail_from_input || (tail_valid_q && !pop);
+      tail_valid_q <= tail_valid_d;
       if (head_from_input) begin
         head_we_q   <= push_we;
         head_pend_q <= push_mask;
@@ -223,11 +225,28 @@ module mxu_pack_wq
     end
   end
 
+  assign tail_valid_d = tail_from_input || (tail_valid_q && !pop);
+
+  // keep the copies from merging
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_hold_q <= 1'b0;
+      hold_q      <= '0;
+    end else begin
+      pipe_hold_q <= tail_valid_d;
+      hold_q      <= {$bits(pack_en_t) {tail_valid_d}};
+    end
+  end
+
   // queue checks
+  `MXU_ASSERT(pack_enable_copies_agree, (pipe_hold_q == tail_valid_q) && (hold_q == {$bits
+              (pack_en_t) {tail_valid_q}}))
   `MXU_ASSERT(pack_write_queue_order, tail_valid_q |-> head_valid_q)
   `MXU_ASSERT(pack_write_queue_idle, !head_valid_q |-> (head_pend_q == '0))
   `MXU_ASSERT(pack_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
-  `MXU_ASSERT_KNOWN(pack_write_queue_known, {head_valid_q, tail_valid_q, spad_we_o})
+  `MXU_ASSERT_KNOWN(pack_write_queue_known, {head_valid_q, tail_valid_q, pipe_hold_q, hold_q,
+                                             spad_we_o})
 
 `ifndef SYNTHESIS
   // one granule per bank
@@ -275,7 +294,7 @@ module mxu_pack_wq
   logic                         oldest_matches;
   logic                         queue_kept;
 
-  assign accepted    = stage_valid_i && pipe_en_o;
+  assign accepted    = stage_valid_i && pipe_en;
   assign oldest      = kept_q[kept_rd_q];
   assign owed        = oldest.mask & ~written_q;
   assign written     = spad_valid_o & spad_gnt_i;
