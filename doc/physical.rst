@@ -37,7 +37,7 @@ Constraints
    Output delay, ``dst_o`` and ``self_o`` of ``mxu_fwd_sel`` | max 1,950 ps, min 20 ps | What the combiner keeps of the period after its 500 ps, less the setup uncertainty, which the path takes once. The select must deliver these outputs within the combiner's 500 ps, and the two layouts together check the path.
    Input delay, ``ram_data_i`` and ``wr_data_i`` of ``mxu_fwd_sel`` | max 250 ps, min 20 ps | Driven straight from the read data register of ``mxu_acc`` and the combiner's result register, so the outside share is a clock-to-output delay and a wire. The and-or level to ``dst_o`` keeps the other 250 ps of the combiner's 500 ps.
    ``ring_sel_o`` of ``mxu_pack_ctrl``, ``ring_sel_i`` of ``mxu_pack_ring`` | max output 1,325 ps, max input 1,125 ps | The select comes from registers of the control through its pair flag, the command record multiplexer and a compare, about 730 ps after synthesis, and the ring decodes it into the selects of 2,048 slot multiplexers in about 440 ps. The control takes 45% of the period.
-   ``pipe_en_o`` of ``mxu_pack_wq``, ``pipe_en_i`` of ``mxu_pack_ctrl`` and ``mxu_pack_ring`` | max output 2,200 ps, max input 250 ps | The inverted tail flag of the write queue, so the queue takes 10% of the period. The same net drives ``en_i`` of the 64 lanes, whose layout keeps its 750 ps input delay.
+   ``pipe_en_o`` of ``mxu_pack_wq``, ``pipe_en_i`` of ``mxu_pack_ctrl`` and ``mxu_pack_ring`` | max output 2,200 ps, max input 250 ps | Copies of the write queue's tail flag, one register each, so the queue takes 10% of the period. The control takes one copy for its beat generator and one for its first stage, the ring one, and each group of eight lanes one for ``en_i``, whose layout keeps its 750 ps input delay.
    ``stage_o`` and ``stage_valid_o`` of ``mxu_pack_ctrl``, ``stage_i`` and ``stage_valid_i`` of ``mxu_pack_wq`` | max output 2,200 ps, max input 250 ps | Driven straight from the control's first stage registers, so the control takes 10% of the period.
    ``last_done_o`` of ``mxu_pack_wq``, ``last_done_i`` of ``mxu_pack_ctrl`` | max output 950 ps, max input 1,500 ps | The completion flag follows the scratchpad grant, which arrives at 750 ps, through the pop of the queue's head, and the control only counts it. The queue takes 60% of the period.
    ``lane_valid_o``, ``slot_fmt_o``, ``out_fmt_o``, ``relu_o``, ``scale_o``, ``stochastic_o`` and ``reseed_o`` of ``mxu_pack_ctrl``, ``slot_o`` of ``mxu_pack_ring`` | max output 1,700 ps | The lane's layout (``mxu_pack_conv``) keeps the default 750 ps input delay, so the lane takes the rest of the period less the setup uncertainty.
@@ -262,7 +262,7 @@ Every build is checked by ``syn/pnr_report.tcl`` on the final database with the 
 Layout results
 --------------
 
-Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, ``mxu_pack_ctrl_r2``, ``mxu_pack_wq``, ``mxu_seq_r2`` and ``mxu_cmd_r2``, and the review changes that came with it those of ``mxu_csr_r2`` and ``mxu_acc_r2``. ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_csr_r2`` were laid out again on the current RTL and pass sign-off, with the figures in the table below. Their earlier layouts gave 8,662 cells and 49.7 ps of WC setup slack (``mxu_combine``), 6,538 cells and 104.5 ps (``mxu_pack_conv``) and 11,234 cells and 455.9 ps (``mxu_csr_r2``). The three ran side by side with three, three and two flow threads. The layouts of the other changed builds are not yet repeated on the current RTL, so their rows below are those of the earlier RTL, which the Known issues chapter lists.
+Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, ``mxu_pack_ctrl_r2``, ``mxu_pack_wq``, ``mxu_seq_r2`` and ``mxu_cmd_r2``, and the review changes that came with it those of ``mxu_csr_r2`` and ``mxu_acc_r2``. ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_csr_r2`` were laid out again on the current RTL and pass sign-off, with the figures in the table below. Their earlier layouts gave 8,662 cells and 49.7 ps of WC setup slack (``mxu_combine``), 6,538 cells and 104.5 ps (``mxu_pack_conv``) and 11,234 cells and 455.9 ps (``mxu_csr_r2``). The three ran side by side with three, three and two flow threads. ``mxu_seq_r2`` was laid out again on the current RTL and passes (5,966 cells and 682.7 ps before). ``make pnr-mxu_cmd_r2`` on the current RTL, with four flow threads beside the layout of ``mxu_seq_r2``, routed with no DRC violation in 1 h 35 min (detailed routing 66 min at 11.3 GB, violations 7,433, 881, 534, 17, 0) and 39.6 ps of WC setup slack, and failed sign-off with -8.2 ps of hold slack at BC (TNS -70.4 ps). The worst path runs from a seed bit of ``push_cmd_i`` through one input buffer into the write data of a pool macro, 206.9 ps of arrival against the macro's 50 ps hold time and the 10 ps uncertainty, a path that the flow's 10 ps repair margin did not hold after routing. The build now keeps 30 ps of hold margin in the repair, as ``mxu_spad_access_b2_d256`` does, and has not been laid out again. The layouts of ``mxu_cmd_r2``, ``mxu_acc_r2``, ``mxu_pack_ctrl_r2`` and ``mxu_pack_wq`` are not yet repeated on the current RTL, so their rows below are those of the earlier RTL, which the Known issues chapter lists.
 
 ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4``, the packer's three parts and the scratchpad's parts were laid out on the current RTL, apart from later changes to comments and checks. ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempt at ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
 
@@ -274,7 +274,7 @@ Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, 
    ``mxu_csr_r2`` | 11,210 | 1,402.3 | 3,483.6 | 366.4 / 0 | 23.7 / 0 | 803.8 / 0 | 12.7 / 0 | 0 | 0
    ``mxu_cmd_r2`` | 30,841 (8 macros) | 5,978.9 | 14,709.3 | 85.7 / 0 | 29.3 / 0 | 563.2 / 0 | 5.1 / 0 | 0 | 0
    ``mxu_dma`` | 41,230 | 5,839.8 | 14,582.7 | 798.8 / 0 | 26.2 / 0 | 880.9 / 0 | 13.5 / 0 | 0 | 0
-   ``mxu_seq_r2`` | 5,966 | 804.4 | 2,034.6 | 682.7 / 0 | 9.2 / 0 | 821.8 / 0 | 7.8 / 0 | 0 | 0
+   ``mxu_seq_r2`` | 6,556 | 879.1 | 2,202.6 | 756.7 / 0 | 23.0 / 0 | 860.6 / 0 | 11.9 / 0 | 0 | 0
    ``mxu_acc_r2`` | 22,017 (32 macros) | 9,881.8 | 26,001.2 | 529.5 / 0 | 35.0 / 0 | 746.9 / 0 | 19.9 / 0 | 0 | 0
    ``mxu_lane`` | 8,871 | 1,132.3 | 3,026.7 | 293.6 / 0 | 18.2 / 0 | 1,030.4 / 0 | 9.7 / 0 | 0 | 0
    ``mxu_combine`` | 11,697 | 1,372.2 | 3,594.4 | 44.8 / 0 | 28.5 / 0 | 1,061.7 / 0 | 13.7 / 0 | 0 | 0
@@ -296,7 +296,7 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    :widths: 22 10 12 14 26 16
    :delim: |
 
-   ``mxu_seq_r2`` | 3 | 41 min | 31 min | | 2.7 GB
+   ``mxu_seq_r2`` | 3 | 24 min | 15 min | 1,321, 161, 38, 0 | 2.8 GB
    ``mxu_csr_r2`` | 3 | 15 min | 9 min | 2,431, 191, 114, 6, 0 | 4.0 GB
    ``mxu_acc_r2`` | 3 | 2 h 57 min | 2 h 20 min | 5,823, 1,053, 636, ..., 0 after the ninth | 10.9 GB
    ``mxu_cmd_r2`` | 3 | 2 h 17 min | 1 h 4 min | 7,463, 942, 573, 9, 0 | 10.8 GB
@@ -442,11 +442,15 @@ Build covers the hierarchical blocks, Verilator and the compiler, and Run the si
    :delim: |
 
    ``csr`` | ``mxu_csr_r2`` (9,708) | 82 s | 2 s | Passed
-   ``cmd`` | ``mxu_cmd_r2`` (28,622, 8 macros) | 483 s | 7 s | Passed
+   ``cmd`` | ``mxu_cmd_r2`` (28,633, 8 macros) | 205 s | 4 s | Passed
+   ``seq`` | ``mxu_seq_r2`` (5,478) | 171 s | 5 s | Passed
+   ``acc`` | ``mxu_acc_r2`` (12,347, 32 macros) | 196 s | 3 s | Passed
+   ``lanes`` | 64 x ``mxu_lane`` (9,000), 32 x ``mxu_combine`` (11,645) | 215 s | 5 s | Passed
+   ``unpack`` | ``mxu_unpack_r2_bb`` (104,380), 16 x ``mxu_unpack_conv`` (6,639) | 442 s | 6 s | Passed
    ``dma`` | ``mxu_dma`` (40,867) | 185 s | 4 s | Passed
    ``pack`` | ``mxu_pack_ctrl_r2`` (17,503), ``mxu_pack_ring_r2`` (37,530), ``mxu_pack_wq`` (23,127), 64 x ``mxu_pack_conv`` (6,826), 515,024 in all, ``mxu_pack`` as RTL | 375 s | 7 s | Passed
    ``spad`` | ``mxu_spad_bb`` (64,887), 32 x ``mxu_spad_bank`` (1,466), 34 x ``mxu_spad_read_return`` (7,929) | 459 s | 5 s | Passed
-   ``math_array`` | ``mxu_math_array_r2`` (14,491), lanes and combiners RTL | 109 s | 3 s | Passed
+   ``math_array`` | ``mxu_math_array_r2`` (15,237), lanes and combiners RTL | 190 s | 4 s | Passed
 
 The ``spad`` run is of the scratchpad after its split into parts and its renames, 9 min 53 s with synthesis. The ``csr`` and ``math_array`` runs are of the run bit that follows a halt in its own cycle and of the registered overflow and flush counts. In the ``pack`` run the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator were equal to the model, in 254 cycles of GEMM as before the split.
 

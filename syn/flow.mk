@@ -134,7 +134,10 @@ PNR_FLOW.$(1) := $(4)
 endef
 
 $(eval $(call pnr_build,mxu_csr_r2,mxu_csr,ROWS 2))
-$(eval $(call pnr_build,mxu_cmd_r2,mxu_cmd,ROWS 2))
+# A pushed command word runs from its input port through one buffer into the write data of
+# a pool macro, against the macros' 50 ps hold time. With the flow's 10 ps repair margin the
+# routed wires left -8.2 ps at BC on a seed bit, so the hold repair of this build keeps 30 ps.
+$(eval $(call pnr_build,mxu_cmd_r2,mxu_cmd,ROWS 2,HOLD_SLACK_MARGIN=30))
 $(eval $(call pnr_build,mxu_seq_r2,mxu_seq,ROWS 2))
 $(eval $(call pnr_build,mxu_dma,mxu_dma,))
 # The accumulator's macro pins sit on one side edge and rows are cut 2 um around a

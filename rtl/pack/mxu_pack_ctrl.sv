@@ -457,6 +457,8 @@ module mxu_pack_ctrl
   `MXU_ASSERT(pack_scale_reads_only, (spad_rvalid_i & ~scale_need_q) == '0)
   `MXU_ASSERT(pack_int8_columns, bg_active && bg_needs_scale |-> bg_job.n_last < COUNT_W'(3'd4))
   `MXU_ASSERT(pack_ctrl_enable_copies_agree, beats_en == stage_en)
+  `MXU_ASSERT(pack_reseed_on_data_beat, p0_valid_q && p0_q.reseed.load |-> p0_q.write.beat.we)
+  `MXU_ASSERT(pack_stochastic_float_out, stochastic_o |-> !(out_fmt_o inside {OUT_INT8, OUT_INT32}))
   `MXU_ASSERT_KNOWN(pack_ctrl_outputs_known, {acc_rd_o.valid, done_valid_o, cmd_ready_o, p0_valid_q
                     })
 

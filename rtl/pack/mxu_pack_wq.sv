@@ -240,8 +240,9 @@ module mxu_pack_wq
   end
 
   // queue checks
-  `MXU_ASSERT(pack_enable_copies_agree, (pipe_hold_q == tail_valid_q) && (hold_q == {$bits
-              (pack_en_t) {tail_valid_q}}))
+  `MXU_ASSERT(pack_enable_copies_agree,
+              (pipe_hold_q == tail_valid_q) && (hold_q == pack_en_t'({$bits(pack_en_t)
+              {tail_valid_q}})))
   `MXU_ASSERT(pack_write_queue_order, tail_valid_q |-> head_valid_q)
   `MXU_ASSERT(pack_write_queue_idle, !head_valid_q |-> (head_pend_q == '0))
   `MXU_ASSERT(pack_spad_gnt_requested, (spad_gnt_i & ~spad_valid_o) == '0)
