@@ -134,7 +134,7 @@ Engine timing
    Inside one lane, register to register | 982.9 ps | 0 | 0, 0, 608
    Inside one combiner, register to register | 345.6 ps | 0 | 0, 13, 323
 
-The table and the text below are of release 1.0's RTL. ``make synth`` on the current RTL, with stochastic rounding, ran in a folder beside other work with two jobs and linked 5,675,942 cells (``mxu_math_array`` 3,852,657, ``mxu_pack`` 657,219). It failed register to register at WC by 204.3 ps (TNS -51,453.4 ps, 2,416 of 308,652 endpoints failing), every failing path inside ``mxu_pack``, from the full flag of ``mxu_pack_wq`` through the pipeline enable into the first stage registers of ``mxu_pack_ctrl``. Stage A inside each combiner had 401.4 ps, the Dst path of ``mxu_math_array`` 316.3 ps (3 levels outside the combiner model, 272 endpoints under the margin), inputs 906.8 ps and outputs 1,488.0 ps. Hold at BC was as below. Known issues lists the miss.
+The table and the text below are of release 1.0's RTL. ``make synth`` on the RTL with stochastic rounding, before the enable copies, linked 5,675,942 cells and failed register to register at WC by 204.3 ps (TNS -51,453.4 ps, 2,416 endpoints), every failing path from the tail flag of ``mxu_pack_wq``, whose one register drove 323 loads with 1,624 ps of delay, through the beat generator of ``mxu_pack_ctrl`` into its first stage registers. The write queue now gives each group of pipeline registers its own copy of the flag (the control's beat generator, its first stage, the ring, each group of eight lanes and the queue itself). ``make synth`` on the current RTL, from a clean build folder with three jobs (``SYN_JOBS=3``) beside other work in 28 min 15 s, links 5,675,799 cells (``mxu_math_array`` 3,852,657, ``mxu_pack`` 657,076) and meets the clock register to register with 250.3 ps of slack at WC (0 of 308,656 endpoints failing, 336 under the 350 ps margin). The worst path runs from the output format register of ``mxu_pack_ctrl`` through one buffer that drives 384 loads (753 ps) into the first stage of every conversion lane, 22 levels, with 64 endpoints under the margin. The Dst path of ``mxu_math_array`` has 316.3 ps (3 levels outside the combiner model, 272 endpoints under the margin), stage A inside each combiner 401.4 ps, inputs 906.8 ps and outputs 1,488.0 ps. Hold at BC is as below. Known issues lists the paths under the margin.
 
 Every register-to-register path meets the clock with the 350 ps wire margin except 13 endpoints inside each combiner, the accumulate loop of stage A, with 345.6 ps of slack over 44 levels, which is 2,104 ps of logic and 4.4 ps under the margin. The worst path outside the combiners runs from the Dst select registers of the math array through the combiners' ``dst_i`` to their accumulate registers (368.8 ps, 3 levels outside the combiner model). Hold at BC before clock tree synthesis is -2.5 ps (TNS -43,111 ps) on an address pin of a scratchpad macro, 38.0 ps inside a lane and 20.8 ps inside a combiner. The path from an engine's ready through the command unit's refill arbiter to its free list, 483 ps from ``mxu_dma`` in the run before, no longer exists.
 
@@ -170,7 +170,7 @@ Some enables reach more registers at ROWS = 8 than any layout build holds, so on
    :delim: |
 
    issue signal of ``mxu_seq``, combinational from its hazard lookup and the bank-ready check | 9,728 read registers of ``mxu_srcrf``, whose tile and block selects drive 9,728 and 4,864 loads from the loop registers | each unit's share against the SDC's port delays (``make synth-unit``)
-   ``pipe_en`` of the packer | its pipeline and all 64 lanes, about 12,000 registers | 466 ps register to register in ``mxu_pack`` before placement (``make synth-unit``, before the split)
+   ``pipe_en`` of the packer, a copy per group of registers since stochastic rounding | its pipeline and all 64 lanes with their generators | 250.3 ps register to register in the engine timing (``make synth``), whose worst path is now another
    scratchpad grant, combinational from a requester through the bank arbiters of ``mxu_spad`` back into it | in ``mxu_pack`` the pop of the write queue, whose head and tail select about 4,850 register bits, and in ``mxu_dma`` the stage pops and the turn between loads and stores | each unit's share against 750 ps port delays (``make synth-unit``)
    scratchpad grant into an unpacker | the beat take of ``mxu_unpacker``, which enables its request address, the write of the beat record into its buffer and the load of a whole job into its address generator | 591.9 ps from ``mxu_pack`` into ``mxu_unpack`` in the engine timing (``make synth``), across the request crossbar
    pop of an unpacker's beat buffer, combinational from ``srf_free_i`` of ``mxu_srcrf`` | 2,432 conversion register enables per unpacker, of which ``mxu_unpack_r2_w1_b2`` holds 304 | each unit's share against the SDC's port delays (``make synth-unit``)
@@ -448,10 +448,10 @@ Build covers the hierarchical blocks, Verilator and the compiler, and Run the si
    ``lanes`` | 64 x ``mxu_lane`` (9,000), 32 x ``mxu_combine`` (11,645) | 215 s | 5 s | Passed
    ``unpack`` | ``mxu_unpack_r2_bb`` (104,380), 16 x ``mxu_unpack_conv`` (6,639) | 442 s | 6 s | Passed
    ``dma`` | ``mxu_dma`` (40,867) | 185 s | 4 s | Passed
-   ``pack`` | ``mxu_pack_ctrl_r2`` (17,503), ``mxu_pack_ring_r2`` (37,530), ``mxu_pack_wq`` (23,127), 64 x ``mxu_pack_conv`` (6,826), 515,024 in all, ``mxu_pack`` as RTL | 375 s | 7 s | Passed
+   ``pack`` | ``mxu_pack_ctrl_r2`` (18,580), ``mxu_pack_ring_r2`` (37,530), ``mxu_pack_wq`` (24,240), 64 x ``mxu_pack_conv`` (7,525), ``mxu_pack`` as RTL | 419 s | 6 s | Passed
    ``spad`` | ``mxu_spad_bb`` (64,887), 32 x ``mxu_spad_bank`` (1,466), 34 x ``mxu_spad_read_return`` (7,929) | 459 s | 5 s | Passed
    ``math_array`` | ``mxu_math_array_r2`` (15,237), lanes and combiners RTL | 190 s | 4 s | Passed
 
-The ``spad`` run is of the scratchpad after its split into parts and its renames, 9 min 53 s with synthesis. The ``csr`` and ``math_array`` runs are of the run bit that follows a halt in its own cycle and of the registered overflow and flush counts. In the ``pack`` run the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator were equal to the model, in 254 cycles of GEMM as before the split.
+The ``cmd``, ``seq``, ``acc``, ``math_array``, ``lanes``, ``unpack`` and ``pack`` runs are of the current RTL, two at a time with ``GLS_BUILD_JOBS=2``, and the ``pack`` run has the copies of the pipeline enable. The ``dma`` and ``spad`` rows are of earlier RTL of this release. The ``spad`` run is of the scratchpad after its split into parts and its renames, 9 min 53 s with synthesis. The ``csr`` and ``math_array`` runs are of the run bit that follows a halt in its own cycle and of the registered overflow and flush counts. In the ``pack`` run the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator were equal to the model, in 254 cycles of GEMM as before the split.
 
 A fault put into a netlist is found by the run. With one AOI21 cell of ``mxu_acc_r2``, in the logic of bit 5 of the packer's read data, changed to an OAI21, the ``acc`` run (flat build) failed with 10 mismatching words of the result, each with bit 5 set where the model has it clear. With one XOR2 cell of ``mxu_lane`` changed to an XNOR2, the ``lanes`` run with its hierarchical blocks failed with 362 mismatching words. Both faulty netlists were copies run by hand with ``syn/gls/test_gls_top.py``, and the target runs none of them.

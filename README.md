@@ -23,7 +23,7 @@ Sombor-MXU is the matrix engine of one accelerator tile. A host programs it over
 - Stochastic rounding, chosen per MATH and PACK command, with one 32-bit xorshift generator per output datum of the math array and per conversion lane of the packer, seeded in command order. MATH rounds stochastically into BF16 and FP16 accumulators after aligning every term to 23 fractional bits, forwarded results included, and PACK in every floating-point narrowing and in INT32 to FP32.
 - Sticky status, saturating overflow and flush counts, interrupts and 14 performance counters, which account for every math-active cycle. The C register header is `sw/mxu_regs.h`.
 
-This is release 1.0 with stochastic rounding added. Every feature above is built and tested, and no entry of `doc/known_issues.rst` is a data corruption or a hang. Stochastic rounding is not yet claimed as release 1.1, because the layouts of several builds whose netlists it changed have not been repeated (`doc/known_issues.rst` lists them).
+This is release 1.0 with stochastic rounding added. Every feature above is built and tested, and no entry of `doc/known_issues.rst` is a data corruption or a hang. Stochastic rounding is not yet claimed as release 1.1, because the layouts of four builds whose netlists it changed (`mxu_cmd_r2`, `mxu_acc_r2`, `mxu_pack_ctrl_r2` and `mxu_pack_wq`) have not passed on the current RTL (`doc/known_issues.rst` lists them).
 
 The specification is in `doc/`: `interface.rst` (ports, registers, commands, ordering, reset), `numerics.rst` (arithmetic contract and error bound), `verification.rst`, `mutants.rst`, `design_review.rst`, `physical.rst` and `known_issues.rst`.
 
@@ -62,17 +62,17 @@ Each figure names the make target or test that produced it on this repository's 
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.7% branch over the RTL, every unit at 97% or more (target 90%) | `make coverage` |
 | test plan cover points | 40 of 40 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 29 of 36 killed, 4 proved equivalent by register cuts (one also with eqy), proved again in every CI run, 2 waived, 1 survivor (M037, in `doc/known_issues.rst`) | `make mutants` |
-| engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | missed on the current RTL: register to register WNS -204.3 ps (2,416 endpoints failing), all inside the packer, from the write queue's full flag through the pipeline enable into the first stage registers of the packer's control; stage A inside each combiner +401.4 ps (release 1.0: +345.6 ps); the Dst path into the combiners +316.3 ps (272 endpoints under the 350 ps margin). Listed in `doc/known_issues.rst` | `make synth` |
-| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds on the RTL of release 1.0, and in `mxu_combine`, `mxu_pack_conv` and `mxu_csr_r2` on the current RTL. `mxu_seq_r2`, `mxu_cmd_r2`, `mxu_acc_r2`, `mxu_pack_ctrl_r2` and `mxu_pack_wq` have changed since and were not checked again (`doc/known_issues.rst`) | `make gls-<build>` |
-| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units on the RTL of release 1.0, and for `csr` on the current RTL (`make gls-unit-csr`). The other units changed by stochastic rounding and the review changes (cmd, seq, math_array, lanes, acc, pack and unpack) were not run again (`doc/known_issues.rst`) | `make gls-units` |
+| engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +250.3 ps, no endpoint failing, 336 endpoints under the 350 ps wire margin (release 1.0: +368.8 ps, none under it): 64 from the packer's output format register into its lanes' first stage and 272 on the Dst path into the combiners (+316.3 ps); stage A inside each combiner +401.4 ps (release 1.0: +345.6 ps). Listed in `doc/known_issues.rst` | `make synth` |
+| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds on the RTL of release 1.0, and in `mxu_combine`, `mxu_pack_conv`, `mxu_csr_r2`, `mxu_seq_r2` and `mxu_cmd_r2` on the current RTL. `mxu_acc_r2`, `mxu_pack_ctrl_r2` and `mxu_pack_wq` have changed since and were not checked again (`doc/known_issues.rst`) | `make gls-<build>` |
+| 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units on the RTL of release 1.0, and on the current RTL for the eight units that stochastic rounding and the review changes changed (csr, cmd, seq, math_array, lanes, acc, pack and unpack) | `make gls-unit-<unit>` |
 
-Unit layouts at ROWS = 2 (`make pnr`) passed sign-off for all seventeen builds, each with `make pnr-<build>`, on the RTL of release 1.0. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. Stochastic rounding and the review changes that came with it changed the sources of `mxu_combine`, `mxu_pack_conv`, `mxu_pack_ctrl_r2`, `mxu_pack_wq`, `mxu_seq_r2`, `mxu_cmd_r2`, `mxu_csr_r2` and `mxu_acc_r2`. Of these, `mxu_combine`, `mxu_pack_conv` and `mxu_csr_r2` were laid out again on the current RTL and pass, and the table gives their new figures. The other rows are of release 1.0's RTL, and the builds still to be laid out again are listed in `doc/known_issues.rst`. The Physical design chapter (`doc/physical.rst`) records the builds' attempts and figures.
+Unit layouts at ROWS = 2 (`make pnr`) passed sign-off for all seventeen builds, each with `make pnr-<build>`, on the RTL of release 1.0. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. Stochastic rounding and the review changes that came with it changed the sources of `mxu_combine`, `mxu_pack_conv`, `mxu_pack_ctrl_r2`, `mxu_pack_wq`, `mxu_seq_r2`, `mxu_cmd_r2`, `mxu_csr_r2` and `mxu_acc_r2`. Of these, `mxu_combine`, `mxu_pack_conv`, `mxu_csr_r2` and `mxu_seq_r2` were laid out again on the current RTL and pass, and the table gives their new figures. `make pnr-mxu_cmd_r2` on the current RTL routed cleanly and failed sign-off by 8.2 ps of hold at BC, and its build now keeps a wider hold margin. The other rows are of release 1.0's RTL, and the builds still to be laid out again are listed in `doc/known_issues.rst`. The Physical design chapter (`doc/physical.rst`) records the builds' attempts and figures.
 
 | build | cells | cell area | setup WNS WC / BC | hold WNS WC / BC | TNS | DRC | routed | measured by |
 |---|---|---|---|---|---|---|---|---|
 | mxu_cmd_r2 | 30,841 + 8 macros | 5,978.9 um² | +85.7 / +563.2 ps | +29.3 / +5.1 ps | 0 | 0 | all nets | `make pnr-mxu_cmd_r2` |
 | mxu_dma | 41,230 | 5,839.8 um² | +798.8 / +880.9 ps | +26.2 / +13.5 ps | 0 | 0 | all nets | `make pnr-mxu_dma` |
-| mxu_seq_r2 | 5,966 | 804.4 um² | +682.7 / +821.8 ps | +9.2 / +7.8 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
+| mxu_seq_r2 | 6,556 | 879.1 um² | +756.7 / +860.6 ps | +23.0 / +11.9 ps | 0 | 0 | all nets | `make pnr-mxu_seq_r2` |
 | mxu_acc_r2 | 22,017 + 32 macros | 9,881.8 um² | +529.5 / +746.9 ps | +35.0 / +19.9 ps | 0 | 0 | all nets | `make pnr-mxu_acc_r2` |
 | mxu_lane | 8,871 | 1,132.3 um² | +293.6 / +1,030.4 ps | +18.2 / +9.7 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
 | mxu_combine | 11,697 | 1,372.2 um² | +44.8 / +1,061.7 ps | +28.5 / +13.7 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
