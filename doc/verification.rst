@@ -321,7 +321,7 @@ The reference model keeps its scratchpad and accumulator images through a reset,
      - Rules of the MATH section and the math counters of the Status section, with expected values from the model or from the chapter. test_math_random_fields draws every field of up to 14 MATH commands per burst over its whole width and keeps those that push validation accepts and whose operand slots hold the command's own operand style. Eight bursts run with run clear beside the unpacks that refill and release both operand banks, four commands per unpacker and bank, the first three without release_step. The bursts must reach A tile, B block, row group and accumulator block indices that wrap, two clearing instructions of one command into one block, every op and format pair, both halves, and K steps with and without release. Every accumulator datum, LAST_TAG of both unpackers and math, IRQ_STATUS.done[3], PERF[2], PERF[13] and the PERF[1] partition are compared after each burst. test_math_loop_order runs five MATMUL, ELWMUL and ELWADD commands whose m and n indices meet in shared blocks, and the test computes each result with the loops of the chapter and with six other nestings. At least one other nesting must give another image, and the design must give the chapter's. test_math_forward_gaps reads a block 2 to 10 cycles after its last write at a distance of two instructions, the cycles set by a format wait on another block, and 1 to 10 instructions after its last write with no wait. Every issue cycle must follow the acc_fmt rule, and every datum is compared with the model. test_math_completion_places pushes 20 one-instruction commands that post a semaphore at max 0, the seventeenth also waiting on a semaphore at 0. Exactly 16 must start, with PERF[4] at 0 and QUEUE[3].count at 4. Each host write of value 0 and max 1 must then accept the oldest completion (LAST_TAG[3] and done[3]) and let one more command start, adding 10 to PERF[13], and PERF[4] must count every cycle in which the seventeenth could start but for its wait. test_math_semaphore_wait holds a command that waits on a semaphore behind a command of 320 instructions and two started commands, where PERF[4] must stay 0, and PERF[4] must then count every cycle until the host posts. test_math_wait_split makes a read behind a write of another acc_fmt the first instruction of a K step on the next bank. With that bank valid it must wait 9 hazard cycles and no bank cycle, and with the bank filled only after a host post it must count bank wait alone, PERF[5] staying 0.
    * - dv/tests/top/test_stochastic.py
      - mxu_top in mxu_tb_top, ROWS = 2 and 8
-     - The Stochastic rounding sections of the Interface and Numerics chapters. Every datum is compared with the model, and the stochastic ones also with a replay written in the test from the two chapters, which the model must match too. The replay steps its own generators per instruction and per data beat, forms each MATH result in exact rational arithmetic (the lanes of mxu_arith_exact, every term aligned to 23 fractional bits) and rounds it and each pack conversion by the F + R rule. test_sr_random_streams runs six bursts of ten MATH commands of every operation and format pair and five packs of every pair, the flags set and clear, with reseeds to random seeds, 0, all ones and a lane constant, queued back to back. test_sr_accumulate runs stochastic MATMULs into one block over 12 K steps and 3 passes, then into two, three and sixteen blocks, and ten commands that switch between nearest and stochastic into the same blocks, for BF16 and FP16, and the probes must show Dst reads at distances 1, 2 and 3 and from the RAM. test_sr_reseed_order queues C1 stochastic with reseed A, C2 nearest with reseed B, C3 stochastic without reseed and a reseed right behind C3, for MATH and PACK, and skipping C2's reseed or letting C2 step the generators must change C3. test_sr_math_corners reads at distance 1 an all-ones significand at the largest exponent (BF16 overflow, FP16 clamp) or an ordinary value, plus addends that put F + R at 2^16 and at 2^16 - 1 under a seed chosen for it, and covers the BF16 underflow edge, exact results and a value minus itself (+0), with OVF_COUNT and FLUSH_COUNT against the replay. test_sr_pack_corners packs NaN, infinity, signed-zero, INT32-limit and range-edge slots with every stochastic pair, with and without relu, and FP32 slots whose F + R lies on the thresholds of BF16, E4M3, E5M2 and FP16 outputs in pairs and last blocks. test_sr_refused pushes every refused combination, also beside count and alignment faults, and checks PSLVERR, PUSH_STATUS, ILLEGAL, STICKY, IRQ_STATUS, QUEUE and POOL. test_sr_release_words pushes release 1.0 MATH and PACK commands that write words 0 to 4 (0 to 5) while a DMA, an UNPACK and a reseeding command have left words 5 to 7 nonzero, and the stochastic commands after them must continue the earlier sequences. test_sr_reset cuts a stochastic MATMUL and a stochastic pack of 1,024 blocks with rst_ni, and the stochastic commands after it must use seed 0.
+     - The Stochastic rounding sections of the Interface and Numerics chapters. Every datum is compared with the model, and the stochastic ones also with a replay written in the test from the two chapters, which the model must match too. The replay steps its own generators per instruction and per data beat, forms each MATH result in exact rational arithmetic (the lanes of mxu_arith_exact, every term aligned to 23 fractional bits) and rounds it and each pack conversion by the F + R rule. test_sr_random_streams runs six bursts of ten MATH commands of every operation and format pair and five packs of every pair, the flags set and clear, with reseeds to random seeds, 0, all ones and a lane constant, queued back to back. test_sr_accumulate runs stochastic MATMULs into one block over 12 K steps and 3 passes, then into two, three and sixteen blocks, and ten commands that switch between nearest and stochastic into the same blocks, for BF16 and FP16, and the probes must show Dst reads at distances 1, 2 and 3 and from the RAM. test_sr_reseed_order queues C1 stochastic with reseed A, C2 nearest with reseed B, C3 stochastic without reseed and a reseed right behind C3, for MATH and PACK, and skipping C2's reseed or letting C2 step the generators must change C3. test_sr_math_corners reads at distance 1 an all-ones significand at the largest exponent (BF16 overflow, FP16 clamp) or an ordinary value, plus addends that put F + R at 2^16 and at 2^16 - 1 under a seed chosen for it, and covers the BF16 underflow edge, exact results and a value minus itself (+0), with OVF_COUNT and FLUSH_COUNT against the replay. test_sr_pack_corners packs NaN, infinity, signed-zero, INT32-limit and range-edge slots with every stochastic pair, with and without relu, and FP32 slots whose F + R lies on the thresholds of BF16, E4M3, E5M2 and FP16 outputs in pairs and last blocks. test_sr_refused pushes every refused combination, also beside count and alignment faults, and checks PSLVERR, PUSH_STATUS, ILLEGAL, STICKY, IRQ_STATUS, QUEUE and POOL. test_sr_release_words pushes release 1.0 MATH and PACK commands that write words 0 to 4 (0 to 5) while a DMA, an UNPACK and a reseeding command have left words 5 to 7 nonzero, and the stochastic commands after them must continue the earlier sequences. test_sr_reset cuts a stochastic MATMUL and a stochastic pack of 1,024 blocks with rst_ni, and the stochastic commands after it must use seed 0. test_sr_switch_forwarding queues MATMULs that alternate between stochastic and nearest into one to three blocks, so that the first instruction of each command reads the other mode's result at distance 1, 2 or 3, with reseeds of both modes among them. Each probe read is matched with the instruction that makes it, every switch must be forwarded in both directions at each distance, and every reseed must issue while instructions issued in the 9 cycles before it are still in the pipeline (the condition of cov_sr_reseed_in_flight). test_sr_refused_reseed pushes reseeding MATH and PACK commands refused for their format, count or alignment between a stochastic command with reseed and one without, and the later commands must continue the accepted seeds, which the refused seeds would change.
    * - dv/tests/top/test_ordering_spec.py, test_load_completion_seen
      - mxu_top in mxu_tb_top
      - Six rounds in which a load writes an A tile and a load writes a copy area, both at a scratchpad stride that wraps downwards, so that each load's last row is the first row read by the command that waits on its post, unpacker A and a store. The R beats are held back for 20 to 300 cycles, and most rounds run a pack of rows in the same banks beside them. The accumulator, the scratchpad and the stored bytes are compared with the model.
@@ -907,7 +907,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/top/test_math_spec.py
      - The six tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in 29 s and 44 s of processor time, the longest being test_math_random_fields with 11 s and 19 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 4. They have not yet been part of a CI run. They found no fault of the design, and the model gave the image of the chapter's loop order in every case of test_math_loop_order. With 20 commands held on their posts exactly 16 started, PERF[1] read 26 with 10 empty cycles, and each accepted completion let one more command start and added 11 to PERF[1]. PERF[4] stayed 0 while 16 completions were held and behind the long command. A read behind a write of another format at the start of a K step waited 9 hazard cycles with the next bank valid, and with that bank filled 200 cycles after run it counted 224 bank wait cycles and no hazard. Four deliberate errors put into the expected values of a copy, for one run each at ROWS = 2, made their tests fail: one bit of an expected accumulator datum flipped (test_math_random_fields), 15 completion places instead of 16 (test_math_completion_places), format waits one cycle shorter (test_math_forward_gaps) and the expected image taken from another loop nesting (test_math_loop_order). A wait whose bank becomes valid inside its hazard window, which the Status section splits between PERF[3] and PERF[5], is not tested, because no stimulus places that cycle.
    * - dv/tests/top/test_stochastic.py
-     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in about 80 s and 165 s of processor time, the longest being test_sr_accumulate with 33 s at ROWS = 8. They also passed with MXU_SEED set to each of 1 to 4 at ROWS = 2 and to 1 and 2 at ROWS = 8, and with coverage at ROWS = 8. They have not yet been part of a CI run. No design fault was found, and the model agreed with the test's replay on every datum that the replay computed. The tests were written before the design rounded stochastically, and on the RTL without it each of them failed, test_sr_refused on the pushes that the design accepted and the others on their stochastic results. test_sr_pack_corners passed once the packer rounded stochastically, and the others once the combiner did.
+     - The eight tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py with two jobs on the builds without coverage, in about 80 s and 165 s of processor time, the longest being test_sr_accumulate with 33 s at ROWS = 8. They also passed with MXU_SEED set to each of 1 to 4 at ROWS = 2 and to 1 and 2 at ROWS = 8, and with coverage at ROWS = 8. They have not yet been part of a CI run. No design fault was found, and the model agreed with the test's replay on every datum that the replay computed. The tests were written before the design rounded stochastically, and on the RTL without it each of them failed, test_sr_refused on the pushes that the design accepted and the others on their stochastic results. test_sr_pack_corners passed once the packer rounded stochastically, and the others once the combiner did. test_sr_switch_forwarding and test_sr_refused_reseed were added later and passed at both sizes on the current RTL, with the other eight, in 332 s of processor time for the ten. Every switch between the modes was forwarded at distances 1 to 3 with no read from the RAM, and all twelve reseeds issued with instructions in the pipeline.
    * - dv/tests/top/test_ordering_spec.py
      - The five tests passed at ROWS = 2 (MXU_TOP_ROWS=2) and at ROWS = 8, run by dv/mxu_runner.py on the builds without coverage, in 37 s and 59 s of processor time, the longest being test_chain_single_buffer with 20 s and 35 s. At ROWS = 2 they also passed with MXU_SEED set to each of 1 to 8. No design fault was found. After each held load every later DMA command posted in the next cycle after the one before it, so a round of four stores and a load posted in the five cycles after the load's post. Math started exactly 16 commands from the one whose post was held, and every unpack round counted no bank wait. test_chain_single_buffer queued 69 commands with run clear before the first refusal in every program, 64 in the pool and 5 in the decode registers. A reading of the model against the Completion section found the model wrong. It set LAST_TAG and done when a command finished, before its post was granted, which no test saw because the model was compared at idle only. It now sets them when the post is granted, and test_math_places compares its LAST_TAG[3] while a post is held. Five deliberate errors in the expected values, each run once at ROWS = 2 in a copy of the file, made their tests fail: the first two posts expected in swapped order, 15 completion places instead of 16, PERF[13] expected one lower, one bit flipped in the first stored byte of each copy, and a token expected on the pack's semaphore.
    * - dv/tests/unit/math/test_math_bound16.py

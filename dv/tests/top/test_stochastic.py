@@ -27,7 +27,8 @@ import mxu_arith_exact as exact  # noqa: E402
 mm = env_module.mm
 ROWS = streams.ROWS
 SEEDS = {"sr_random_streams": 7101, "sr_accumulate": 7202, "sr_reseed_order": 7303, "sr_math_corners": 7404,
-         "sr_pack_corners": 7505, "sr_refused": 7606, "sr_release_words": 7707, "sr_reset": 7808}
+         "sr_pack_corners": 7505, "sr_refused": 7606, "sr_release_words": 7707, "sr_reset": 7808,
+         "sr_switch_forwarding": 7909, "sr_refused_reseed": 8010}
 
 # generators of the Stochastic rounding section
 MASK32 = 0xFFFFFFFF
@@ -1673,6 +1674,217 @@ async def sr_reset(dut):
     env.finish()
 
 
+# mode switches and reseeds forwarded into one block
+
+class IssueProbe:
+    """Math reseeds at issue, each with whether an instruction issued in the cycles before it is still in the
+    pipeline, from mxu_cover."""
+
+    def __init__(self, env):
+        cover = env.dut.u_top.u_cover
+        for name in ("issue_reseed", "issued_recent_q"):
+            if not hasattr(cover, name):
+                raise CheckFailure(f"mxu_cover has no {name}; the reseed checks cannot run")
+        self.env = env
+        self.reseeds = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        cover = dut.u_top.u_cover
+        while True:
+            await FallingEdge(dut.clk)
+            if int(cover.issue_reseed.value):
+                self.reseeds.append(int(cover.issued_recent_q.value) != 0)
+
+    def take(self):
+        reseeds, self.reseeds = self.reseeds, []
+        return reseeds
+
+
+def switch_commands(acc_fmt, tag, base, distance, seeds):
+    """Four MATMULs into blocks base to base + distance - 1, stochastic, nearest, stochastic and nearest, so that
+    the first instruction of each of the last three reads block base written distance instructions before by a
+    command of the other mode. The second and third reseed."""
+    opnd_fmt = mm.OPND_FP16 if acc_fmt == mm.ACC_FP16 else mm.OPND_EXP8
+    tile = 2 if acc_fmt == mm.ACC_FP16 else 0
+    b_base = 4 if acc_fmt == mm.ACC_FP16 else 0
+    commands = []
+    for index, stochastic in enumerate((True, False, True, False)):
+        extra = dict(reseed=1, seed=seeds[index - 1]) if index in (1, 2) else {}
+        commands.append(mm.math(op=mm.MATMUL, opnd_fmt=opnd_fmt, acc_fmt=acc_fmt, clear=int(index == 0),
+                                release_step=0, passes=1 + index % 2, m_count=distance, n_count=1, half=0,
+                                k_steps=2, acc_base=base, m_stride=1, n_stride=0, b_base=b_base,
+                                b_stride=int(acc_fmt != mm.ACC_FP16), a_base=tile, a_stride=0,
+                                stochastic=int(stochastic), tag=(tag + index) & 0xFF, **extra))
+    return commands
+
+
+def expected_reads(commands):
+    """(reader stochastic, writer stochastic or None, block) of every instruction that reads its block, in issue
+    order; the writer is the nearest instruction ahead into the same block within commands."""
+    writers = {}
+    reads = []
+    for c in commands:
+        for *_, block, clear in instruction_list(c):
+            if not clear:
+                reads.append((bool(c.stochastic), writers.get(block), block))
+            writers[block] = bool(c.stochastic)
+    return reads
+
+
+@cocotb.test()
+async def sr_switch_forwarding(dut):
+    """Nearest and stochastic MATMULs alternating into one block queued back to back, each command's first
+    instruction reading the result of the other mode at distance 1, 2 or 3, nearest and stochastic commands with
+    reseed issued behind instructions still in the pipeline, for BF16 and FP16 accumulators. The probes must
+    show each switch in both directions forwarded at each distance, and every slot must match the model and the
+    selected ones the exact replay."""
+    name = "sr_switch_forwarding"
+    env = make_env(dut, name, backpressure=0)
+    rng = np.random.default_rng([env.seed, ROWS])
+    await env.start()
+    a_bits, b_bits = random_bank(rng)
+    bank_a, bank_b = await fill_bank(env, a_bits, RANDOM_A, b_bits, RANDOM_B)
+    await run_queued(env, clear_halves(0xE0))
+    probe = DstProbe(env)
+    issues = IssueProbe(env)
+    replay = MathReplay(ROWS)
+    select = np.zeros((ROWS, 16), dtype=bool)
+    select[0, [1, 6, 11]] = True
+    select[ROWS - 1, [2, 9, 15]] = True
+    reached = Counter()
+    modes = {True: "stochastic", False: "nearest"}
+    for acc_fmt, base in ((mm.ACC_BF16, 4), (mm.ACC_FP16, 20)):
+        commands = []
+        for distance in (1, 2, 3):
+            seeds = special_seeds(rng, MATH_KEY, 16 * ROWS)[distance - 1:distance + 1]
+            commands += switch_commands(acc_fmt, 0x10 * distance + 4 * (acc_fmt == mm.ACC_FP16), base, distance,
+                                        seeds)
+        label = f"{name} {ACC_NAMES[acc_fmt]}"
+        acc = env.model.acc.copy()
+        probe.take()
+        issues.take()
+        await run_queued(env, commands)
+        await check_all(env, label)
+        events = set()
+        for c in commands:
+            replay.command(c, acc, bank_a, bank_b, select, events)
+        compare_blocks(env, label, acc[0], sorted({block for c in commands for *_, block, _ in instruction_list(c)}),
+                       select=select)
+
+        # each probe read against the instruction that makes it
+        reads = probe.take()
+        wanted_reads = expected_reads(commands)
+        if len(reads) != len(wanted_reads):
+            env.fail(f"{label}: the probes show {len(reads)} Dst reads, the commands make {len(wanted_reads)}")
+        for distance, (reader, writer, _) in zip(reads, wanted_reads):
+            if writer is not None and writer != reader and distance:
+                reached[f"{ACC_NAMES[acc_fmt]} {modes[writer]} to {modes[reader]} at distance {distance}"] += 1
+        in_flight = issues.take()
+        reseeding = [c for c in commands if c.reseed]
+        env.log.info("%s: Dst distances %s, reseeds in flight %s, rounding %s", label, dict(Counter(reads)),
+                     in_flight, sorted(events))
+        if len(in_flight) != len(reseeding) or not all(in_flight):
+            env.fail(f"{label}: {len(reseeding)} reseeding commands queued behind others, the issue probe shows "
+                     f"reseeds {in_flight} (True where instructions were still in the pipeline)")
+        for c, flight in zip(reseeding, in_flight):
+            reached[f"{ACC_NAMES[acc_fmt]} {modes[bool(c.stochastic)]} reseed in flight"] += int(flight)
+        for event in events:
+            reached[f"{ACC_NAMES[acc_fmt]} {event}"] += 1
+    wanted = [f"{ACC_NAMES[acc]} {modes[writer]} to {modes[not writer]} at distance {distance}" for acc in SR_ACC
+              for writer in (True, False) for distance in (1, 2, 3)]
+    wanted += [f"{ACC_NAMES[acc]} {mode} reseed in flight" for acc in SR_ACC for mode in ("stochastic", "nearest")]
+    wanted += [f"{ACC_NAMES[acc]} {event}" for acc in SR_ACC for event in ("up", "truncated")]
+    require(env, name, reached, wanted)
+    probe.task.cancel()
+    issues.task.cancel()
+    await env.check(name, final=True)
+    env.finish()
+
+
+# refused reseeds
+
+@cocotb.test()
+async def sr_refused_reseed(dut):
+    """Reseeding MATH and PACK commands that push validation refuses, for their format, count or alignment,
+    between a stochastic command with reseed and a stochastic command without. The refused seeds must not reach
+    the generators, so that the later commands continue the sequences of the earlier ones."""
+    name = "sr_refused_reseed"
+    env = make_env(dut, name, backpressure=0)
+    rng = np.random.default_rng([env.seed, ROWS])
+    await env.start()
+    a_bits, b_bits = random_bank(rng)
+    bank_a, bank_b = await fill_bank(env, a_bits, RANDOM_A, b_bits, RANDOM_B)
+    await run_queued(env, clear_halves(0xE0))
+    acc = env.model.acc.copy()
+    window = OutputWindow()
+    reached = Counter()
+    math_seed, refused_math_seed, pack_seed, refused_pack_seed = (int(x) for x in rng.integers(1, 1 << 32, 4))
+
+    first_math = random_math(rng, 0x10, 0, True, op=mm.MATMUL, acc_fmt=mm.ACC_BF16, reseed=True, seed=math_seed)
+    first_pack = random_pack(rng, window, 0x11, 1, mm.ACC_FP32, mm.OUT_BF16, True, reseed=True, seed=pack_seed)
+    math_base = dict(op=mm.MATMUL, clear=1, release_step=0, passes=1, m_count=1, n_count=1, k_steps=1,
+                     reseed=1, seed=refused_math_seed)
+    pack_base = dict(half=1, m_count=1, n_count=1, spad_addr=OUTPUTS, row_stride=256, reseed=1,
+                     seed=refused_pack_seed)
+    refused = [mm.math(opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_FP32, stochastic=1, tag=0x20, **math_base),
+               mm.math(opnd_fmt=mm.OPND_FP16, acc_fmt=mm.ACC_FP16, stochastic=1, tag=0x21,
+                       **dict(math_base, passes=0)),
+               mm.math(opnd_fmt=mm.OPND_EXP8, acc_fmt=mm.ACC_BF16, stochastic=0, tag=0x22,
+                       **dict(math_base, m_count=9)),
+               mm.pack(slot_fmt=mm.ACC_INT32, out_fmt=mm.OUT_INT8, stochastic=1, tag=0x23, **pack_base),
+               mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_BF16, stochastic=1, tag=0x24,
+                       **dict(pack_base, n_count=0)),
+               mm.pack(slot_fmt=mm.ACC_FP32, out_fmt=mm.OUT_E4M3, stochastic=0, tag=0x25,
+                       **dict(pack_base, spad_addr=OUTPUTS + 8))]
+    follow_math = random_math(rng, 0x30, 0, True, op=mm.MATMUL, acc_fmt=mm.ACC_BF16, reseed=False, clear=True)
+    follow_pack = random_pack(rng, window, 0x31, 1, mm.ACC_FP32, mm.OUT_BF16, True, reseed=False)
+
+    await env.write_ok(reg("CTRL"), 0)
+    await env.push_all([first_math, first_pack])
+    for c in refused:
+        want = expected_reason(c)
+        if want == mm.REFUSE_NONE:
+            raise CheckFailure(f"{name}: {c} is legal, the case is not what it is written for")
+        queues = [await env.read(reg("QUEUE", engine)) & 0x7F for engine in (mm.ENG_MATH, mm.ENG_PACK)]
+        reason = await env.push(c, retry=False)
+        after = [await env.read(reg("QUEUE", engine)) & 0x7F for engine in (mm.ENG_MATH, mm.ENG_PACK)]
+        if reason != want or after != queues:
+            env.fail(f"{name}: push of {c} gave reason {reason}, expected {want}, and QUEUE {queues} became {after}")
+        reached[f"refused with reason {want}"] += 1
+    await env.push_all([follow_math, follow_pack])
+    await env.write_ok(reg("CTRL"), CTRL_RUN)
+    await env.wait_idle(poll=8)
+    await check_all(env, name)
+
+    # the followers against the sequences the accepted reseeds started, which the refused seeds would change
+    math_replay = MathReplay(ROWS)
+    math_replay.command(first_math, acc.copy(), bank_a, bank_b, compute=False)
+    blocks = sorted({block for *_, block, _ in instruction_list(follow_math)})
+    expected = acc.copy()
+    refused_generators = Generators(MATH_KEY, 16 * ROWS, refused_math_seed)
+    math_replay.command(follow_math, expected, bank_a, bank_b, SUBSET)
+    compare_blocks(env, f"{name} stochastic MATH after the refused reseeds", expected[0], blocks, select=SUBSET)
+    other = MathReplay(ROWS)
+    other.generators = refused_generators
+    alternative = acc.copy()
+    other.command(follow_math, alternative, bank_a, bank_b, SUBSET)
+    reached["math refused seed changes the follower"] += differs(expected, alternative, blocks)
+
+    pack_replay = PackReplay(ROWS)
+    pack_replay.command(first_pack, acc[1])
+    words = pack_replay.command(follow_pack, acc[1])[0]
+    compare_pack_words(env, f"{name} stochastic PACK after the refused reseeds", follow_pack, words)
+    other = PackReplay(ROWS, refused_pack_seed)
+    reached["pack refused seed changes the follower"] += int((other.command(follow_pack, acc[1])[0] != words).any())
+    wanted = [f"refused with reason {reason}" for reason in (mm.REFUSE_FORMAT, mm.REFUSE_COUNT, mm.REFUSE_ALIGN)]
+    wanted += ["math refused seed changes the follower", "pack refused seed changes the follower"]
+    require(env, name, reached, wanted)
+    await env.check(name, final=True)
+    env.finish()
+
+
 # pytest entry points, on the top-level builds at both sizes
 
 SIZES = [pytest.param(2, id="rows2"), pytest.param(8, id="rows8")]
@@ -1720,3 +1932,13 @@ def test_sr_release_words(rows):
 @pytest.mark.parametrize("rows", SIZES)
 def test_sr_reset(rows):
     run_case("sr_reset", rows)
+
+
+@pytest.mark.parametrize("rows", SIZES)
+def test_sr_switch_forwarding(rows):
+    run_case("sr_switch_forwarding", rows)
+
+
+@pytest.mark.parametrize("rows", SIZES)
+def test_sr_refused_reseed(rows):
+    run_case("sr_refused_reseed", rows)
