@@ -21,8 +21,6 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
      - On this release's final state, ``.ci/run`` on the 8-core machine (clean clone, empty HOME, nothing else running) passed in 641 s, inside the thirty-minute aim, with lint (58 s), elab (95 s), tests (421 s) and formal (418 s) inside the ten-minute aim and mutants (631 s) past it. The same state has not been run on two cores. A run pinned to two cores of an earlier state of this release, before the numerics rule, control rule, race, command flow, random pack and specification tests were added, passed in 3,308 s, well inside the 120-minute limit. The Verification chapter gives the stages.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
-   * - Mutant runs
-     - Of the 36 rows, 29 are killed, M007, M012, M017 and M021 are proved equivalent, M013 and M018 are waived, which is the limit of two, and M037 survives. ``make mutants`` and ``make ci`` prove the four equivalent rows again with register cuts. The six rows M032 to M037 were drawn with ``--since`` on the lines that stochastic rounding and the review changes added, and five are killed. M037 reads unpacker B's FP8 flush event at index 2 instead of 1, which drops that event from STICKY.fp8_flush, and test_registers, its test, raises no FP8 flush on unpacker B. It needs a new check in that test and is open.
    * - Wires between layout parts
      - Every build of ``make pnr`` passes sign-off, but the packer and the scratchpad are laid out by parts and the math array by its lanes, combiners and one row of the Dst select, so the wires between the parts are timed only by ``make synth``, without wire models. No layout of the whole engine is run.
    * - FP8 unpack beside its scale granules

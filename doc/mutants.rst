@@ -349,8 +349,8 @@ Every row was run with ``run.py`` on the shared machine, the unit rows two at a 
      - csr
      - control
      - test_registers
-     - survived
-     - Unpacker B's FP8 flush event is read at index 2, and the test raises no flush on unpacker B. Listed in Known issues.
+     - killed
+     - Unpacker B's FP8 flush event is read at index 2. It survived test_registers until the test raised an FP8 flush on each unpacker, and is now killed on the ROWS = 2 build (``run.py --ids M037 --env MXU_TOP_ROWS=2``), where STICKY reads 0x0 against the model's 0x4 after the flush on unpacker B.
 
 Survivors
 ---------

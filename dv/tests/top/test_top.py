@@ -647,6 +647,28 @@ async def registers(dut):
     sticky = await env.read(reg("STICKY"))
     if irq != 0x82 or not sticky & 1:
         env.fail(f"unpack of infinities with irq: IRQ_STATUS {irq:#x} (expected 0x82), STICKY {sticky:#x}")
+
+    # fp8 flush on either unpacker
+    # E4M3 +-2^-9 with scale byte 9 has a scaled exponent of 0, and release_step 0 leaves both banks free
+    await env.preload([(0x200, bytes([0x01, 0x81] * 128)), (0x300, bytes([9] * 16))])
+    for unit_b in (0, 1):
+        engine = mm.ENG_UNPACK_B if unit_b else mm.ENG_UNPACK_A
+        label = f"E4M3 flush on unpacker {'B' if unit_b else 'A'} with irq"
+        await env.write_ok(reg("STICKY"), 0x1FF)
+        await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
+        env.model.status.nan_inf = env.model.status.scale_sat = env.model.status.fp8_flush = False
+        await env.push(mm.unpack(unit_b=unit_b, in_fmt=mm.IN_E4M3, spad_addr=0x200, row_stride=16, scale_addr=0x300,
+                                 count=1, k_steps=1, release_step=0, irq=1, tag=0x23 + unit_b))
+        await env.wait_idle()
+        expected_sticky = env.model.status.sticky()
+        if expected_sticky != env_module.STICKY_FP8_FLUSH:
+            env.fail(f"{label}: the model gives STICKY {expected_sticky:#x}, not fp8_flush alone")
+        expected_irq = 1 << engine | (env_module.IRQ_NUMERIC if expected_sticky else 0)
+        irq = await env.read(reg("IRQ_STATUS"))
+        sticky = await env.read(reg("STICKY"))
+        if irq != expected_irq or sticky != expected_sticky:
+            env.fail(f"{label}: IRQ_STATUS {irq:#x} (expected {expected_irq:#x}), "
+                     f"STICKY {sticky:#x} (expected {expected_sticky:#x})")
     await env.write_ok(reg("STICKY"), 0x1FF)
     await env.write_ok(reg("IRQ_STATUS"), 0x1FF)
     await env.write_ok(reg("CTRL"), 0)

@@ -61,7 +61,7 @@ Each figure names the make target or test that produced it on this repository's 
 | formal proofs (semaphores, operand banks, forwarding of the accumulator operand) with the proved units' own assertions, except those listed in `doc/known_issues.rst` | all pass by k-induction | `make formal` |
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.7% branch over the RTL, every unit at 97% or more (target 90%) | `make coverage` |
 | test plan cover points | 40 of 40 hit | `make coverage` |
-| mutants (deliberate one-line test bugs applied to copies) | 29 of 36 killed, 4 proved equivalent by register cuts (one also with eqy), proved again in every CI run, 2 waived, 1 survivor (M037, in `doc/known_issues.rst`) | `make mutants` |
+| mutants (deliberate one-line test bugs applied to copies) | 30 of 36 killed, 4 proved equivalent by register cuts (one also with eqy), proved again in every CI run, 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +250.3 ps, no endpoint failing, 336 endpoints under the 350 ps wire margin (release 1.0: +368.8 ps, none under it): 64 from the packer's output format register into its lanes' first stage and 272 on the Dst path into the combiners (+316.3 ps); stage A inside each combiner +401.4 ps (release 1.0: +345.6 ps). Listed in `doc/known_issues.rst` | `make synth` |
 | reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds on the RTL of release 1.0, and in `mxu_combine`, `mxu_pack_conv`, `mxu_csr_r2`, `mxu_seq_r2` and `mxu_cmd_r2` on the current RTL. `mxu_acc_r2`, `mxu_pack_ctrl_r2` and `mxu_pack_wq` have changed since and were not checked again (`doc/known_issues.rst`) | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units on the RTL of release 1.0, and on the current RTL for the eight units that stochastic rounding and the review changes changed (csr, cmd, seq, math_array, lanes, acc, pack and unpack) | `make gls-unit-<unit>` |
