@@ -99,7 +99,9 @@ module mxu_csr_status
   csr_sticky_t  sticky_d;
   refuse_e      push_reason_q;
   csr_illegal_t illegal_q;
+  csr_illegal_t illegal_d;
   csr_irq_t     irq_enable_q;
+  csr_irq_t     irq_enable_d;
   csr_irq_t     irq_status_q;
   csr_irq_t     irq_status_clear;
   csr_irq_t     irq_status_d;
@@ -129,6 +131,26 @@ module mxu_csr_status
     sticky_d.reserved     = '0;
     irq_status_d          = (irq_status_q & ~irq_status_clear) | irq_set;
     irq_status_d.reserved = '0;
+
+    illegal_d             = illegal_q;
+    if (illegal_event && !sticky_q.illegal) begin
+      illegal_d.reason = push_reason_i;
+      illegal_d.opcode = staged_head_i.opcode;
+      illegal_d.tag    = staged_head_i.tag;
+    end
+    illegal_d.reserved0 = '0;
+    illegal_d.reserved1 = '0;
+    illegal_d.reserved2 = '0;
+
+    irq_enable_d        = irq_enable_q;
+    if (write_i.irq_enable) begin
+      irq_enable_d.done         = irq_write.done;
+      irq_enable_d.dma_err      = irq_write.dma_err;
+      irq_enable_d.illegal      = irq_write.illegal;
+      irq_enable_d.numeric      = irq_write.numeric;
+      irq_enable_d.log_overflow = irq_write.log_overflow;
+    end
+    irq_enable_d.reserved = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,19 +180,8 @@ module mxu_csr_status
       if (push_refused_i) begin
         push_reason_q <= push_reason_i;
       end
-      if (illegal_event && !sticky_q.illegal) begin
-        illegal_q.reason <= push_reason_i;
-        illegal_q.opcode <= staged_head_i.opcode;
-        illegal_q.tag    <= staged_head_i.tag;
-      end
-
-      if (write_i.irq_enable) begin
-        irq_enable_q.done         <= irq_write.done;
-        irq_enable_q.dma_err      <= irq_write.dma_err;
-        irq_enable_q.illegal      <= irq_write.illegal;
-        irq_enable_q.numeric      <= irq_write.numeric;
-        irq_enable_q.log_overflow <= irq_write.log_overflow;
-      end
+      illegal_q    <= illegal_d;
+      irq_enable_q <= irq_enable_d;
       irq_status_q <= irq_status_d;
       irq_q        <= (irq_status_q & irq_enable_q) != '0;
     end
