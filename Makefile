@@ -100,20 +100,15 @@ coverage-report: venv
 
 # every row of dv/mutants/mutants.tsv against its own test, the top-level rows on the
 # ROWS = 2 build of the top testbench
+# a row that survives fails the target, as does a row that cannot run
 # three jobs, or one per core on a smaller machine
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 3 ? n : 3)))
-# in CI (MUTANTS_SURVIVORS=report) rows that ran and survived are reported, because they
-# are listed in doc/known_issues.rst, while a row that could not run still fails
-MUTANTS_SURVIVORS ?= fail
 # the largest process of a job is Verilator, about 0.5 GB for the top level at ROWS = 2, or a
 # proof of an equivalent row, under 0.8 GB, so make ci runs one job per core
 MUTANT_ARGS ?=
 mutants: venv
-	@status=0; nice $(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
-	  --env MXU_TOP_ROWS=2 $(MUTANT_ARGS) || status=$$?; \
-	if [ $$status -eq 3 ] && [ "$(MUTANTS_SURVIVORS)" = report ]; then \
-	  echo "surviving mutants reported, listed in doc/known_issues.rst"; status=0; fi; \
-	exit $$status
+	nice $(PY) dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
+	  --env MXU_TOP_ROWS=2 $(MUTANT_ARGS)
 
 # the CI stages are independent, so they run side by side, and each one's wall-clock and
 # processor seconds go to build/ci-times.txt
@@ -127,8 +122,7 @@ CI_JOBS := $(shell echo $$(($(NPROC) + $(words $(CI_STAGES)))))
 ci: venv
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci-times.txt
-	@status=0; $(MAKE) -k -j$(CI_JOBS) --output-sync=target MUTANTS_SURVIVORS=report \
-	  MUTANT_JOBS=$(NPROC) \
+	@status=0; $(MAKE) -k -j$(CI_JOBS) --output-sync=target MUTANT_JOBS=$(NPROC) \
 	  $(addprefix ci-,$(CI_STAGES)) || status=1; \
 	  cat $(BUILD)/ci-times.txt; exit $$status
 

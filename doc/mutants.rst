@@ -118,7 +118,7 @@ A row marked equivalent is not run against a test. Its proof (``equiv.py --cut``
    * - not proved
      - the proof of a row marked equivalent failed or did not finish
 
-The summary ends with the line ``N passed, M failed``, in which passed counts the killed mutants and failed every other selected row that is not marked equivalent or waived. The exit status is non-zero when M is not zero. ``--record`` writes the results into the status column.
+The summary ends with the line ``N passed, M failed``, in which passed counts the killed mutants and failed every other selected row that is not marked equivalent or waived. The exit status is non-zero when M is not zero, so ``make mutants`` and ``make ci`` fail on a surviving row as on a row that could not run. ``--record`` writes the results into the status column.
 
 Results
 -------

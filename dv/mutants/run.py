@@ -463,10 +463,6 @@ def main():
     killed = sum(1 for value in results.values() if value == KILLED)
     failed = sum(1 for value in results.values() if value != KILLED and not value.startswith(SETTLED))
     print(f"{killed} passed, {failed} failed")
-    # survivors alone exit with 3, so that CI can report them apart from rows that did not run
-    survived = sum(1 for value in results.values() if value == SURVIVED)
-    if failed and survived == failed:
-        return 3
     return 1 if failed else 0
 
 
