@@ -132,9 +132,9 @@ Every port except rst_ni is synchronous to the rising edge of clk_i.
 Clock and reset
 ---------------
 
-The block has one clock, clk_i, and one reset, rst_ni. Asserting rst_ni resets the block at once. Its release is synchronized inside the block, so the logic leaves reset on the second rising edge of clk_i at which rst_ni is high. In this text "in reset" covers that extension.
+The block has one clock, clk_i, and one reset, rst_ni. Asserting rst_ni resets the block at once. Its release is synchronized inside the block, so the logic leaves reset on the second rising edge of clk_i at which rst_ni is high and acts first at the third. In this text "in reset" covers that extension.
 
-No port accepts a transfer while the block is in reset. PREADY, AWVALID, WVALID, ARVALID, BREADY, RREADY and irq_o are low. An APB access that is in progress when the block leaves reset is then served normally, so an access may start in the first cycle after rst_ni rises.
+No port accepts a transfer while the block is in reset. PREADY, AWVALID, WVALID, ARVALID, BREADY, RREADY and irq_o are low. An APB access that is in progress when the block leaves reset is taken as a new access, so an access may start in the first cycle after rst_ni rises. An ordinary access of this kind completes in the cycle after the third rising edge at which rst_ni is high. An access in progress across a reset is taken as a new access in the same way, so a write acts on the reset state.
 
 Reset clears every control register, pointer, counter and valid bit to the reset values given in this chapter. In particular the pool is emptied, every semaphore is set to value 0 and maximum 15, CTRL is 0, the DMA error log is empty and the performance counters are 0. Every stochastic rounding generator of math and pack is loaded as by a reseed with seed 0.
 
@@ -301,7 +301,7 @@ A write answered with PSLVERR changes no register, except the status that record
      - 0
      - Counter n, n = 0 to 13. See the PERF table.
 
-Writing 1 to a bit of a W1C register clears it and writing 0 has no effect. When hardware sets a bit in the cycle in which the host clears it, the bit stays set. The DMA error record fields are undefined while the log is empty.
+Writing 1 to a bit of a W1C register clears it and writing 0 has no effect. When hardware sets a bit in the cycle in which the host clears it, the bit stays set. The DMA error record fields read 0 while the log is empty.
 
 .. list-table:: STATUS
    :header-rows: 1
@@ -692,7 +692,7 @@ Command semantics
 DMA
 ~~~
 
-For each row r from 0 to rows - 1, a DMA command moves row_bytes bytes between AXI address axi_addr + r * axi_stride (modulo 2^48) and scratchpad address spad_addr + r * spad_stride. A load copies from AXI to the scratchpad, and a store the other way. The AXI side is defined in the AXI manager section.
+For each row r from 0 to rows - 1, a DMA command moves row_bytes bytes between AXI address axi_addr + r * axi_stride and scratchpad address spad_addr + r * spad_stride. Every AXI address, within a row as well, is taken modulo 2^48, so a row that runs past the top of the address space continues at address 0 in a new burst. A load copies from AXI to the scratchpad, and a store the other way. The AXI side is defined in the AXI manager section.
 
 Loads and stores are two independent directions. Each has its own burst split, its own 16 outstanding bursts and its own AXI channels, so a load starts while an earlier store is still moving data and the other way round. Commands start in queue order, and a command's bursts are issued while bursts of the previous command of its direction are still outstanding. Both directions share the DMA's scratchpad requester, and when the load has granules to write and the store granules to read in the same cycle, the requester serves them in alternate cycles.
 
@@ -747,7 +747,7 @@ Each element is converted to a 19-bit operand (sign, 10-bit man, 8-bit exp, laid
 
 NaN and infinity inputs of BF16, FP16 and FP32 are converted like any other value.
 
-An FP8 element at byte address x uses the E8M0 scale byte S at scale_addr + ((x - spad_addr) >> 5), one scale per 32 bytes of the command's address range. Its value is the FP8 value (E4M3 with bias 7, E5M2 with bias 15, subnormals normalized) times 2^(S - 127). With E the biased exponent (bias 127) of that value and the FP8 mantissa bits below the leading one placed left-aligned in man, the rules are applied in this order:
+An FP8 element uses the E8M0 scale byte S at scale_addr + (o >> 5), taken modulo 2^19, one scale per 32 bytes of the command's address range. Here o = s * step_stride + t * slot_stride + r * row_stride + b is the element's offset from spad_addr before any reduction modulo 2^19, with r its row in the addressing table (k, j or i) and b its byte in that row. The element's value is the FP8 value (E4M3 with bias 7, E5M2 with bias 15, subnormals normalized) times 2^(S - 127). With E the biased exponent (bias 127) of that value and the FP8 mantissa bits below the leading one placed left-aligned in man, the rules are applied in this order:
 
 #. S = 0xFF, an E4M3 NaN (S.1111.111) or an E5M2 exponent of 31 gives exp 255 with the sign kept. man is 0 for an E5M2 infinity with S other than 0xFF and 0x3FF otherwise. Event nan_inf.
 #. A zero element gives the all-zero operand with no event.
@@ -901,7 +901,7 @@ Ordering
    * - One semaphore, several requests in one cycle
      - Resolved by the rules of the Semaphores section.
    * - Accumulator half, math read and pack read in one cycle
-     - Math is served. The pack read is held for that cycle. Math can read a half in every cycle of a command, so a pack read of that half can wait until the math command ends, and the wait has no other bound.
+     - Math is served. The pack read is held for that cycle. Math can read a half in every cycle, across back-to-back commands as well, so a pack read of that half waits until math stops reading it. The wait has no other bound.
    * - Accumulator block, math write and pack read of the same half and block in one cycle
      - The pack read is held for that cycle and sees the write when it is granted.
    * - Accumulator block, pack read and math writes in other cycles
@@ -916,6 +916,8 @@ Ordering
      - The order is free. The load's granule writes and the store's granule reads interleave, so for each granule that both touch the store sends either the old or the new value to memory. Software orders them with a semaphore.
    * - AXI memory, a load and a store on overlapping addresses
      - The order is free, because the DMA issues loads and stores independently and AXI orders nothing between its read and write channels. A store posts only after all its B responses, so a load that waits on that post reads the stored data.
+   * - DMA error log, a pop and a new record in one cycle
+     - The pop frees its entry first, so a record that arrives while the log is full takes that entry and is kept.
    * - A register bit set by hardware and cleared by the host in one cycle
      - The bit stays set.
 
@@ -935,7 +937,7 @@ The log holds eight records, read oldest first through DMA_ERR_INFO and DMA_ERR_
 Status, interrupts and counters
 -------------------------------
 
-Each result datum that math writes into the accumulator is counted in OVF_COUNT when it overflowed and in FLUSH_COUNT when it was flushed, as the Numerics chapter defines. Both counters saturate at 2^32 - 1. A write clears the counter, and results counted in the setup cycle of the write are not included.
+Each result datum that math writes into the accumulator is counted in OVF_COUNT when it overflowed and in FLUSH_COUNT when it was flushed, as the Numerics chapter defines. Both counters saturate at 2^32 - 1. A result is counted at the clock edge at which it sets STICKY.overflow or STICKY.flush and IRQ_STATUS.numeric. A write clears the counter at the edge that ends its setup cycle, and results counted at that edge are not included.
 
 .. list-table:: PERF counters, 32 bits, wrapping
    :header-rows: 1
@@ -956,7 +958,7 @@ Each result datum that math writes into the accumulator is counted in OVF_COUNT 
    * - 5
      - Hazard, an instruction waiting because the newest write in flight to its block has another accumulator format, while both regions of its operand bank are valid.
    * - 6 to 10
-     - Busy DMA, unpacker A, unpacker B, math and pack, an engine with a command started and its completion not yet accepted.
+     - Busy DMA, unpacker A, unpacker B, math and pack, an engine with a command started and its completion not yet accepted. The count runs from the cycle after the start up to and including the acceptance cycle (a one-instruction MATH command accepted 12 cycles after its start adds 12).
    * - 11
      - DMA bytes moved. Each complete DMA command has added rows x row_bytes.
    * - 12

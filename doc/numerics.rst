@@ -10,13 +10,14 @@ Every floating-point result that math writes into the accumulator is defined bit
 * The Wormhole normalization erratum for an accumulator value of -1 is not reproduced.
 * DstLow is always 0, also with a 16-bit accumulator.
 * The page's stochastic rounding is replaced by the rounding of section Stochastic rounding below, which only a command with its stochastic flag uses.
+* An FP16 result whose exponent would be 64 or more also becomes the largest magnitude of its sign. Only an operand read as FP16 with an exponent field above 31 gives such a result, for example an EXP8 operand in an FP16 command, and the page leaves such an operand unsupported.
 
 In short, each output position is served by a pair of lanes of eight multipliers. A multiplier takes 5 bits of the A operand and 7 bits of the B operand, chosen by the fidelity phase. Each lane aligns its products to its largest exponent and rounds them to 10 fractional bits with ties away from zero. Lane r0 then aligns both lane sums (ties towards positive infinity) and the accumulator datum (ties away from zero) to their common exponent and rounds the sum once into the accumulator format. The reference page is authoritative for every detail. This chapter gives the choices that the page leaves to an implementation, the encodings and the status counts, and the error bound that the rounding steps imply.
 
 Operands
 --------
 
-An operand is 19 bits in the layout of the reference page's Operand. It is zero exactly when its exp field is 0. Every mantissa and exponent bit is read, whatever the source format, except bit 0 of an A operand's mantissa in MATMUL and ELWMUL, which no multiplier sees, and exponent 255 (31 for FP16 operands) is an ordinary exponent, not an infinity or NaN.
+An operand is 19 bits in the layout of the reference page's Operand. It is zero exactly when its exp field is 0. Every mantissa and exponent bit of an EXP8 or FP16 operand is read, whatever the source format, except bit 0 of an A operand's mantissa in MATMUL and ELWMUL, which no multiplier sees, and exponent 255 (31 for FP16 operands) is an ordinary exponent, not an infinity or NaN.
 
 .. list-table:: Operand fields
    :header-rows: 1
@@ -48,7 +49,7 @@ The operand format of a math command (opnd_fmt) tells the lanes how to read the 
      - exp is the 5-bit FP16 exponent field (0 to 31), not rebiased.
    * - INT8
      - INT8
-     - Bits [7:0] hold a two's complement value and bits [18:8] are 0. See INT8 arithmetic.
+     - The lanes read bits [7:0] as a two's complement value and ignore bits [18:8], which INT8 unpacking leaves 0. See INT8 arithmetic.
 
 Instructions
 ------------
@@ -126,7 +127,7 @@ The reference page defines these outcomes, listed here because the status counts
 * There are no subnormals. A result whose exponent would be 0 or less is +0 (a flush), and a zero result is always +0.
 * A lane whose rebiased exponent is 0 or, computed modulo 1024, 512 or more has underflowed and contributes nothing. This is not a flush.
 * An FP32 or BF16 result whose exponent would be 255 or more becomes an infinity of its sign.
-* An FP16 result whose exponent would be 32 or more becomes the largest magnitude of its sign (exponent 31, mantissa all ones, 0x7FFF or 0xFFFF).
+* An FP16 result whose exponent would be 32 to 63 becomes the largest magnitude of its sign (exponent 31, mantissa all ones, 0x7FFF or 0xFFFF).
 
 INT8 arithmetic
 ---------------
