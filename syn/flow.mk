@@ -222,7 +222,8 @@ pnr-%:
 # (port/N checks the valid flag, the top bit, of each of N elements, and input=value holds
 # an input at that value instead of zero), and the netlist of each unit of mxu_top at two
 # rows runs one GEMM in place of its RTL
-GLS_OUTPUTS.mxu_csr := pready_o pslverr_o run_o push_valid_o sem_req_valid_o irq_o
+GLS_OUTPUTS.mxu_csr := pready_o pslverr_o run_o push_valid_o sem_req_valid_o irq_o \
+  queues_empty_i=1 axi_idle_i=1 pool_free_i=64 queue_room_i=0x3060c1830 sem_max_i=0xffffffff
 GLS_OUTPUTS.mxu_cmd := push_ack_o push_refused_o sem_ack_o sem_refused_o queues_empty_o \
   pool_free_o queue_count_o eng_cmd_valid_o eng_cmd_start_o eng_sem_wait_o eng_done_ready_o done_valid_o
 GLS_OUTPUTS.mxu_seq := cmd_ready_o done_valid_o busy_o srf_rd_en_o srf_release_o issue_o/1 perf_o
@@ -242,6 +243,11 @@ GLS_OUTPUTS.mxu_srcrf := a_free_o b_free_o rd_ready_o
 # of each unpacker) are held valid on bank 0, where the grant follows the pointer.
 GLS_OUTPUTS.mxu_spad_access := slot_valid_i=0x101 slot_gnt_o conflict_o
 GLS_OUTPUTS.mxu_spad_return := rvalid_o
+
+# a unit with a register file then reads every register over APB, on the synthesized
+# netlist and on the front end's netlist after proc, in which a bit that the front end left
+# undefined is still X (the inputs above hold the command unit's reset state)
+GLS_REGISTERS.mxu_csr := $(MXU_SYN_DIR)/gls/csr_registers.txt
 
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -266,15 +272,32 @@ gls-synth-%:
 	  $(call orfs_results,$(PNR_WORK),$*)/1_2_yosys.v > $(GLS_WORK)/$*.synth.log 2>&1 \
 	  || { tail -20 $(GLS_WORK)/$*.synth.log; exit 1; }
 
+gls_registers = $(GLS_REGISTERS.$(PNR_UNIT.$(1)))
+
 gls-%:
 	@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) gls-synth-$*
 	python3 $(MXU_SYN_DIR)/gls/reset_tb.py $(call orfs_results,$(PNR_WORK),$*)/1_2_yosys.v \
-	  $(PNR_UNIT.$*) $(GLS_OUTPUTS.$(PNR_UNIT.$*)) > $(GLS_WORK)/$*_tb.sv
+	  $(PNR_UNIT.$*) $(if $(call gls_registers,$*),--registers=$(call gls_registers,$*)) \
+	  $(GLS_OUTPUTS.$(PNR_UNIT.$*)) > $(GLS_WORK)/$*_tb.sv
 	iverilog -g2012 -gno-specify -o $(GLS_WORK)/$*.vvp -s $(PNR_UNIT.$*)_gls_tb $(GLS_WORK)/$*_tb.sv \
 	  $(call orfs_results,$(PNR_WORK),$*)/1_2_yosys.v $(MXU_SYN_DIR)/macros/*.sv $(GLS_CELLS) \
 	  > $(GLS_WORK)/$*.iverilog.log 2>&1 || { tail -20 $(GLS_WORK)/$*.iverilog.log; exit 1; }
 	vvp -n $(GLS_WORK)/$*.vvp > $(GLS_WORK)/$*.gls.log 2>&1; tail -3 $(GLS_WORK)/$*.gls.log
 	@grep -q "^PASS" $(GLS_WORK)/$*.gls.log
+	$(if $(call gls_registers,$*),@$(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk \
+	  BUILD=$(abspath $(BUILD)) gls-frontend-$*)
+
+# the same testbench on the front end's netlist, with $bwmux cells, which Icarus lacks, in gates
+gls-frontend-%:
+	yosys -q -p "read_rtlil $(call orfs_results,$(PNR_WORK),$*)/1_1_yosys_canonicalize.rtlil; \
+	  proc; flatten; opt_clean; techmap t:\$$bwmux; write_verilog -noattr $(GLS_WORK)/$*_frontend.v" \
+	  > $(GLS_WORK)/$*.frontend.log 2>&1 || { tail -20 $(GLS_WORK)/$*.frontend.log; exit 1; }
+	iverilog -g2012 -o $(GLS_WORK)/$*_frontend.vvp -s $(PNR_UNIT.$*)_gls_tb $(GLS_WORK)/$*_tb.sv \
+	  $(GLS_WORK)/$*_frontend.v $(MXU_SYN_DIR)/macros/*.sv \
+	  > $(GLS_WORK)/$*.frontend.iverilog.log 2>&1 || { tail -20 $(GLS_WORK)/$*.frontend.iverilog.log; exit 1; }
+	vvp -n $(GLS_WORK)/$*_frontend.vvp > $(GLS_WORK)/$*.frontend.gls.log 2>&1; \
+	  tail -3 $(GLS_WORK)/$*.frontend.gls.log
+	@grep -q "^PASS" $(GLS_WORK)/$*.frontend.gls.log
 
 # netlists of the gate-level units that no layout build gives at the sizes of mxu_top at two
 # rows: name, unit, top parameters, black boxes

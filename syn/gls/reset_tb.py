@@ -1,7 +1,9 @@
-"""Prints the gate-level reset testbench of one unit: reset_tb.py NETLIST UNIT CHECK...
+"""Prints the gate-level reset testbench of one unit: reset_tb.py NETLIST UNIT [--registers=FILE] CHECK...
 
 An output is checked whole, or as port/N, the top bit (valid flag) of each of N elements.
 A check input=VALUE holds that input at VALUE, and every other input is held at zero.
+With --registers, the unit's APB completer then reads every register word of FILE (name,
+offset, words, value per line) and compares it whole, unknown bits included.
 """
 
 import re
@@ -9,6 +11,8 @@ import sys
 
 RESET_CYCLES = 4
 CHECK_CYCLES = 32
+APB_TIMEOUT = 16
+APB_PORTS = ("psel_i", "penable_i", "pwrite_i", "paddr_i", "prdata_o", "pready_o", "pslverr_o")
 
 
 def ports(netlist, unit):
@@ -23,12 +27,86 @@ def ports(netlist, unit):
     return found
 
 
+def registers(path):
+    """[(label, offset, value)] of a register file, value None for the cycle counter."""
+    words = []
+    for number, line in enumerate(open(path), 1):
+        fields = line.split("#")[0].split()
+        if not fields:
+            continue
+        if len(fields) != 4:
+            sys.exit(f"{path}:{number}: expected name, offset, words and value")
+        name, offset, count, value = fields[0], int(fields[1], 0), int(fields[2], 0), fields[3]
+        for index in range(count):
+            label = f"{name}[{index}]" if count > 1 or name == "PERF" else name
+            if name == "PERF":
+                label = f"PERF[{(offset - 0x200) // 4 + index}]"
+            words.append((label, offset + 4 * index, None if value == "cycles" else int(value, 0)))
+    if not words:
+        sys.exit(f"{path} lists no register")
+    return words
+
+
+def register_reads(words):
+    """Lines of the APB read task and of the reads of every register word."""
+    lines = ["  task automatic read_register(input string label, input logic [11:0] offset, input logic cycles,",
+             "                                input logic [31:0] expected);",
+             "    int unsigned waited = 0;",
+             "    @(negedge clk);",
+             "    psel_i = 1'b1;",
+             "    pwrite_i = 1'b0;",
+             "    paddr_i = offset;",
+             "    @(negedge clk);",
+             "    penable_i = 1'b1;",
+             "    #0.1;",
+             f"    while (!pready_o && waited < {APB_TIMEOUT}) begin",
+             "      @(negedge clk);",
+             "      #0.1;",
+             "      waited++;",
+             "    end",
+             "    if (pready_o !== 1'b1) begin",
+             '      $display("ERROR %0t: read of %s not answered", $time, label);',
+             "      errors++;",
+             "    end else if (pslverr_o !== 1'b0) begin",
+             '      $display("ERROR %0t: read of %s answered PSLVERR %b", $time, label, pslverr_o);',
+             "      errors++;",
+             "    end else if (cycles ? ($isunknown(prdata_o) || prdata_o == 0 || prdata_o > edges)",
+             "                        : prdata_o !== expected) begin",
+             "      if (cycles) begin",
+             '        $display("ERROR %0t: %s reads %h, %0d cycles after reset", $time, label, prdata_o, edges);',
+             "      end else begin",
+             '        $display("ERROR %0t: %s reads %h, reset value %h", $time, label, prdata_o, expected);',
+             "      end",
+             "      errors++;",
+             "    end",
+             "    @(posedge clk);",
+             "    #0.1;",
+             "    psel_i = 1'b0;",
+             "    penable_i = 1'b0;",
+             "  endtask", ""]
+    reads = [f"    read_register(\"{label}\", 12'h{offset:03x}, 1'b{int(value is None)}, "
+             f"32'h{value or 0:08x});" for label, offset, value in words]
+    return lines, reads
+
+
 def main():
-    netlist, unit, checks = sys.argv[1], sys.argv[2], sys.argv[3:]
+    arguments = sys.argv[1:]
+    register_file = None
+    for argument in list(arguments):
+        if argument.startswith("--registers="):
+            register_file = argument.partition("=")[2]
+            arguments.remove(argument)
+    netlist, unit, checks = arguments[0], arguments[1], arguments[2:]
     found = ports(netlist, unit)
     for name in ("clk_i", "rst_ni"):
         if found.get(name, ("", 0))[0] != "input":
             sys.exit(f"{unit} has no input {name}")
+    words = []
+    if register_file:
+        for name in APB_PORTS:
+            if name not in found:
+                sys.exit(f"{unit} has no APB port {name}")
+        words = registers(register_file)
 
     # control bits, each as an expression over the output nets
     controls = []
@@ -65,6 +143,12 @@ def main():
     connections = [f"    .{name}({ {'clk_i': 'clk', 'rst_ni': 'rst_n'}.get(name, name)})" for name in found]
     lines += ["", f"  {unit} u_dut (", ",\n".join(connections), "  );", ""]
     lines += ["  always #1.25 clk = !clk;", ""]
+    lines += ["  // rising edges since the release of reset", "  int unsigned edges = 0;",
+              "  always @(posedge clk) if (rst_n) edges++;", ""]
+    reads = []
+    if words:
+        task, reads = register_reads(words)
+        lines += task
     lines += ["  task automatic check_known();"]
     for label, expression in controls:
         lines += [f"    if ($isunknown({expression})) begin",
@@ -86,8 +170,10 @@ def main():
               "      @(negedge clk);",
               "      check_known();",
               "    end",
+              *reads,
               "    if (errors == 0) begin",
-              f'      $display("PASS {unit}: {len(controls)} control outputs known after reset");',
+              f'      $display("PASS {unit}: {len(controls)} control outputs known after reset'
+              + (f', {len(words)} register words read their reset value' if words else '') + '");',
               "    end else begin",
               f'      $display("FAIL {unit}: %0d errors", errors);',
               "    end",
