@@ -134,7 +134,7 @@ Engine timing
    Inside one lane, register to register | 982.9 ps | 0 | 0, 0, 608
    Inside one combiner, register to register | 345.6 ps | 0 | 0, 13, 323
 
-The table and the text below are of release 1.0's RTL. ``make synth`` on the RTL with stochastic rounding, before the enable copies, linked 5,675,942 cells and failed register to register at WC by 204.3 ps (TNS -51,453.4 ps, 2,416 endpoints), every failing path from the tail flag of ``mxu_pack_wq``, whose one register drove 323 loads with 1,624 ps of delay, through the beat generator of ``mxu_pack_ctrl`` into its first stage registers. The write queue now gives each group of pipeline registers its own copy of the flag (the control's beat generator, its first stage, the ring, each group of eight lanes and the queue itself). ``make synth`` on the current RTL, from a clean build folder with three jobs (``SYN_JOBS=3``) beside other work in 28 min 15 s, links 5,675,799 cells (``mxu_math_array`` 3,852,657, ``mxu_pack`` 657,076) and meets the clock register to register with 250.3 ps of slack at WC (0 of 308,656 endpoints failing, 336 under the 350 ps margin). The worst path runs from the output format register of ``mxu_pack_ctrl`` through one buffer that drives 384 loads (753 ps) into the first stage of every conversion lane, 22 levels, with 64 endpoints under the margin. The Dst path of ``mxu_math_array`` has 316.3 ps (3 levels outside the combiner model, 272 endpoints under the margin), stage A inside each combiner 401.4 ps, inputs 906.8 ps and outputs 1,488.0 ps. Hold at BC is as below. Known issues lists the paths under the margin.
+The table and the text below are of release 1.0's RTL. ``make synth`` on the RTL with stochastic rounding, before the enable copies, linked 5,675,942 cells and failed register to register at WC by 204.3 ps (TNS -51,453.4 ps, 2,416 endpoints), every failing path from the tail flag of ``mxu_pack_wq``, whose one register drove 323 loads with 1,624 ps of delay, through the beat generator of ``mxu_pack_ctrl`` into its first stage registers. The write queue now gives each group of pipeline registers its own copy of the flag (the control's beat generator, its first stage, the ring, each group of eight lanes and the queue itself). ``make synth`` on the current RTL, from a clean build folder with two jobs (``SYN_JOBS=2``), partly beside the layout of ``mxu_csr_r2``, in 16 min 19 s with a peak of 9.2 GB, links 5,675,799 cells (``mxu_math_array`` 3,852,657, ``mxu_pack`` 657,076) and meets the clock register to register with 250.3 ps of slack at WC (0 of 308,656 endpoints failing, 336 under the 350 ps margin). The worst path runs from the output format register of ``mxu_pack_ctrl`` through one buffer that drives 384 loads (753 ps) into the first stage of every conversion lane, 22 levels, with 64 endpoints under the margin. The Dst path of ``mxu_math_array`` has 316.3 ps (3 levels outside the combiner model, 272 endpoints under the margin), stage A inside each combiner 401.4 ps, inputs 906.8 ps and outputs 1,488.0 ps. Hold at BC is as below. Known issues lists the paths under the margin.
 
 Every register-to-register path meets the clock with the 350 ps wire margin except 13 endpoints inside each combiner, the accumulate loop of stage A, with 345.6 ps of slack over 44 levels, which is 2,104 ps of logic and 4.4 ps under the margin. The worst path outside the combiners runs from the Dst select registers of the math array through the combiners' ``dst_i`` to their accumulate registers (368.8 ps, 3 levels outside the combiner model). Hold at BC before clock tree synthesis is -2.5 ps (TNS -43,111 ps) on an address pin of a scratchpad macro, 38.0 ps inside a lane and 20.8 ps inside a combiner. The path from an engine's ready through the command unit's refill arbiter to its free list, 483 ps from ``mxu_dma`` in the run before, no longer exists.
 
@@ -262,7 +262,7 @@ Every build is checked by ``syn/pnr_report.tcl`` on the final database with the 
 Layout results
 --------------
 
-Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, ``mxu_pack_ctrl_r2``, ``mxu_pack_wq``, ``mxu_seq_r2`` and ``mxu_cmd_r2``, and the review changes that came with it those of ``mxu_csr_r2`` and ``mxu_acc_r2``. ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_csr_r2`` were laid out again on the current RTL and pass sign-off, with the figures in the table below. Their earlier layouts gave 8,662 cells and 49.7 ps of WC setup slack (``mxu_combine``), 6,538 cells and 104.5 ps (``mxu_pack_conv``) and 11,234 cells and 455.9 ps (``mxu_csr_r2``). The three ran side by side with three, three and two flow threads. ``mxu_seq_r2`` was laid out again on the current RTL and passes (5,966 cells and 682.7 ps before). ``make pnr-mxu_cmd_r2`` on the current RTL, with four flow threads beside the layout of ``mxu_seq_r2``, routed with no DRC violation in 1 h 35 min (detailed routing 66 min at 11.3 GB, violations 7,433, 881, 534, 17, 0) and 39.6 ps of WC setup slack, and failed sign-off with -8.2 ps of hold slack at BC (TNS -70.4 ps). The worst path runs from a seed bit of ``push_cmd_i`` through one input buffer into the write data of a pool macro, 206.9 ps of arrival against the macro's 50 ps hold time and the 10 ps uncertainty, a path that the flow's 10 ps repair margin did not hold after routing. The build now keeps 30 ps of hold margin in the repair, as ``mxu_spad_access_b2_d256`` does, and has not been laid out again. The layouts of ``mxu_cmd_r2``, ``mxu_acc_r2``, ``mxu_pack_ctrl_r2`` and ``mxu_pack_wq`` are not yet repeated on the current RTL, so their rows below are those of the earlier RTL, which the Known issues chapter lists.
+Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, ``mxu_pack_ctrl_r2``, ``mxu_pack_wq``, ``mxu_seq_r2`` and ``mxu_cmd_r2``, and the review changes that came with it those of ``mxu_csr_r2`` and ``mxu_acc_r2``. ``mxu_combine`` and ``mxu_pack_conv`` were laid out again on the current RTL and pass sign-off, with the figures in the table below. Their earlier layouts gave 8,662 cells and 49.7 ps of WC setup slack (``mxu_combine``) and 6,538 cells and 104.5 ps (``mxu_pack_conv``). The two ran side by side with three flow threads each. ``mxu_csr_r2`` was laid out again on the current RTL, in which the reserved fields of IRQ_ENABLE and ILLEGAL are assigned in every cycle, alone with four flow threads, and passes. ``mxu_seq_r2`` was laid out again on the current RTL and passes (5,966 cells and 682.7 ps before). ``make pnr-mxu_cmd_r2`` on the current RTL, with four flow threads beside the layout of ``mxu_seq_r2``, routed with no DRC violation in 1 h 35 min (detailed routing 66 min at 11.3 GB, violations 7,433, 881, 534, 17, 0) and 39.6 ps of WC setup slack, and failed sign-off with -8.2 ps of hold slack at BC (TNS -70.4 ps). The worst path runs from a seed bit of ``push_cmd_i`` through one input buffer into the write data of a pool macro, 206.9 ps of arrival against the macro's 50 ps hold time and the 10 ps uncertainty, a path that the flow's 10 ps repair margin did not hold after routing. The build now keeps 30 ps of hold margin in the repair, as ``mxu_spad_access_b2_d256`` does, and has not been laid out again. The layouts of ``mxu_cmd_r2``, ``mxu_acc_r2``, ``mxu_pack_ctrl_r2`` and ``mxu_pack_wq`` are not yet repeated on the current RTL, so their rows below are those of the earlier RTL, which the Known issues chapter lists.
 
 ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4``, the packer's three parts and the scratchpad's parts were laid out on the current RTL, apart from later changes to comments and checks. ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempt at ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
 
@@ -271,7 +271,7 @@ Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, 
    :widths: 16 10 9 9 10 10 10 10 6 10
    :delim: |
 
-   ``mxu_csr_r2`` | 11,210 | 1,402.3 | 3,483.6 | 366.4 / 0 | 23.7 / 0 | 803.8 / 0 | 12.7 / 0 | 0 | 0
+   ``mxu_csr_r2`` | 11,194 | 1,401.8 | 3,486.0 | 412.6 / 0 | 16.5 / 0 | 793.5 / 0 | 12.2 / 0 | 0 | 0
    ``mxu_cmd_r2`` | 30,841 (8 macros) | 5,978.9 | 14,709.3 | 85.7 / 0 | 29.3 / 0 | 563.2 / 0 | 5.1 / 0 | 0 | 0
    ``mxu_dma`` | 41,230 | 5,839.8 | 14,582.7 | 798.8 / 0 | 26.2 / 0 | 880.9 / 0 | 13.5 / 0 | 0 | 0
    ``mxu_seq_r2`` | 6,556 | 879.1 | 2,202.6 | 756.7 / 0 | 23.0 / 0 | 860.6 / 0 | 11.9 / 0 | 0 | 0
@@ -297,7 +297,7 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    :delim: |
 
    ``mxu_seq_r2`` | 3 | 24 min | 15 min | 1,321, 161, 38, 0 | 2.8 GB
-   ``mxu_csr_r2`` | 3 | 15 min | 9 min | 2,431, 191, 114, 6, 0 | 4.0 GB
+   ``mxu_csr_r2`` | 4 | 13 min | 8 min | 2,336, 187, 97, 0 | 4.3 GB
    ``mxu_acc_r2`` | 3 | 2 h 57 min | 2 h 20 min | 5,823, 1,053, 636, ..., 0 after the ninth | 10.9 GB
    ``mxu_cmd_r2`` | 3 | 2 h 17 min | 1 h 4 min | 7,463, 942, 573, 9, 0 | 10.8 GB
    ``mxu_dma`` | 5 | 1 h 24 min | 48 min | 9,343, 906, 392, 10, 0 | 13.7 GB
@@ -315,7 +315,7 @@ Cells exclude fill, tap and decap cells, and area is that of the cells and macro
    :widths: 28 18 18 12 24
    :delim: |
 
-   ``mxu_csr_r2`` | 30 | 13.53% | 0 | 419.2 ps
+   ``mxu_csr_r2`` | 5 | 13.03% | 0 | 373.0 ps
    ``mxu_dma`` | 38 | 13.81% | 0 | 791.1 ps
    ``mxu_pack_ctrl_r2`` | 10 | 13.47% | 0 | 53.4 ps
    ``mxu_pack_ring_r2`` | 27 | 16.21% | 0 | 293.1 ps
@@ -373,6 +373,8 @@ Gate-level checks
 
 ``make gls-<build>`` checks that a unit leaves reset with its control outputs known, on the synthesized netlist (``1_2_yosys.v``) of its layout build with the macro models of ``syn/macros``. ``syn/gls/reset_tb.py`` writes the testbench from the netlist's ports, and Icarus Verilog (``-gno-specify``) runs it with the kit's RVT cell models, every input but the clock, the reset and an input listed as ``input=value`` in ``GLS_OUTPUTS`` held at zero. The access part of the scratchpad holds the first slot of each unpacker on bank 0 (``slot_valid_i=0x101``), so that its grant depends on the arbiter's pointer. The outputs checked are listed in ``GLS_OUTPUTS`` of ``syn/flow.mk``, where a name with /N stands for the valid flag of each of the port's N elements, and outputs qualified by a valid flag and not reset are data and are not checked. The check fails if every checked output is already known before reset, which would mean the registers did not start from X, or if any has an X or Z bit on one of 32 falling clock edges after a reset of four cycles.
 
+The check of ``mxu_csr_r2`` then reads the 60 register words of ``syn/gls/csr_registers.txt``, ID to PERF[13], over APB and compares each whole, unknown bits included, with its reset value from the register map at ROWS = 2. PERF[0] counts cycles, so it must be known, above 0 and at most the number of rising clock edges since the release of reset. Its inputs hold the command unit's reset state (64 free entries, a room of 48 in every list, a maximum of 15 on every semaphore, empty lists) and AXI idle, so that POOL, QUEUE, SEM and STATUS read their reset values as well. The same testbench runs a second time on the front end's netlist, the flow's ``1_1_yosys_canonicalize.rtlil`` after ``proc``, with its ``$bwmux`` cells mapped to gates for Icarus. A register bit that the SystemVerilog front end leaves undefined is X there, whereas synthesis may give it any value. On the RTL that assigned the reserved fields of IRQ_ENABLE and ILLEGAL only in the reset branch, this second run read ILLEGAL as xx00x0x0 and IRQ_ENABLE with 23 unknown bits and failed, while the synthesized netlist read 0 in both.
+
 ``make gls-unit-<unit>`` runs the top-level GEMM with one unit's netlists in place of its RTL, and ``make gls-units`` runs it for every unit. The testbench is ``dv/tests/top/mxu_tb_top.sv`` at ROWS = 2 with ``MXU_GLS`` defined, which ties off its design probes, and the test ``syn/gls/test_gls_top.py`` loads a 16 x 32 x 32 BF16 GEMM through DMA, unpacks, multiplies and packs it to FP32, stores it through DMA and compares all of AXI memory with the reference model bit for bit, with the command stream of ``test_gemm_64_bf16``. Every netlist is synthesized at the parameters that ``mxu_top`` gives its module at ROWS = 2. A module that a unit repeats is a black box there and is synthesized once, the lanes and combiners are the netlists of their layout builds, and they stay RTL in the run of the math array. A layout build's netlist comes from ``make gls-synth-<build>`` and the others from ``make gls-part-<build>``. ``syn/gls/param_check.py`` checks in slang that every instance in the engine has exactly the parameters of its module as synthesized, and ``syn/gls/netlist.vlt`` waives Verilator's PINNOTFOUND for the parameters in ``mxu_top.sv`` and ``mxu_pack.sv``. ``syn/gls/mxu_asap7_seq.sv`` replaces the library's flip-flops, whose sequential primitives Verilator cannot run. Each netlist module is verilated once as a hierarchical block (``--hierarchical``) shared by every instance, because a flat build copies the logic per instance and took the lanes past 8 GB, and ``no_inline`` did not change that. Compiling the model at ``-O0`` cut the build of the ``csr`` run from 332 s to 209 s, because the compiler takes most of the build time and the run is about 400 cycles. A run fails after ``GLS_UNIT_TIMEOUT`` seconds (2,400 by default) or past ``GLS_UNIT_MEMORY`` KB of virtual memory (6,000,000 by default), and its compiler runs ``GLS_BUILD_JOBS`` jobs (2 by default).
 
 Gate-level results
@@ -404,7 +406,7 @@ The runs on the earlier RTL took place before the last changes to the RTL, which
    :widths: 24 18 22 36
    :delim: |
 
-   ``mxu_csr_r2`` | 9,708 | 28 s | Passed, 6 outputs
+   ``mxu_csr_r2`` | 9,875 | 17 s (14 s synthesis) | Passed, 6 outputs and 60 register words, on the synthesized and the front end's netlist
    ``mxu_cmd_r2`` | 28,622 (8 macros) | | Passed, 12 outputs
    ``mxu_dma`` | 40,867 | 67 s | Passed, 12 outputs
    ``mxu_pack_ctrl_r2`` | 17,503 | 99 s (75 s synthesis) | Passed, 6 outputs
@@ -441,7 +443,7 @@ Build covers the hierarchical blocks, Verilator and the compiler, and Run the si
    :widths: 13 49 10 8 20
    :delim: |
 
-   ``csr`` | ``mxu_csr_r2`` (9,708) | 82 s | 2 s | Passed
+   ``csr`` | ``mxu_csr_r2`` (9,875) | 98 s | 3 s | Passed
    ``cmd`` | ``mxu_cmd_r2`` (28,633, 8 macros) | 205 s | 4 s | Passed
    ``seq`` | ``mxu_seq_r2`` (5,478) | 171 s | 5 s | Passed
    ``acc`` | ``mxu_acc_r2`` (12,347, 32 macros) | 196 s | 3 s | Passed
@@ -452,6 +454,6 @@ Build covers the hierarchical blocks, Verilator and the compiler, and Run the si
    ``spad`` | ``mxu_spad_bb`` (64,887), 32 x ``mxu_spad_bank`` (1,466), 34 x ``mxu_spad_read_return`` (7,929) | 459 s | 5 s | Passed
    ``math_array`` | ``mxu_math_array_r2`` (15,237), lanes and combiners RTL | 190 s | 4 s | Passed
 
-The ``cmd``, ``seq``, ``acc``, ``math_array``, ``lanes``, ``unpack`` and ``pack`` runs are of the current RTL, two at a time with ``GLS_BUILD_JOBS=2``, and the ``pack`` run has the copies of the pipeline enable. The ``dma`` and ``spad`` rows are of earlier RTL of this release. The ``spad`` run is of the scratchpad after its split into parts and its renames, 9 min 53 s with synthesis. The ``csr`` and ``math_array`` runs are of the run bit that follows a halt in its own cycle and of the registered overflow and flush counts. In the ``pack`` run the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator were equal to the model, in 254 cycles of GEMM as before the split.
+The ``csr``, ``cmd``, ``seq``, ``acc``, ``math_array``, ``lanes``, ``unpack`` and ``pack`` runs are of the current RTL, the ``csr`` run alone and the others two at a time with ``GLS_BUILD_JOBS=2``, and the ``pack`` run has the copies of the pipeline enable. The ``csr`` run uses the netlist of the layout of ``mxu_csr_r2`` in the table above. The ``dma`` and ``spad`` rows are of earlier RTL of this release. The ``spad`` run is of the scratchpad after its split into parts and its renames, 9 min 53 s with synthesis. The ``math_array`` run is of the registered overflow and flush counts. In the ``pack`` run the 4,194,304 bytes of AXI memory, the scratchpad and the accumulator were equal to the model, in 254 cycles of GEMM as before the split.
 
 A fault put into a netlist is found by the run. With one AOI21 cell of ``mxu_acc_r2``, in the logic of bit 5 of the packer's read data, changed to an OAI21, the ``acc`` run (flat build) failed with 10 mismatching words of the result, each with bit 5 set where the model has it clear. With one XOR2 cell of ``mxu_lane`` changed to an XNOR2, the ``lanes`` run with its hierarchical blocks failed with 362 mismatching words. Both faulty netlists were copies run by hand with ``syn/gls/test_gls_top.py``, and the target runs none of them.

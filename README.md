@@ -63,7 +63,7 @@ Each figure names the make target or test that produced it on this repository's 
 | test plan cover points | 40 of 40 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 30 of 36 killed, 4 proved equivalent by register cuts (one also with eqy), proved again in every CI run, 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +250.3 ps, no endpoint failing, 336 endpoints under the 350 ps wire margin (release 1.0: +368.8 ps, none under it): 64 from the packer's output format register into its lanes' first stage and 272 on the Dst path into the combiners (+316.3 ps); stage A inside each combiner +401.4 ps (release 1.0: +345.6 ps). Listed in `doc/known_issues.rst` | `make synth` |
-| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds on the RTL of release 1.0, and in `mxu_combine`, `mxu_pack_conv`, `mxu_csr_r2`, `mxu_seq_r2` and `mxu_cmd_r2` on the current RTL. `mxu_acc_r2`, `mxu_pack_ctrl_r2` and `mxu_pack_wq` have changed since and were not checked again (`doc/known_issues.rst`) | `make gls-<build>` |
+| reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds on the RTL of release 1.0, and in `mxu_combine`, `mxu_pack_conv`, `mxu_csr_r2`, `mxu_seq_r2` and `mxu_cmd_r2` on the current RTL. `mxu_acc_r2`, `mxu_pack_ctrl_r2` and `mxu_pack_wq` have changed since and were not checked again (`doc/known_issues.rst`). In `mxu_csr_r2` every register word then reads its reset value whole, unknown bits included, on the synthesized netlist and on the front end's netlist | `make gls-<build>` |
 | 16x32x32 BF16 GEMM at ROWS = 2, DMA in to DMA out, with one unit's synthesized netlist in place of its RTL, for each unit | every output datum equal to the model for each of the eleven units on the RTL of release 1.0, and on the current RTL for the eight units that stochastic rounding and the review changes changed (csr, cmd, seq, math_array, lanes, acc, pack and unpack) | `make gls-unit-<unit>` |
 
 Unit layouts at ROWS = 2 (`make pnr`) passed sign-off for all seventeen builds, each with `make pnr-<build>`, on the RTL of release 1.0. A passed build has every net routed, no DRC violation and no negative slack at either corner with the parasitics extracted from the routed design. The packer and the scratchpad are laid out by parts, and the wires between the parts are timed only by `make synth`. Stochastic rounding and the review changes that came with it changed the sources of `mxu_combine`, `mxu_pack_conv`, `mxu_pack_ctrl_r2`, `mxu_pack_wq`, `mxu_seq_r2`, `mxu_cmd_r2`, `mxu_csr_r2` and `mxu_acc_r2`. Of these, `mxu_combine`, `mxu_pack_conv`, `mxu_csr_r2` and `mxu_seq_r2` were laid out again on the current RTL and pass, and the table gives their new figures. `make pnr-mxu_cmd_r2` on the current RTL routed cleanly and failed sign-off by 8.2 ps of hold at BC, and its build now keeps a wider hold margin. The other rows are of release 1.0's RTL, and the builds still to be laid out again are listed in `doc/known_issues.rst`. The Physical design chapter (`doc/physical.rst`) records the builds' attempts and figures.
@@ -76,7 +76,7 @@ Unit layouts at ROWS = 2 (`make pnr`) passed sign-off for all seventeen builds, 
 | mxu_acc_r2 | 22,017 + 32 macros | 9,881.8 um² | +529.5 / +746.9 ps | +35.0 / +19.9 ps | 0 | 0 | all nets | `make pnr-mxu_acc_r2` |
 | mxu_lane | 8,871 | 1,132.3 um² | +293.6 / +1,030.4 ps | +18.2 / +9.7 ps | 0 | 0 | all nets | `make pnr-mxu_lane` |
 | mxu_combine | 11,697 | 1,372.2 um² | +44.8 / +1,061.7 ps | +28.5 / +13.7 ps | 0 | 0 | all nets | `make pnr-mxu_combine` |
-| mxu_csr_r2 | 11,210 | 1,402.3 um² | +366.4 / +803.8 ps | +23.7 / +12.7 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
+| mxu_csr_r2 | 11,194 | 1,401.8 um² | +412.6 / +793.5 ps | +16.5 / +12.2 ps | 0 | 0 | all nets | `make pnr-mxu_csr_r2` |
 | mxu_pack_conv | 7,329 | 839.4 um² | +169.1 / +997.6 ps | +27.7 / +14.7 ps | 0 | 0 | all nets | `make pnr-mxu_pack_conv` |
 | mxu_fwd_sel_row | 7,270 | 979.1 um² | +78.8 / +168.0 ps | +37.6 / +17.3 ps | 0 | 0 | all nets | `make pnr-mxu_fwd_sel_row` |
 | mxu_pack_ctrl_r2 | 19,492 | 2,631.5 um² | +57.8 / +159.3 ps | +27.2 / +13.8 ps | 0 | 0 | all nets | `make pnr-mxu_pack_ctrl_r2` |
