@@ -138,18 +138,11 @@ module mxu_csr_status
       illegal_d.opcode = staged_head_i.opcode;
       illegal_d.tag    = staged_head_i.tag;
     end
-    illegal_d.reserved0 = '0;
-    illegal_d.reserved1 = '0;
-    illegal_d.reserved2 = '0;
+    illegal_d.reserved0   = '0;
+    illegal_d.reserved1   = '0;
+    illegal_d.reserved2   = '0;
 
-    irq_enable_d        = irq_enable_q;
-    if (write_i.irq_enable) begin
-      irq_enable_d.done         = irq_write.done;
-      irq_enable_d.dma_err      = irq_write.dma_err;
-      irq_enable_d.illegal      = irq_write.illegal;
-      irq_enable_d.numeric      = irq_write.numeric;
-      irq_enable_d.log_overflow = irq_write.log_overflow;
-    end
+    irq_enable_d          = write_i.irq_enable ? irq_write : irq_enable_q;
     irq_enable_d.reserved = '0;
   end
 
