@@ -8,6 +8,7 @@ offset, words, value per line) and compares it whole, unknown bits included.
 
 import re
 import sys
+from collections import Counter
 
 RESET_CYCLES = 4
 CHECK_CYCLES = 32
@@ -28,22 +29,30 @@ def ports(netlist, unit):
 
 
 def registers(path):
-    """[(label, offset, value)] of a register file, value None for the cycle counter."""
-    words = []
+    """[(label, offset, value)] of every word of a register file, value None for the cycle counter."""
+    rows = []
     for number, line in enumerate(open(path), 1):
         fields = line.split("#")[0].split()
         if not fields:
             continue
         if len(fields) != 4:
             sys.exit(f"{path}:{number}: expected name, offset, words and value")
-        name, offset, count, value = fields[0], int(fields[1], 0), int(fields[2], 0), fields[3]
-        for index in range(count):
-            label = f"{name}[{index}]" if count > 1 or name == "PERF" else name
-            if name == "PERF":
-                label = f"PERF[{(offset - 0x200) // 4 + index}]"
-            words.append((label, offset + 4 * index, None if value == "cycles" else int(value, 0)))
-    if not words:
+        rows.append((fields[0], int(fields[1], 0), int(fields[2], 0), fields[3]))
+    if not rows:
         sys.exit(f"{path} lists no register")
+
+    # a register of several words, on one line or more, is labelled by word index
+    base = {}
+    size = Counter()
+    for name, offset, count, _ in rows:
+        base.setdefault(name, offset)
+        size[name] += count
+    words = []
+    for name, offset, count, value in rows:
+        for index in range(count):
+            address = offset + 4 * index
+            label = f"{name}[{(address - base[name]) // 4}]" if size[name] > 1 else name
+            words.append((label, address, None if value == "cycles" else int(value, 0)))
     return words
 
 
