@@ -134,7 +134,7 @@ Clock and reset
 
 The block has one clock, clk_i, and one reset, rst_ni. Asserting rst_ni resets the block at once. Its release is synchronized inside the block, so the logic leaves reset on the second rising edge of clk_i at which rst_ni is high and acts first at the third. In this text "in reset" covers that extension.
 
-No port accepts a transfer while the block is in reset. PREADY, AWVALID, WVALID, ARVALID, BREADY, RREADY and irq_o are low. An APB access that is in progress when the block leaves reset is taken as a new access, so an access may start in the first cycle after rst_ni rises. An ordinary access of this kind completes in the cycle after the third rising edge at which rst_ni is high. An access in progress across a reset is taken as a new access in the same way, so a write acts on the reset state.
+No port accepts a transfer while the block is in reset. PREADY, AWVALID, WVALID, ARVALID, BREADY, RREADY and irq_o are low. An APB access that is in progress when the block leaves reset, one held across a reset included, is taken as a new access, so an access may start in the first cycle after rst_ni rises and a write acts on the reset state. An ordinary access of this kind completes in the cycle after the third rising edge at which rst_ni is high.
 
 Reset clears every control register, pointer, counter and valid bit to the reset values given in this chapter. In particular the pool is emptied, every semaphore is set to value 0 and maximum 15, CTRL is 0, the DMA error log is empty and the performance counters are 0. Every stochastic rounding generator of math and pack is loaded as by a reseed with seed 0.
 

@@ -262,7 +262,7 @@ Every build is checked by ``syn/pnr_report.tcl`` on the final database with the 
 Layout results
 --------------
 
-Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, ``mxu_pack_ctrl_r2``, ``mxu_pack_wq``, ``mxu_seq_r2`` and ``mxu_cmd_r2``, and the review changes that came with it those of ``mxu_csr_r2`` and ``mxu_acc_r2``. ``mxu_combine`` and ``mxu_pack_conv`` were laid out again on the current RTL and pass sign-off, with the figures in the table below. Their earlier layouts gave 8,662 cells and 49.7 ps of WC setup slack (``mxu_combine``) and 6,538 cells and 104.5 ps (``mxu_pack_conv``). The two ran side by side with three flow threads each. ``mxu_csr_r2`` was laid out again on the current RTL, in which the reserved fields of IRQ_ENABLE and ILLEGAL are assigned in every cycle, alone with four flow threads, and passes. A later rewrite of the next IRQ_ENABLE value as one selection of the whole write word leaves the synthesized netlists of ``mxu_csr_r2`` and of ``mxu_csr`` in ``make synth`` the same text once source attributes are stripped, so the layout, ``make synth`` and the gate-level runs were not repeated. ``mxu_seq_r2`` was laid out again on the current RTL and passes (5,966 cells and 682.7 ps before). ``make pnr-mxu_cmd_r2`` on the current RTL, with four flow threads beside the layout of ``mxu_seq_r2``, routed with no DRC violation in 1 h 35 min (detailed routing 66 min at 11.3 GB, violations 7,433, 881, 534, 17, 0) and 39.6 ps of WC setup slack, and failed sign-off with -8.2 ps of hold slack at BC (TNS -70.4 ps). The worst path runs from a seed bit of ``push_cmd_i`` through one input buffer into the write data of a pool macro, 206.9 ps of arrival against the macro's 50 ps hold time and the 10 ps uncertainty, a path that the flow's 10 ps repair margin did not hold after routing. The build now keeps 30 ps of hold margin in the repair, as ``mxu_spad_access_b2_d256`` does, and has not been laid out again. The layouts of ``mxu_cmd_r2``, ``mxu_acc_r2``, ``mxu_pack_ctrl_r2`` and ``mxu_pack_wq`` are not yet repeated on the current RTL, so their rows below are those of the earlier RTL, which the Known issues chapter lists.
+Stochastic rounding changed the netlists of ``mxu_combine``, ``mxu_pack_conv``, ``mxu_pack_ctrl_r2``, ``mxu_pack_wq``, ``mxu_seq_r2`` and ``mxu_cmd_r2``, and the review changes that came with it those of ``mxu_csr_r2`` and ``mxu_acc_r2``. ``mxu_combine`` and ``mxu_pack_conv`` were laid out again on the current RTL and pass sign-off, with the figures in the table below. Their earlier layouts gave 8,662 cells and 49.7 ps of WC setup slack (``mxu_combine``) and 6,538 cells and 104.5 ps (``mxu_pack_conv``). The two ran side by side with three flow threads each. ``mxu_csr_r2`` was laid out again on the current RTL, in which the reserved fields of IRQ_ENABLE and ILLEGAL are assigned in every cycle, alone with four flow threads, and passes. A later rewrite of the next IRQ_ENABLE value as one selection of the whole write word leaves the synthesized netlists of ``mxu_csr_r2`` and of ``mxu_csr`` in ``make synth`` the same text once source attributes are stripped, so the layout, ``make synth`` and ``make gls-unit-csr`` were not repeated, and ``make gls-mxu_csr_r2`` passes on it. ``mxu_seq_r2`` was laid out again on the current RTL and passes (5,966 cells and 682.7 ps before). ``make pnr-mxu_cmd_r2`` on the current RTL, with four flow threads beside the layout of ``mxu_seq_r2``, routed with no DRC violation in 1 h 35 min (detailed routing 66 min at 11.3 GB, violations 7,433, 881, 534, 17, 0) and 39.6 ps of WC setup slack, and failed sign-off with -8.2 ps of hold slack at BC (TNS -70.4 ps). The worst path runs from a seed bit of ``push_cmd_i`` through one input buffer into the write data of a pool macro, 206.9 ps of arrival against the macro's 50 ps hold time and the 10 ps uncertainty, a path that the flow's 10 ps repair margin did not hold after routing. The build now keeps 30 ps of hold margin in the repair, as ``mxu_spad_access_b2_d256`` does, and has not been laid out again. The layouts of ``mxu_cmd_r2``, ``mxu_acc_r2``, ``mxu_pack_ctrl_r2`` and ``mxu_pack_wq`` are not yet repeated on the current RTL, so their rows below are those of the earlier RTL, which the Known issues chapter lists.
 
 ``mxu_csr_r2``, ``mxu_cmd_r2``, ``mxu_dma``, ``mxu_unpack_r2_w1_b2``, ``mxu_srcrf_r2_a1_e4``, the packer's three parts and the scratchpad's parts were laid out on the current RTL, apart from later changes to comments and checks. ``mxu_seq_r2``, ``mxu_acc_r2``, ``mxu_lane``, ``mxu_combine``, ``mxu_pack_conv`` and ``mxu_fwd_sel_row`` passed on earlier RTL of this release, whose sources changed since only by renames, package constants of the same values and assertions. The netlists that were compared across those changes are named under Gate-level results. The last attempt at ``mxu_spad_b2_d256`` (the scratchpad in one piece) ran on the RTL before this release's renames.
 
