@@ -18,7 +18,7 @@ Each entry is a missed target, a feature that is not enabled, a failing test kep
    * - Reset recovery is not timed in the engine
      - syn/mxu.sdc declares a false path from rst_ni only in a build that holds the reset synchronizer (mxu_top). The synthesis report does not time recovery and removal, because the reset tree is not buffered before placement. A unit layout keeps OpenSTA's recovery and removal checks on the synchronized reset it receives on rst_ni. The check at every register of the engine needs a layout of mxu_top, which is not run.
    * - CI run time
-     - On this release's final state, ``.ci/run`` on the 8-core machine (clean clone, empty HOME, nothing else running) passed in 641 s, inside the thirty-minute aim, with lint (58 s), elab (95 s), tests (421 s) and formal (418 s) inside the ten-minute aim and mutants (631 s) past it. The same state has not been run on two cores. A run pinned to two cores of an earlier state of this release, before the numerics rule, control rule, race, command flow, random pack and specification tests were added, passed in 3,308 s, well inside the 120-minute limit. The Verification chapter gives the stages.
+     - On the current RTL, ``.ci/run`` on the 8-core machine (clean clone, empty HOME, nothing else running) passed in 1,295 s, inside the thirty-minute aim, with lint (120 s) and elab (166 s) inside the ten-minute aim and formal (799 s), tests (815 s) and mutants (1,282 s) past it. Its stages took 9,964 s of processor time without the solvers of formal, so a run on two cores would take at least 83 minutes, inside the 120-minute limit with less room than before. The same state has not been run on two cores. A run pinned to two cores of an earlier state of this release, before the numerics rule, control rule, race, command flow, random pack and specification tests were added, passed in 3,308 s, well inside the 120-minute limit. The Verification chapter gives the stages.
    * - Negative strides
      - DMA strides are unsigned, so a 2-D transfer always walks upwards.
    * - Wires between layout parts

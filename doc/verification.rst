@@ -800,52 +800,59 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 17 17 17 17 16
+   :widths: 14 15 15 14 14 14 14
 
    * - Stage
+     - 8 cores, current RTL (commit af9bc30)
      - 8 cores, this release (commit 18900e9)
      - 8 cores, this release (commit 565a570)
      - 8 cores, this release (commit 4bd0c9b)
      - 8 cores, this release (commit c5e9054)
      - 2 cores, previous release (commit 3f7330c)
    * - lint
+     - 120 s (129 s)
      - 58 s (55 s)
      - 56 s (61 s)
      - 97 s (102 s)
      - 648 s (113 s)
      - 158 s (83 s)
    * - elab
+     - 166 s (132 s)
      - 95 s (65 s)
      - 99 s (79 s)
      - 170 s (136 s)
      - 909 s (142 s)
      - 337 s (116 s)
    * - formal
+     - 799 s (384 s)
      - 418 s (199 s)
      - 302 s (134 s)
      - 569 s (258 s)
      - 2039 s (272 s)
      - 1454 s (243 s)
    * - tests
+     - 815 s (5176 s), coverage report passed
      - 421 s (2603 s), coverage report passed
      - 579 s (2910 s), coverage report passed
      - 544 s (3430 s), coverage report passed
      - 1864 s (3677 s), coverage report passed
      - 1387 s (2204 s), coverage report passed
    * - mutants
+     - 1282 s (4143 s), 30 killed, 4 proved equivalent, none surviving
      - 631 s (1562 s)
      - 637 s (1765 s)
      - 870 s (2786 s)
      - 2493 s (3069 s)
      - 2663 s (2547 s)
    * - .ci/run
+     - 1295 s, passed
      - 641 s, passed
      - 648 s, passed
      - 885 s, passed
      - 2784 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits 18900e9, 565a570 and 4bd0c9b had the machine to itself. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The tests stage of this release holds 159 top-level tests, 22 of them also at ROWS = 2. Commits after the run of commit 18900e9 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits af9bc30, 18900e9, 565a570 and 4bd0c9b had the machine to itself. In the run of commit af9bc30 the mutant stage fails on any surviving row, and it passed with none surviving. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The tests stage of this release holds 159 top-level tests, 22 of them also at ROWS = 2. Commits after the run of commit 18900e9 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------
@@ -871,7 +878,7 @@ The unit testbenches and the model tests were run with the assertions on, and th
    * - dv/tests/unit/math
      - 10 tests passed (five in the ROWS = 8 set, and the error bound as a reset check and four shards). The six tests of test_math_array_r2 passed at ROWS = 2 with coverage.
    * - dv/tests/top
-     - In the 8-core CI run of this release's final state (commit 18900e9) the 181 top-level test runs (159 tests, with test_math_stream, six tests of test_numerics_rules, the five of test_perf_split, the four of test_numerics_spec and the six of test_math_spec also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
+     - In the 8-core CI run of commit af9bc30 the 203 top-level test runs (171 tests, with test_math_stream, six tests of test_numerics_rules, the five of test_perf_split, the four of test_numerics_spec, the six of test_math_spec and ten of test_stochastic also run at ROWS = 2, uninstrumented) ran in the ROWS = 8 coverage build, and all passed, none of them marked as an expected failure. test_utilization and test_utilization_strict check the 90% target in every run and passed.
    * - dv/tests/top/test_perf_split.py
      - The five tests passed at both sizes in the CI run of commit 565a570, and before it with MXU_SEED 1 to 4. The counters agreed with the Interface chapter in every stream. test_perf_hazard counted 81, 45, 35 and 29 hazard cycles in its four streams, 9 down to 0 for reads 1 to 10 instructions behind a write of another accumulator format, and none with every command in FP32. test_perf_bank_wait counted 77, 78, 125 and 269 bank-wait cycles for the first K step with the load's R beats held 48, 49, 96 and 240 cycles, each equal to the delay of math's interrupt against a run whose bank was already valid. Four deliberate errors in the expected values, one run each at ROWS = 2, made the tests fail: the hazard rule one cycle short, the bank wait one cycle long, ten instead of thirty empty cycles for three commands with math idle between them, and the lower bound of PERF[5] in the mix one higher.
    * - dv/tests/top/test_spec.py
@@ -947,7 +954,7 @@ The worst ratios of error to bound of test_math_bound16.py with its 10,000 block
      - 0.538
      - 0.440
 
-Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 159 instrumented top-level test runs (163 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit 18900e9 timed above:
+Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcrf at both of their sizes, and math at ROWS = 2) and the 171 instrumented top-level test runs (176 runs merged by the report), after the exclusions above, as printed by dv/coverage_report.py (``make coverage-report``) on the data of the CI run of commit af9bc30 timed above:
 
 .. list-table::
    :header-rows: 1
@@ -962,33 +969,33 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 100.00% (32/32)
      - 100.00% (12/12)
    * - cmd
-     - 100.00% (231/231)
-     - 100.00% (132/132)
+     - 100.00% (235/235)
+     - 100.00% (136/136)
      - 100.00% (99/99)
    * - common
-     - 100.00% (16/16)
-     - 100.00% (12/12)
-     - 100.00% (4/4)
+     - 100.00% (27/27)
+     - 100.00% (20/20)
+     - 100.00% (7/7)
    * - csr
-     - 98.66% (147/149)
-     - 97.14% (68/70)
-     - 100.00% (79/79)
+     - 98.77% (161/163)
+     - 97.37% (74/76)
+     - 100.00% (87/87)
    * - dma
      - 100.00% (171/171)
      - 100.00% (108/108)
      - 100.00% (63/63)
    * - math
-     - 100.00% (272/272)
-     - 100.00% (166/166)
-     - 100.00% (106/106)
+     - 100.00% (285/285)
+     - 100.00% (172/172)
+     - 100.00% (113/113)
    * - pack
-     - 100.00% (252/252)
-     - 100.00% (138/138)
-     - 100.00% (114/114)
+     - 100.00% (262/262)
+     - 100.00% (146/146)
+     - 100.00% (116/116)
    * - seq
-     - 100.00% (105/105)
-     - 100.00% (76/76)
-     - 100.00% (29/29)
+     - 100.00% (128/128)
+     - 100.00% (96/96)
+     - 100.00% (32/32)
    * - spad
      - 100.00% (89/89)
      - 100.00% (38/38)
@@ -1002,9 +1009,9 @@ Coverage per RTL unit, merged over the unit testbenches (cmd, csr, spad and srcr
      - 98.94% (93/94)
      - 97.59% (81/83)
    * - total
-     - 99.68% (1553/1558)
-     - 99.66% (885/888)
-     - 99.70% (668/670)
+     - 99.69% (1628/1633)
+     - 99.68% (937/940)
+     - 99.71% (691/693)
 
 Every unit meets the 90% line and branch target. The points still missed are the saturation of OVF_COUNT and FLUSH_COUNT at 2^32 - 1 in mxu_csr, and four in the unpacker at the sizes of the engine: the rate cap in beat_rate of mxu_unpack_addr, the clearing of beat rows above the tile height in mxu_unpacker, which no unpacker of ROWS = 8 has, and two blocks of mxu_unpack_pkg, the slot count function and the class of the sized types, which are evaluated at elaboration only. The class has since been replaced by typedefs in the modules that use its two structs, and coverage has not been run again on that RTL. All 39 cover properties were hit. The hit counts in the Cover points table come from the coverage run of the twelve tests of test_top.py, except cov_fwd_distance_3, which is the count of an earlier CI run. The 2-core CI run of this release hit all 39.
 

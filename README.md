@@ -51,7 +51,7 @@ Each figure names the make target or test that produced it on this repository's 
 | item | result | measured by |
 |---|---|---|
 | 64x64x64 one-pass BF16 GEMM, DMA in to DMA out | every output datum equal to the model | `make test`, dv/tests/top/test_top.py::test_gemm_64_bf16 |
-| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, the split of the math-active counter, scratchpad fairness, pack stress and random packs, command lists and semaphores under back-pressure, whole-engine soaks, tests of the control plane, data movement, ordering, MATH, PACK, reset and numerics written from the specification, the numerics against an exact rational checker | 159 of 159 tests pass, 22 of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
+| top-level tests: GEMMs, element-wise work, numeric corners, format conversions, DMA traffic and errors, resets, registers, interface rules, same-cycle races, rates, the split of the math-active counter, scratchpad fairness, pack stress and random packs, command lists and semaphores under back-pressure, whole-engine soaks, tests of the control plane, data movement, ordering, MATH, PACK, reset and numerics written from the specification, the numerics against an exact rational checker, stochastic rounding | 171 of 171 tests pass, 32 of them at ROWS = 2 as well, every output datum equal to the model, none marked as an expected failure | `make ci`, dv/tests/top |
 | one-instruction MATH commands, operands resident, alone and beside DMA command starts | one instruction per cycle across command boundaries (48 in 48 cycles) | `make test`, test_rates.py::test_math_short_commands, test_math_short_commands_beside_dma, test_math_stream.py |
 | dense FP32 pack, 64 columns | 2.00 busy cycles per block for every output format (specified: two) | `make test`, test_rates.py::test_pack_rate |
 | back-to-back accumulation into one block, M = N = 1 over many K steps and passes | one instruction per cycle, hazard stall counter 0 | `make test`, test_corners.py::test_single_block_rate |
@@ -60,7 +60,7 @@ Each figure names the make target or test that produced it on this repository's 
 | error against float64 over 10,000 random blocks, exponent spread up to 40, one to four passes | worst error 0.90 of the derived bound (BF16, one pass) | `make test`, test_math_array_error_bound |
 | formal proofs (semaphores, operand banks, forwarding of the accumulator operand) with the proved units' own assertions, except those listed in `doc/known_issues.rst` | all pass by k-induction | `make formal` |
 | line and branch coverage, every unit, the lanes and combiners at ROWS = 2 | 99.7% line and 99.7% branch over the RTL, every unit at 97% or more (target 90%) | `make coverage` |
-| test plan cover points | 40 of 40 hit | `make coverage` |
+| test plan cover points | 82 of 82 hit | `make coverage` |
 | mutants (deliberate one-line test bugs applied to copies) | 30 of 36 killed, 4 proved equivalent by register cuts (one also with eqy), proved again in every CI run, 2 waived | `make mutants` |
 | engine timing after synthesis, ASAP7 slow corner, every unit linked, lanes and combiners as timing models | register to register WNS +250.3 ps, no endpoint failing, 336 endpoints under the 350 ps wire margin (release 1.0: +368.8 ps, none under it): 64 from the packer's output format register into its lanes' first stage and 272 on the Dst path into the combiners (+316.3 ps); stage A inside each combiner +401.4 ps (release 1.0: +345.6 ps). Listed in `doc/known_issues.rst` | `make synth` |
 | reset of the synthesized netlists of the layout builds in Icarus, from X | every listed control output known after reset in all seventeen builds on the RTL of release 1.0, and in `mxu_combine`, `mxu_pack_conv`, `mxu_csr_r2`, `mxu_seq_r2` and `mxu_cmd_r2` on the current RTL. `mxu_acc_r2`, `mxu_pack_ctrl_r2` and `mxu_pack_wq` have changed since and were not checked again (`doc/known_issues.rst`). In `mxu_csr_r2` every register word then reads its reset value whole, unknown bits included, on the synthesized netlist and on the front end's netlist | `make gls-<build>` |
