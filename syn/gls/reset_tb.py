@@ -152,10 +152,10 @@ def main():
     connections = [f"    .{name}({ {'clk_i': 'clk', 'rst_ni': 'rst_n'}.get(name, name)})" for name in found]
     lines += ["", f"  {unit} u_dut (", ",\n".join(connections), "  );", ""]
     lines += ["  always #1.25 clk = !clk;", ""]
-    lines += ["  // rising edges since the release of reset", "  int unsigned edges = 0;",
-              "  always @(posedge clk) if (rst_n) edges++;", ""]
     reads = []
     if words:
+        lines += ["  // rising edges since the release of reset", "  int unsigned edges = 0;",
+                  "  always @(posedge clk) if (rst_n) edges++;", ""]
         task, reads = register_reads(words)
         lines += task
     lines += ["  task automatic check_known();"]
