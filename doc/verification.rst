@@ -852,7 +852,7 @@ A run pinned to two cores puts ``taskset -c 6,7`` in front of ``.ci/run``.
      - 2784 s, passed
      - 2681 s, passed
 
-Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits af9bc30, 18900e9, 565a570 and 4bd0c9b had the machine to itself. In the run of commit af9bc30 the mutant stage fails on any surviving row, and it passed with none surviving. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The tests stage of commit af9bc30 holds 171 top-level tests, 32 of them also at ROWS = 2. Commits after the run of commit af9bc30 change documents only. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
+Each figure is wall-clock time with processor time in parentheses. The processor time of formal counts only the make and sby processes, not the solvers they start. The runs of commits af9bc30, 18900e9, 565a570 and 4bd0c9b had the machine to itself. In the run of commit af9bc30 the mutant stage fails on any surviving row, and it passed with none surviving. An earlier run of this release's RTL (commit b6029ec) passed in 1,253 s beside a layout on seven flow threads. The run of commit c5e9054 shared the machine with two layouts, the engine synthesis and other simulations at a load average of 20 to 35. The tests stage of commit af9bc30 holds 171 top-level tests, 32 of them also at ROWS = 2. Commits after the run of commit af9bc30 change only documents and syn/gls/reset_tb.py, which CI does not run. An earlier run of this release, pinned to four cores beside two layouts, passed every stage but the coverage report, which failed on an exclusion that the unpacker's split had left without a point, and the exclusion was dropped.
 
 Results
 -------
