@@ -145,11 +145,14 @@ $(eval $(call pnr_build,mxu_dma,mxu_dma,))
 # the macros. A free ring takes its 3,100 ports, which overflowed the global router beside
 # the macros. One of the flow's dummy clock loads could not be legalized. With the
 # platform's 25% layer derating, 15 tracks beside one macro column stayed over capacity
-# and the incremental route after repair did not finish, so the derating is 15%.
+# and the incremental route after repair did not finish, so the derating is 15%. The
+# clocks keep the platform's layers from M4 up. Routed from M2, the leaf wires made the
+# macros' clock about 180 ps later than the registers' at BC after global routing, and
+# hold failed at 1,126 macro write data pins by up to 104 ps.
 $(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2,\
   MACRO_PLACE_HALO='3 2' CORE_MARGIN=5 \
   CTS_ARGS='-sink_clustering_enable -repair_clock_nets -dont_use_dummy_load' \
-  FASTROUTE_TCL= ROUTING_LAYER_ADJUSTMENT=0.15))
+  FASTROUTE_TCL=$(MXU_SYN_DIR)/fastroute.tcl ROUTING_LAYER_ADJUSTMENT=0.15))
 # the packer by parts, each a module taken whole, since mxu_pack only connects them and its
 # 64 conversion lanes, which are laid out once as mxu_pack_conv below
 # The control has 4,042 ports and the write queue 4,700, more than the edges of their dies
