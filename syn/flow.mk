@@ -157,12 +157,16 @@ $(eval $(call pnr_build,mxu_acc_r2,mxu_acc,ROWS 2,\
 # 64 conversion lanes, which are laid out once as mxu_pack_conv below
 # The control has 4,042 ports and the write queue 4,700, more than the edges of their dies
 # at 40% utilization have places for two tracks apart (about 3,200 and 4,000), so their
-# dies are larger and their pins one track apart.
+# dies are larger and their pins one track apart. The clock pin is placed apart, because
+# with a pin one track from it on each side the control's router left two spacing
+# violations against the clock net.
 $(eval $(call pnr_build,mxu_pack_ctrl_r2,mxu_pack_ctrl,ROWS 2,\
-  CORE_UTILIZATION=30 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
+  CORE_UTILIZATION=30 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
+  PRE_IO_PLACEMENT_TCL=$(MXU_SYN_DIR)/clock_pin.tcl))
 $(eval $(call pnr_build,mxu_pack_ring_r2,mxu_pack_ring,ROWS 2))
 $(eval $(call pnr_build,mxu_pack_wq,mxu_pack_wq,,\
-  CORE_UTILIZATION=30 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
+  CORE_UTILIZATION=30 PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks' \
+  PRE_IO_PLACEMENT_TCL=$(MXU_SYN_DIR)/clock_pin.tcl))
 $(eval $(call pnr_build,mxu_lane,mxu_lane,))
 $(eval $(call pnr_build,mxu_combine,mxu_combine,))
 # one conversion lane of the packer, the way the lanes of the math array are laid out
