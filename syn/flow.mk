@@ -203,14 +203,15 @@ $(eval $(call pnr_build,mxu_spad_return_b2_unpack,mxu_spad_return,BANKS 2 FIRST_
 $(eval $(call pnr_build,mxu_spad_return_b2_write,mxu_spad_return,BANKS 2 FIRST_SLOT 16 SLOTS 18,\
   PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'))
 
+# every build runs even after one fails, and the failed builds are named at the end
 pnr:
-	@mkdir -p $(PNR_WORK); status=0; \
+	@mkdir -p $(PNR_WORK); failed=; \
 	for build in $(PNR_BUILDS); do \
 	  $(MAKE) --no-print-directory -f $(MXU_SYN_DIR)/flow.mk BUILD=$(abspath $(BUILD)) \
-	    NUM_CORES=$(NUM_CORES) pnr-$$build || status=1; \
+	    NUM_CORES=$(NUM_CORES) pnr-$$build || failed="$$failed $$build"; \
 	done; \
 	cat $(foreach build,$(PNR_BUILDS),$(PNR_WORK)/$(build).summary) 2>/dev/null; \
-	exit $$status
+	test -z "$$failed" || { echo "failed layouts:$$failed"; exit 1; }
 
 pnr-%:
 	$(FLOW_CHECK)
