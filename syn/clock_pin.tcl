@@ -1,6 +1,6 @@
-# The clock tree gives the clock input's net twice the usual spacing, which pins one track
-# apart do not leave beside it, so the clock pin is placed alone in the middle of the bottom
-# edge and the other pins keep half a micron from it.
+# Clock tree synthesis routes the clock input's net under a non-default rule whose spacing
+# pins one track apart do not leave beside it, so the clock pin is placed alone in the
+# middle of the bottom edge and the other pins keep half a micron from it.
 set block [ord::get_db_block]
 set die [$block getDieArea]
 set micron [$block getDbUnitsPerMicron]
